@@ -1,0 +1,818 @@
+Interface specification
+=======================
+
+Desna-TAU is the tau stage of a level-1 calorimeter trigger. It receives one
+calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
+links, finds tau candidates in every bunch crossing, and sends the 12 best on
+two framed output links. Everything runs on one clock at 400 MHz, ten cycles
+per bunch crossing (BX), on a fixed schedule with no stall. This document
+defines what is seen at the ports and registers, and is the reference for the
+transaction-level model and the tests.
+
+Builds
+------
+
+One RTL serves three builds, selected by the configuration struct of the
+package (``dtau_pkg::dtau_cfg_t``). Tools that cannot pass a struct parameter
+pick the build with a define (``DTAU_BUILD_MIN`` or ``DTAU_BUILD_REDUCED``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Links
+     - Grid rows x columns (phi x eta)
+     - Halo
+     - ET bits
+     - Isolation window
+     - Kept per row
+     - Sent
+     - Options
+   * - full
+     - 36
+     - 16 x 36
+     - 4
+     - 9
+     - 9 x 5
+     - 4
+     - 12
+     - spy/playback, pile-up subtraction
+   * - min
+     - 36
+     - 16 x 36
+     - 4
+     - 9
+     - 9 x 5
+     - 4
+     - 12
+     - none
+   * - reduced
+     - 4
+     - 6 x 8
+     - 1
+     - 4
+     - 3 x 3
+     - 2
+     - 4
+     - both
+
+The reduced build exists for formal proofs. Its |ieta| bin is 2 bits, so its
+calibration LUT has 256 words and its isolation LUT 512, and compressed nTT
+uses a shift of 2 instead of 5. All three builds have the same latency.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - core clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous active-low reset
+   * - ``bc0_i``
+     - in
+     - logic
+     - one-cycle strobe from the timing system, once per orbit
+   * - ``link_rx_i[NumLinks]``
+     - in
+     - ``dtau_link_t``
+     - deserializer output per link: ``data`` (32), ``valid``, ``sof``
+   * - ``link_tx_o[2]``
+     - out
+     - ``dtau_link_t``
+     - output links, same fields
+   * - ``axil_req_i``
+     - in
+     - ``axil_req_t``
+     - AXI4-Lite requests, type parameter, default ``dtau_axil_req_t``
+   * - ``axil_rsp_o``
+     - out
+     - ``axil_rsp_t``
+     - AXI4-Lite responses, type parameter, default ``dtau_axil_rsp_t``
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt, OR of enabled sticky errors
+
+All inputs are sampled on the rising edge of ``clk_i``. All outputs come
+straight from flops.
+
+Reset
+-----
+
+``rst_ni`` asserts asynchronously and is released synchronously inside the
+block, on the second rising edge of ``clk_i`` after it rises. There is one
+clock domain and one reset, so a reset always resets the whole block.
+
+While reset is asserted, and until it has been released inside, the block
+drives ``link_tx_o`` valid low, ``irq_o`` low and every AXI ready and valid
+low, so no port accepts a transfer while the logic behind it is in reset. Input
+links are ignored. After reset:
+
+- the timing unit is unlocked and nothing is released,
+- every lane is DOWN with zero counters,
+- every register holds its reset value,
+- the LUT init pass starts (see Protected LUTs).
+
+RAM contents are not reset. The first AXI access after reset is served
+normally, whatever cycle it arrives in, once ready rises.
+
+Input frames
+------------
+
+A frame is ten 32-bit words sent on ten consecutive cycles with ``valid``
+high, and ``sof`` high on word 0 only. Frames may follow one another back to
+back or with idle cycles (``valid`` low) between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [11:0]
+     - BX number
+   * - 0
+     - [12]
+     - BC0, set on the frame of BX 0
+   * - 0
+     - [18:13]
+     - link ID, equal to the link index
+   * - 0
+     - [31:19]
+     - reserved, sent as zero, ignored
+   * - 1 to 8
+     - [15:0], [31:16]
+     - tower slots 2(w-1) and 2(w-1)+1
+   * - 9
+     - [31:0]
+     - CRC-32 of words 0 to 8
+
+A tower slot holds ET in [8:0] (0.5 GeV units), an H/E code in [11:9], a
+fine-grain bit in [12], and reserved bits [15:13]. Only ET is used. In the
+reduced build ET is the low 4 bits of the slot and bits [8:4] are ignored.
+
+The CRC is the IEEE 802.3 CRC-32 (reflected, polynomial 0x04C11DB7, initial
+value and final XOR all ones) over the 36 bytes of words 0 to 8, each word
+sent least significant byte first. Word 9 holds the CRC as a 32-bit number, so
+it equals ``zlib.crc32`` of those bytes.
+
+Tower mapping
+~~~~~~~~~~~~~
+
+With T = GridRows x GridCols / NumLinks towers per link, slot s of link k is
+grid tower t = k x T + s, at column t / GridRows and row t % GridRows. In the
+full and min builds T = 16, so link k is eta column k and slot s is phi row s.
+In the reduced build T = 12, so link k carries columns 2k and 2k+1, and slots
+12 to 15 (words 7 and 8) are ignored.
+
+Rows are phi and columns are eta. The core is rows HaloRows to
+GridRows - HaloRows - 1 and columns HaloCols to GridCols - HaloCols - 1, that
+is rows 4 to 11 and columns 4 to 31 in the full build. A core tower has phi
+index row - HaloRows (0 to 7) and eta index column - HaloCols (0 to 27).
+
+|ieta| of column c is c - GridCols/2 for c < GridCols/2 and
+c - GridCols/2 + 1 otherwise, so the full grid spans -18 to -1 and 1 to 18,
+and the core -14 to -1 and 1 to 14. The |ieta| bin of a tower is
+abs(ieta) - 1.
+
+Local timing
+------------
+
+The timing unit runs a flywheel on ``bc0_i``.
+
+- Lock. While unlocked, the first cycle with ``bc0_i`` high locks the unit.
+  That cycle is local BX 0, phase 0. The orbit-length register (OL) and the
+  release-latency register (L) are sampled in that cycle and held until the
+  next lock. The local orbit counter restarts at 0.
+- Counting. The phase counts 0 to 9 and then advances the BX number. BX wraps
+  from OL - 1 to 0, and the orbit counter increments at the wrap.
+- Checking. From the second orbit on, ``bc0_i`` is expected exactly in each
+  cycle of BX 0, phase 0. A ``bc0_i`` in any other cycle (misplaced), or a
+  BX 0 phase 0 without it (missing), sets the BC0 sticky error. It is
+  otherwise ignored, so the schedule never moves.
+- Relock. Writing 1 to CTRL.RELOCK drops the lock. If the release timeline
+  is running, this happens at its next crossing boundary: the crossing being
+  released completes and travels through the block as usual, and the next one
+  is not released. Otherwise it happens at once. In the same cycle every lane
+  goes DOWN. The next ``bc0_i`` locks again, with fresh OL and L.
+
+The release timeline runs L cycles behind local time. Crossing n after lock
+(n = 0, 1, ...) is released at cycle R(n) = t0 + L + 10n, where t0 is the lock
+cycle. Its BX number is n mod OL and its orbit number counts wraps of that BX
+number since lock. From its release on, a crossing carries a tag {BX, BC0,
+orbit, configuration bank, LUT ready} through every stage, and every stage
+selects its configuration by the tag.
+
+Link lanes
+----------
+
+Receiver
+~~~~~~~~
+
+The receiver follows the frame structure on its link.
+
+- A cycle with ``valid`` and ``sof`` high starts a frame at word 0. A frame
+  still in progress is abandoned.
+- While a frame is in progress, a cycle with ``valid`` high and ``sof`` low
+  is the next word. A cycle with ``valid`` low abandons the frame.
+- Words with ``valid`` high outside a frame are ignored.
+- The tenth word completes the frame. The receiver checks the CRC and the
+  link ID and marks the trailer with the result: good, CRC error, or ID error
+  (CRC error takes priority).
+
+Every cycle, valid or not, one entry is written to a 32-entry elastic buffer:
+the data word, ``valid``, ``sof``, a trailer mark and the trailer's class.
+Because the write address advances every cycle, a gap in ``valid`` can never
+shift a link against its read pointer. A BC0 header (a word with ``valid``,
+``sof`` and data bit 12 high) becomes the lane's anchor.
+
+Deskew window
+~~~~~~~~~~~~~
+
+At the release of every BX 0, each lane checks the age of its anchor: A =
+R - h, where R is the release cycle and h is the cycle in which the most
+recent BC0 header was on the pins. The anchor is in the window when
+
+    3 <= A <= 34
+
+so a link can lead the release by 32 different phases. A = 2 and A = 35 are
+the first ages out of the window on each side. A lane with no BC0 header in
+that range (a later one, or none at all) is out of window.
+
+Release and frame classes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All lanes release in lockstep. Each lane reads one entry per cycle from its
+read pointer, so crossing n's frame is the ten entries read from R(n) to
+R(n) + 9. The released frame has exactly one class, the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+   * - framing
+     - the tenth entry is not a trailer mark
+   * - CRC
+     - the trailer's class is CRC error
+   * - ID
+     - the trailer's class is ID error
+   * - BX
+     - header BX [11:0] differs from the released crossing's BX number
+   * - good
+     - none of the above
+
+A trailer mark can only sit at the tenth entry if the ten entries are one
+complete frame, so a link that stops or pauses mid-frame never releases stale
+words as data. The BX check looks only at frames without framing, CRC or ID
+error, since a corrupt header says nothing about alignment. A frame of any
+class other than good is a bad frame.
+
+Link state machine
+~~~~~~~~~~~~~~~~~~
+
+Each lane is DOWN, ALIGNING or UP. For every released crossing, in order:
+
+1. Alignment, at BX 0 only.
+
+   - No anchor in window: the out-of-window flag is set and the lane goes
+     DOWN.
+   - Anchor in window: the flag is cleared. If the lane is DOWN, or its read
+     pointer does not point at the anchor (the link has moved its phase), the
+     read pointer is loaded from the anchor, the lane goes ALIGNING and its
+     good-frame count restarts at 0. Otherwise nothing changes.
+
+2. The frame is released and classified as above.
+
+3. Tower validity. The lane's towers are valid in this crossing only if the
+   lane is UP after step 1, the frame is good and the link is not masked in
+   the crossing's configuration bank.
+
+4. Update.
+
+   - DOWN stays DOWN.
+   - ALIGNING: a bad frame returns to DOWN. A good frame counts, and the
+     ninth good frame in a row (the BC0 frame and eight more) makes the lane
+     UP with its bad-frame count at 0.
+   - UP: a BX frame takes the lane DOWN at once. Any other bad frame counts,
+     and the fourth in a row takes the lane DOWN. A good frame clears the
+     count.
+
+A lane that aligns on the BC0 frame of BX 0 is therefore UP for BX 9. The
+recovery bound follows: once a link's frames are good from crossing g on, its
+towers are valid no later than crossing g + OL + 8 (72 crossings with a
+64-crossing orbit, worst case when the last bad frame is the BC0 frame).
+Relock and reset put every lane DOWN with its counts at zero.
+
+Counters and errors of a lane count released frames by class while the lane is
+ALIGNING or UP at step 3. Frames released to a DOWN lane are not counted.
+
+Tower validity and the grid
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tower of an invalid lane enters the grid with ET 0 and its validity bit
+clear. Every reader (nTT, maxima, clusters, isolation) sees it as ET 0. In the
+full and min builds validity is per column, in the reduced build per pair of
+columns.
+
+Algorithm
+---------
+
+The algorithm sees, per crossing, the grid E(r, c) of tower ET after validity
+gating (and after pile-up subtraction in builds that have it), and the
+validity V(r, c).
+
+nTT
+~~~
+
+nTT is the number of valid core towers whose ET (before pile-up subtraction)
+is greater than the nTT threshold of the crossing's bank. Compressed nTT is
+min(nTT >> 5, 7) (shift 2 in the reduced build).
+
+Pile-up subtraction
+~~~~~~~~~~~~~~~~~~~
+
+In builds that have it, every tower of the grid, halo included, becomes
+max(E - P, 0), where P is the pile-up LUT entry for the tower's |ieta| and
+the crossing's compressed nTT. The LUT holds 8 bins of 18 entries (4 in the
+reduced build) of 8 bits each, all 0 after init. In the min build the grid is
+used as it is.
+
+Local maxima
+~~~~~~~~~~~~
+
+A tower (r, c) is a maximum when 1 <= r <= GridRows - 2,
+1 <= c <= GridCols - 2, E(r, c) > 0, and, for each of its eight neighbors
+(r + dr, c + dc):
+
+- E(r, c) > E(r + dr, c + dc) if the neighbor comes earlier, that is dr = -1,
+  or dr = 0 and dc = -1,
+- E(r, c) >= E(r + dr, c + dc) if it comes later, that is dr = +1, or dr = 0
+  and dc = +1.
+
+No two 8-adjacent towers are both maxima, so a plateau that fits in 2 x 2
+gives exactly one maximum, at its last tower in row-major order. A wider
+plateau can give more than one (a U shape gives two, two columns apart).
+
+Maxima are totally ordered: M1 ranks above M2 when E1 > E2, or E1 = E2 and
+M1 has the lower row, or the same row and the lower column.
+
+Veto and merge
+~~~~~~~~~~~~~~
+
+The merge window of a maximum at (r, c) holds the positions (r +- 2, c - 1),
+(r +- 2, c) and (r +- 2, c + 1). Closer maxima cannot exist.
+
+Maxima are resolved from the highest rank down. A maximum survives when no
+surviving maximum of higher rank lies in its window. Otherwise it is
+suppressed, and its owner is the highest-ranked surviving maximum in its
+window. Only survivors suppress, so a maximum suppressed by a suppressed
+maximum is not lost.
+
+A seed is a surviving maximum in the core with E greater than the seed
+threshold of the crossing's bank. Each seed merges every suppressed maximum
+that it owns: it adds that maximum's tower ET (one tower) to its cluster and
+sets its merged flag. A suppressed core maximum above the seed threshold whose
+owner is not a seed is counted as unmerged. Merging is a partition, so no
+tower is counted twice.
+
+A maximum two rows outside the core (row 2 or 13 in the full build) may have
+its owner on row 0 or 15, where no maximum is evaluated, so two neighboring
+regions can both merge it. This is a limit of the four-tower halo. The reduced
+build clips the window at its grid edge in the same way.
+
+Clusters
+~~~~~~~~
+
+The core of a seed is the seed tower plus the greatest of its four edge
+neighbors, taken in the order (r - 1, c), (r + 1, c), (r, c - 1), (r, c + 1);
+on equal ET the first in that order wins. The shape is two bits: bit 1 is the
+merged flag, bit 0 is 1 when the neighbor is in the same row (eta
+orientation) and 0 when it is in the same column.
+
+The raw cluster ET is the seed ET plus the neighbor ET plus the ET of every
+merged maximum. It fits 12 bits without saturation.
+
+Isolation sum
+~~~~~~~~~~~~~
+
+The window of a seed is rows r - 4 to r + 4 and columns c - 2 to c + 2 (rows
+r - 1 to r + 1, columns c - 1 to c + 1 in the reduced build). Let W be the
+exact sum of E over the window. The isolation sum is 8191 if W > 8191, and
+W minus the two core towers otherwise. It is 13 bits. Merged maxima stay in
+the sum.
+
+Quality flags: the core flag is set when the seed or its neighbor is invalid,
+and the window flag when any tower of the window (core included) is invalid.
+
+Row pre-sort
+~~~~~~~~~~~~
+
+Core rows are processed one at a time. Of the seeds of one row, the 4 with
+the greatest seed-tower ET (2 in the reduced build) are kept, ties to the
+lower column. The rest add to the pre-sort overflow count of the crossing.
+
+Compressed ET
+~~~~~~~~~~~~~
+
+Compressed ET (4 bits) of a 12-bit value x is the number of entries of this
+table that are at most x:
+
+    8, 16, 24, 30, 36, 44, 52, 64, 80, 100, 130, 180, 260, 360, 520
+
+It serves both the raw cluster ET (calibration) and the calibrated ET
+(isolation).
+
+Calibration
+~~~~~~~~~~~
+
+The calibration LUT word at address {|ieta| bin, compressed raw ET, shape}
+(bin in the high bits, shape in the low bits) holds a 10-bit factor f with 8
+fraction bits. The calibrated ET is min((raw ET x f) >> 8, 4095). A factor of
+0 gives a valid candidate with ET 0.
+
+Sort
+~~~~
+
+All kept seeds of the crossing (up to 32) are ordered by calibrated ET,
+greater first, then by the lower phi index, then by the lower eta index. This
+order has no ties. The first 12 (4 in the reduced build) are sent, the rest
+add to the sort overflow count. Seed conservation holds in every crossing:
+seeds = sent + pre-sort overflow + sort overflow.
+
+Isolation decision
+~~~~~~~~~~~~~~~~~~
+
+The isolation LUT word at address {|ieta| bin, compressed calibrated ET,
+compressed nTT} (bin in the high bits) holds a tight threshold in [17:9] and a
+loose threshold in [8:0]. A candidate is tight when its isolation sum is at
+most the tight threshold, and loose when it is at most the loose threshold.
+Both bits are 0 when the lookup was uncorrectable or the crossing was released
+before the LUT init pass had finished, whatever the sum.
+
+Output frames
+-------------
+
+After lock, each output link sends one frame per crossing, ten words on ten
+consecutive cycles with ``valid`` high and ``sof`` on word 0, so ``valid``
+stays high from the first frame on while the block is locked. Word 0 of
+crossing n leaves at cycle R(n) + 46.
+
+Latency is counted from the last word of the crossing on the latest link to
+word 0 of its output frame, with L set so that this link sits at the near
+edge of the deskew window (A = 3). That word is on the pins at R(n) + 6, so
+the latency is 40 cycles in every run, error runs included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header
+   * - 1
+     - tower-valid mask bits [31:0]
+   * - 2 to 7
+     - candidates of rank 6j + (w - 2) on link j (rank (NumOut/2) j + (w - 2)
+       in the reduced build, other words zero)
+   * - 8
+     - summary
+   * - 9
+     - CRC-32 of words 0 to 8, same code as the input
+
+Header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11:0]
+     - BX number of the crossing
+   * - [12]
+     - BC0 (BX number 0)
+   * - [13]
+     - output link index
+   * - [17:14]
+     - tower-valid mask bits [35:32] (zero in the reduced build)
+   * - [18]
+     - pre-sort or sort overflow in this crossing
+   * - [19]
+     - configuration bank of the crossing
+   * - [20]
+     - LUT ready: the init pass had finished when the crossing was released
+   * - [21]
+     - at least one link invalid in this crossing
+   * - [31:22]
+     - zero
+
+Bit k of the tower-valid mask is set when link k's towers were valid.
+
+Candidate word, all zero for an empty slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31]
+     - valid
+   * - [30:19]
+     - calibrated ET
+   * - [18:14]
+     - core eta index
+   * - [13:11]
+     - core phi index
+   * - [10]
+     - tight isolation
+   * - [9]
+     - loose isolation
+   * - [8]
+     - quality: a LUT lookup for this candidate was uncorrectable or made
+       before init finished
+   * - [7]
+     - quality: merged secondary
+   * - [6]
+     - quality: invalid tower in the isolation window
+   * - [5]
+     - quality: invalid tower in the core
+   * - [4:0]
+     - zero
+
+Summary word on link 0: seed count [6:0] (saturating), pre-sort overflow
+[13:7], sort overflow [18:14], nTT [26:19], compressed nTT [29:27], zero
+[31:30].
+
+Summary word on link 1: calibration SEC [0] and DED [1], isolation SEC [2]
+and DED [3], pile-up SEC [4] and DED [5] (each set when a lookup of this
+crossing saw that event), configuration bank [6], invalid-link count [12:7],
+unmerged count [19:13], zero [31:20].
+
+Protected LUTs
+--------------
+
+The calibration LUT (1,024 x 10 bits), the isolation LUT (2,048 x 18 bits)
+and, where built, the pile-up LUT (8 x 18 x 8 bits) each have two banks. One
+is active and one is the shadow that software writes. Every entry is protected
+by SECDED (Hamming code plus overall parity).
+
+- Lookups correct a single-bit error and count it. An uncorrectable
+  (double-bit) error returns the default (factor 256, thresholds 0, pile-up
+  0), sets the candidate's LUT quality bit, counts, captures the LUT, bank,
+  replica and address in LUT_ERR_CAPTURE if it is empty, and sets the LUT
+  sticky error. Each read port has its own copy (replica) of each bank.
+- Init. After reset a hardware pass writes the default to every address of
+  every replica of both banks and then sets LUT_STATUS.INIT_DONE. Crossings
+  released before then use the defaults, with the LUT quality bit set. Window
+  accesses wait until the pass is done.
+- Scrub. In the two spare cycles of each crossing, the scrubber reads one
+  address of every replica of the active bank and writes back the corrected
+  word when it finds a single-bit error. The shadow bank is scrubbed in free
+  cycles, also while a commit is pending, and pauses only around the swap. A
+  read and its write-back are one atomic pair, and window accesses to that
+  replica wait until it completes, so a write-back never undoes a register
+  write. One pass covers every address, so a single-bit upset is corrected
+  and rewritten within one pass (1,024 or 2,048 crossings). An uncorrectable
+  word is reported and never written back.
+- Commit. Software writes the shadow bank through the windows, then writes
+  an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
+  NTT_THR and LINK_MASK) swaps banks at the release of the first BX 0 whose
+  orbit number is that number or later (modulo 2^32, within half the range).
+  The swap is a bit of the crossing tag, so every lookup and threshold of one
+  crossing uses one bank. The commit stays pending for 64 cycles after the
+  swapping release, until every crossing of the retiring bank has made its
+  last configuration read. After that the shadow bank holds the retired
+  contents.
+
+Register map
+------------
+
+The slave decodes address bits [17:0] and ignores the rest. Every register is
+32 bits. Reserved bits read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00000
+     - ID
+     - RO
+     - 0x44544155
+     - ASCII "DTAU"
+   * - 0x00004
+     - CAPS
+     - RO
+     - build
+     - [0] spy built, [1] pile-up built, [13:8] links, [20:16] grid rows,
+       [29:24] grid columns
+   * - 0x00008
+     - CTRL
+     - RW
+     - 0
+     - [0] RELOCK, write 1 to relock, reads 0
+   * - 0x0000C
+     - STATUS
+     - RO
+     - 0
+     - [0] locked, [1] release timeline running
+   * - 0x00010
+     - ORBIT_LEN
+     - RW
+     - 3564
+     - [11:0] crossings per orbit, 16 to 4095, used from the next lock
+   * - 0x00014
+     - RELEASE_LAT
+     - RW
+     - 64
+     - [9:0] L in cycles, used from the next lock
+   * - 0x00018
+     - SEED_THR
+     - RW, shadowed
+     - 0
+     - [8:0] seed threshold
+   * - 0x0001C
+     - NTT_THR
+     - RW, shadowed
+     - 0
+     - [8:0] nTT threshold
+   * - 0x00020
+     - LINK_MASK0
+     - RW, shadowed
+     - 0
+     - [31:0] mask of links 31 to 0
+   * - 0x00024
+     - LINK_MASK1
+     - RW, shadowed
+     - 0
+     - [3:0] mask of links 35 to 32
+   * - 0x00028
+     - ORBIT_COUNT
+     - RO
+     - 0
+     - local orbit counter
+   * - 0x00030
+     - ERR_STICKY
+     - W1C
+     - 0
+     - see below
+   * - 0x00034
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per sticky bit
+   * - 0x00038
+     - LUT_STATUS
+     - RO
+     - 0
+     - [0] init done, [1] commit pending, [2] active bank
+   * - 0x0003C
+     - LUT_COMMIT
+     - RW
+     - 0
+     - orbit number of the swap, reads the last accepted value
+   * - 0x00040
+     - LUT_ERR_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] corrected errors, [31:16] uncorrectable errors, saturating
+   * - 0x00044
+     - LUT_ERR_CAPTURE
+     - RO, write clears
+     - 0
+     - [31] valid, [30:29] LUT (0 calibration, 1 isolation, 2 pile-up), [28]
+       bank, [27:26] replica, [10:0] address
+   * - 0x00048
+     - DROP_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] pre-sort overflow, [31:16] sort overflow, saturating sums
+   * - 0x0004C
+     - SPY_CTRL
+     - RW
+     - 0
+     - [0] arm capture, [1] playback, [2] capture done (RO)
+   * - 0x00100 + 4k
+     - LINK_STATUS[k]
+     - RO, write clears
+     - 0
+     - [1:0] state (0 DOWN, 1 ALIGNING, 2 UP), [2] out of window, [11:4] CRC
+       errors, [19:12] BX mismatches, [27:20] framing errors, [31:28] ID
+       errors, all counts saturating
+   * - 0x01000 + 4a
+     - CAL_SHADOW[a]
+     - RW, shadowed
+     - 256 after init
+     - [9:0] calibration factor
+   * - 0x02000 + 4a
+     - ISO_SHADOW[a]
+     - RW, shadowed
+     - 0 after init
+     - [17:9] tight, [8:0] loose threshold
+   * - 0x04000 + 4(32b + i)
+     - PU_SHADOW[b][i]
+     - RW, shadowed
+     - 0 after init
+     - [7:0] pile-up value of nTT bin b and |ieta| bin i
+   * - 0x05000, 0x06000, 0x08000
+     - CAL_ACTIVE, ISO_ACTIVE, PU_ACTIVE
+     - RO
+     - 
+     - active-bank copies of the three windows above
+   * - 0x20000 + 4(512x + 8k + w)
+     - SPY[x][k][w]
+     - RW
+     - 
+     - payload word w + 1 of link k in crossing x (0 to 63); words 288 and
+       289 of each crossing hold its link validity [31:0] and [35:32]
+
+Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - 0
+     - misplaced or missing ``bc0_i``
+   * - 1
+     - CRC error on a counted frame of an unmasked link
+   * - 2
+     - framing error on a counted frame of an unmasked link
+   * - 3
+     - link ID error on a counted frame of an unmasked link
+   * - 4
+     - BX mismatch on a counted frame of an unmasked link
+   * - 5
+     - an unmasked link out of the deskew window at BX 0
+   * - 6
+     - an unmasked lane leaving UP for DOWN (not by relock)
+   * - 7
+     - uncorrectable LUT error
+   * - 8
+     - pre-sort or sort overflow in a crossing
+
+``irq_o`` is high while any sticky bit is set together with its enable.
+
+Access rules
+~~~~~~~~~~~~
+
+- Handshakes. The slave has one write and one read in flight. It takes AW
+  and W together, in one cycle, and answers on B. It takes AR and answers on
+  R. A new write is taken only after the previous B handshake, and a new read
+  only after the previous R handshake. B and R wait for ready for as long as
+  the master holds it low.
+- Responses. SLVERR is returned, and nothing changes, for: an unmapped
+  address, a write to a read-only register (RO, except the write-clears
+  registers), a write with WSTRB other than 0xF, a value of ORBIT_LEN outside
+  16 to 4095, a window or register of an option that is not built, a write to
+  a shadowed register or window while a commit is pending, a write to
+  LUT_COMMIT while a commit is pending, a spy window access while capture is
+  armed or running or playback is active, and a window read that meets an
+  uncorrectable word (the data is then 0). A link beyond NumLinks and a LUT
+  address beyond the build's LUT size are unmapped.
+- Waits. Window accesses may hold their response for a bounded number of
+  cycles while the RAM port is busy (at most 64 cycles once init is done).
+- Timing. A write takes effect on the clock edge that ends its AW/W
+  handshake. A read returns the value held in the cycle of its AR handshake.
+  So a read and a write taken in the same cycle on one register return the
+  old value.
+- Shadowed registers. A write goes to the shadow bank and a read returns the
+  shadow bank. Crossings use the bank named by their tag.
+- Sticky bits. A write of 1 clears a bit. A hardware set in the same cycle
+  wins, so the bit stays set.
+- Counters. A write clears. An increment in the same cycle wins over the
+  clear, so the counter reads 1.
+- LUT windows. A window write updates every replica of the shadow bank. A
+  window read returns the corrected word of replica 0. Scrub pairs and window
+  accesses to one replica never overlap. A shadow write made while a commit is
+  pending is refused, so it can never be split by the swap.
+- Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
+  for ``bc0_i``.
+- Spy. Window accesses are refused while the spy RAM is busy, so no access
+  waits for a capture or a playback to end.
+
+Spy and playback
+----------------
+
+In the full build a RAM of 64 crossings sits between the release and the
+grid. Writing SPY_CTRL.ARM starts a capture at the next crossing released: the
+payload and link validity of 64 consecutive crossings are stored, then
+CAPTURE_DONE is set and ARM clears. Writing SPY_CTRL.PLAYBACK replaces the
+released payload and validity of every crossing with RAM contents, crossing x
+of the RAM for released crossing number x mod 64 counted from the write, until
+PLAYBACK is written 0. Link states and counters keep following the real links.

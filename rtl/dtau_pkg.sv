@@ -1,0 +1,447 @@
+// Shared configuration, types and constants of the tau trigger processor.
+package dtau_pkg;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION STRUCT
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    int unsigned NumLinks;     // input links
+    int unsigned GridRows;     // phi rows, halo included
+    int unsigned GridCols;     // eta columns, halo included
+    int unsigned HaloRows;
+    int unsigned HaloCols;
+    int unsigned EtBits;       // tower ET width
+    int unsigned IsoHalfRows;  // isolation window is 2*IsoHalfRows+1 rows
+    int unsigned IsoHalfCols;  // and 2*IsoHalfCols+1 columns
+    int unsigned MergeRows;    // phi reach of the merge window
+    int unsigned RowKeep;      // seeds kept per row by the pre-sort
+    int unsigned NumOut;       // candidates sent, split over two links
+    int unsigned IetaBinBits;  // |ieta| bin width in LUT addresses
+    int unsigned NttShift;     // compressed nTT = min(nTT >> NttShift, 7)
+    bit          HasSpy;
+    bit          HasPileup;
+  } dtau_cfg_t;
+
+  localparam dtau_cfg_t CfgFull = '{
+      NumLinks: 36,
+      GridRows: 16,
+      GridCols: 36,
+      HaloRows: 4,
+      HaloCols: 4,
+      EtBits: 9,
+      IsoHalfRows: 4,
+      IsoHalfCols: 2,
+      MergeRows: 2,
+      RowKeep: 4,
+      NumOut: 12,
+      IetaBinBits: 4,
+      NttShift: 5,
+      HasSpy: 1'b1,
+      HasPileup: 1'b1
+  };
+
+  localparam dtau_cfg_t CfgMin = '{
+      NumLinks: 36,
+      GridRows: 16,
+      GridCols: 36,
+      HaloRows: 4,
+      HaloCols: 4,
+      EtBits: 9,
+      IsoHalfRows: 4,
+      IsoHalfCols: 2,
+      MergeRows: 2,
+      RowKeep: 4,
+      NumOut: 12,
+      IetaBinBits: 4,
+      NttShift: 5,
+      HasSpy: 1'b0,
+      HasPileup: 1'b0
+  };
+
+  localparam dtau_cfg_t CfgReduced = '{
+      NumLinks: 4,
+      GridRows: 6,
+      GridCols: 8,
+      HaloRows: 1,
+      HaloCols: 1,
+      EtBits: 4,
+      IsoHalfRows: 1,
+      IsoHalfCols: 1,
+      MergeRows: 2,
+      RowKeep: 2,
+      NumOut: 4,
+      IetaBinBits: 2,
+      NttShift: 2,
+      HasSpy: 1'b1,
+      HasPileup: 1'b1
+  };
+
+  // Build selection for tools that cannot pass a struct parameter
+`ifdef DTAU_BUILD_MIN
+  localparam dtau_cfg_t CfgBuild = CfgMin;
+`elsif DTAU_BUILD_REDUCED
+  localparam dtau_cfg_t CfgBuild = CfgReduced;
+`else
+  localparam dtau_cfg_t CfgBuild = CfgFull;
+`endif
+
+  // ---------------------------------------------------------------------------
+  // FIXED CONSTANTS
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MaxLinks = 36;  // register and frame field width
+  localparam int unsigned LinkIdBits = 6;
+  localparam int unsigned WordBits = 32;
+  localparam int unsigned CyclesPerBx = 10;
+  localparam int unsigned FrameWords = 10;
+  localparam int unsigned PayloadWords = 8;
+  localparam int unsigned TowerSlots = 16;  // tower slots in one input frame
+  localparam int unsigned TowerBits = 16;
+  localparam int unsigned BxBits = 12;
+  localparam int unsigned OrbitBits = 32;
+  localparam int unsigned OrbitLenBits = 12;
+  localparam int unsigned ReleaseLatBits = 10;
+  localparam int unsigned OrbitLenMin = 16;
+  localparam int unsigned OrbitLenReset = 3564;
+  localparam int unsigned ReleaseLatReset = 64;
+  localparam int unsigned ThrBits = 9;
+
+  // Elastic buffer and deskew window, ages in cycles from the BC0 header on
+  // the pins to the release of BX 0
+  localparam int unsigned ElasticDepth = 32;
+  localparam int unsigned ElasticAddrBits = 5;
+  localparam int unsigned AnchorAgeMin = 3;
+  localparam int unsigned AnchorAgeMax = 34;
+
+  // Link state machine
+  localparam int unsigned AlignGoodFrames = 9;  // BC0 frame plus eight
+  localparam int unsigned DownBadFrames = 4;
+  localparam int unsigned LinkCountBits = 8;
+
+  // Schedule, in cycles after the release of a crossing's header (phase 0)
+  localparam int unsigned GridPresent = 16;  // grid output shows the crossing
+  localparam int unsigned RowOut = 28;  // row pipeline gives core row 0
+  localparam int unsigned OutputOffset = 46;  // word 0 on link_tx_o
+  localparam int unsigned OutputLatency = 40;  // last input word to word 0
+  localparam int unsigned CommitHold = 64;  // swap to commit-done
+
+  // Algorithm widths
+  localparam int unsigned RawEtBits = 12;
+  localparam int unsigned CalEtBits = 12;
+  localparam int unsigned IsoBits = 13;
+  localparam int unsigned IsoMax = (1 << IsoBits) - 1;
+  localparam int unsigned CompEtBits = 4;
+  localparam int unsigned CompNttBits = 3;
+  localparam int unsigned ShapeBits = 2;
+  localparam int unsigned CalFactorBits = 10;
+  localparam int unsigned CalFracBits = 8;
+  localparam int unsigned CalDefault = 256;  // factor 1.0
+  localparam int unsigned IsoThrBits = 9;
+  localparam int unsigned PileupBits = 8;
+  localparam int unsigned EtaIdxBits = 5;
+  localparam int unsigned PhiIdxBits = 3;
+  localparam int unsigned SeedCountBits = 7;
+  localparam int unsigned NttBits = 8;
+
+  // Compressed ET: the number of thresholds at or below the value
+  localparam int unsigned CompEtSteps = 15;
+  localparam logic [CompEtSteps-1:0][RawEtBits-1:0] CompEtTable = {
+    12'd520,
+    12'd360,
+    12'd260,
+    12'd180,
+    12'd130,
+    12'd100,
+    12'd80,
+    12'd64,
+    12'd52,
+    12'd44,
+    12'd36,
+    12'd30,
+    12'd24,
+    12'd16,
+    12'd8
+  };
+
+  // LUT sizes of the full build
+  localparam int unsigned CalLutWords = 1024;
+  localparam int unsigned IsoLutWords = 2048;
+  localparam int unsigned PileupBins = 8;
+  localparam int unsigned PileupIetaMax = 18;
+
+  // ---------------------------------------------------------------------------
+  // DERIVED SIZES
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned core_rows(dtau_cfg_t cfg);
+    return cfg.GridRows - 2 * cfg.HaloRows;
+  endfunction
+
+  function automatic int unsigned core_cols(dtau_cfg_t cfg);
+    return cfg.GridCols - 2 * cfg.HaloCols;
+  endfunction
+
+  function automatic int unsigned towers_per_link(dtau_cfg_t cfg);
+    return (cfg.GridRows * cfg.GridCols) / cfg.NumLinks;
+  endfunction
+
+  function automatic int unsigned num_cand(dtau_cfg_t cfg);
+    return core_rows(cfg) * cfg.RowKeep;
+  endfunction
+
+  function automatic int unsigned cal_addr_bits(dtau_cfg_t cfg);
+    return cfg.IetaBinBits + CompEtBits + ShapeBits;
+  endfunction
+
+  function automatic int unsigned iso_addr_bits(dtau_cfg_t cfg);
+    return cfg.IetaBinBits + CompEtBits + CompNttBits;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LINK AND FRAME TYPES
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [WordBits-1:0] data;
+    logic                valid;
+    logic                sof;
+  } dtau_link_t;
+
+  typedef enum logic [1:0] {
+    LinkDown     = 2'd0,
+    LinkAligning = 2'd1,
+    LinkUp       = 2'd2
+  } dtau_link_state_e;
+
+  // Receiver class written beside the trailer word
+  typedef enum logic [1:0] {
+    RxGood    = 2'd0,
+    RxFraming = 2'd1,
+    RxCrc     = 2'd2,
+    RxId      = 2'd3
+  } dtau_rx_class_e;
+
+  // Released frame class, in priority order
+  typedef enum logic [2:0] {
+    FrameGood    = 3'd0,
+    FrameFraming = 3'd1,
+    FrameCrc     = 3'd2,
+    FrameId      = 3'd3,
+    FrameBx      = 3'd4
+  } dtau_frame_class_e;
+
+  // Header field positions, input and output frames
+  localparam int unsigned HdrBxLsb = 0;
+  localparam int unsigned HdrBc0Bit = 12;
+  localparam int unsigned HdrIdLsb = 13;
+  localparam int unsigned OutHdrLinkBit = 13;
+  localparam int unsigned OutHdrMaskLsb = 14;
+  localparam int unsigned OutHdrOverflowBit = 18;
+  localparam int unsigned OutHdrBankBit = 19;
+  localparam int unsigned OutHdrInitBit = 20;
+  localparam int unsigned OutHdrInvalidBit = 21;
+
+  // ---------------------------------------------------------------------------
+  // CROSSING TAG AND RELEASE TIMELINE
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [BxBits-1:0]    bx;
+    logic                 bc0;
+    logic [OrbitBits-1:0] orbit;
+    logic                 bank;
+    logic                 lut_ready;  // LUT init done at release
+  } dtau_tag_t;
+
+  typedef struct packed {
+    logic      active;  // release timeline running
+    logic      start;   // phase 0: headers leave the elastic buffers
+    logic [3:0] phase;  // 0 to 9
+    dtau_tag_t tag;     // crossing being released
+  } dtau_rel_t;
+
+  // ---------------------------------------------------------------------------
+  // CANDIDATES
+  // ---------------------------------------------------------------------------
+
+  // Row pipeline to calibration, one per pre-sort slot
+  typedef struct packed {
+    logic                   valid;
+    logic [RawEtBits-1:0]   raw_et;
+    logic [8:0]             seed_et;
+    logic [EtaIdxBits-1:0]  eta;
+    logic [PhiIdxBits-1:0]  phi;
+    logic [3:0]             ieta_bin;
+    logic [ShapeBits-1:0]   shape;
+    logic [IsoBits-1:0]     iso;
+    logic                   q_core;
+    logic                   q_window;
+  } dtau_cluster_t;
+
+  // Per-crossing summary that travels beside the candidates
+  typedef struct packed {
+    dtau_tag_t                tag;
+    logic [NttBits-1:0]       ntt;
+    logic [CompNttBits-1:0]   ntt_comp;
+    logic [SeedCountBits-1:0] seeds;
+    logic [SeedCountBits-1:0] presort_overflow;
+    logic [SeedCountBits-1:0] unmerged;
+    logic [MaxLinks-1:0]      link_valid;
+  } dtau_xing_t;
+
+  // Output candidate word fields
+  localparam int unsigned CandValidBit = 31;
+  localparam int unsigned CandEtLsb = 19;
+  localparam int unsigned CandEtaLsb = 14;
+  localparam int unsigned CandPhiLsb = 11;
+  localparam int unsigned CandTightBit = 10;
+  localparam int unsigned CandLooseBit = 9;
+  localparam int unsigned CandQLutBit = 8;
+  localparam int unsigned CandQMergedBit = 7;
+  localparam int unsigned CandQWindowBit = 6;
+  localparam int unsigned CandQCoreBit = 5;
+
+  // ---------------------------------------------------------------------------
+  // STATUS TO THE REGISTER BLOCK
+  // ---------------------------------------------------------------------------
+
+  // Event bits are one-cycle pulses, one per counted frame or check
+  typedef struct packed {
+    dtau_link_state_e state;
+    logic             out_of_window;  // result of the last BX 0 check
+    logic             masked;         // mask bit of the crossing the events belong to
+    logic             ev_crc;
+    logic             ev_framing;
+    logic             ev_id;
+    logic             ev_bx;
+    logic             ev_window;      // out of window at a BX 0 check
+    logic             ev_down;        // left UP for DOWN, not by relock
+  } dtau_lane_status_t;
+
+  typedef struct packed {
+    logic        locked;
+    logic        running;        // release timeline running
+    logic        ev_bc0_error;   // misplaced or missing bc0_i
+    logic [OrbitBits-1:0] orbit;  // local orbit counter
+    logic        commit_pending;
+    logic        active_bank;
+  } dtau_timing_status_t;
+
+  typedef struct packed {
+    logic        init_done;
+    logic        ev_sec;         // corrected error, one pulse per event
+    logic        ev_ded;         // uncorrectable error, one pulse per event
+    logic        cap_valid;      // capture data of this ev_ded
+    logic [1:0]  cap_lut;
+    logic        cap_bank;
+    logic [1:0]  cap_replica;
+    logic [10:0] cap_addr;
+  } dtau_lut_status_t;
+
+  // Dropped candidates of one crossing
+  typedef struct packed {
+    logic                     valid;
+    logic [SeedCountBits-1:0] presort;
+    logic [4:0]               sort;
+  } dtau_drop_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI4-LITE
+  // ---------------------------------------------------------------------------
+
+  localparam logic [1:0] AxiOkay = 2'b00;
+  localparam logic [1:0] AxiSlvErr = 2'b10;
+
+  typedef struct packed {
+    logic [31:0] awaddr;
+    logic [2:0]  awprot;
+    logic        awvalid;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+    logic        wvalid;
+    logic        bready;
+    logic [31:0] araddr;
+    logic [2:0]  arprot;
+    logic        arvalid;
+    logic        rready;
+  } dtau_axil_req_t;
+
+  typedef struct packed {
+    logic        awready;
+    logic        wready;
+    logic [1:0]  bresp;
+    logic        bvalid;
+    logic        arready;
+    logic [31:0] rdata;
+    logic [1:0]  rresp;
+    logic        rvalid;
+  } dtau_axil_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER WINDOW ACCESS (register block to LUT and spy units)
+  // ---------------------------------------------------------------------------
+
+  // The request is held until done; done carries read data and the error bit.
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    logic        active;  // read the active bank instead of the shadow bank
+    logic [15:0] addr;    // word address inside the window
+    logic [31:0] wdata;
+  } dtau_win_req_t;
+
+  typedef struct packed {
+    logic        done;
+    logic        error;
+    logic [31:0] rdata;
+  } dtau_win_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER MAP (byte addresses)
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned AddrBits = 18;
+  localparam logic [AddrBits-1:0] RegId = 18'h00000;
+  localparam logic [AddrBits-1:0] RegCaps = 18'h00004;
+  localparam logic [AddrBits-1:0] RegCtrl = 18'h00008;
+  localparam logic [AddrBits-1:0] RegStatus = 18'h0000C;
+  localparam logic [AddrBits-1:0] RegOrbitLen = 18'h00010;
+  localparam logic [AddrBits-1:0] RegReleaseLat = 18'h00014;
+  localparam logic [AddrBits-1:0] RegSeedThr = 18'h00018;
+  localparam logic [AddrBits-1:0] RegNttThr = 18'h0001C;
+  localparam logic [AddrBits-1:0] RegLinkMask0 = 18'h00020;
+  localparam logic [AddrBits-1:0] RegLinkMask1 = 18'h00024;
+  localparam logic [AddrBits-1:0] RegOrbitCount = 18'h00028;
+  localparam logic [AddrBits-1:0] RegErrSticky = 18'h00030;
+  localparam logic [AddrBits-1:0] RegIrqEnable = 18'h00034;
+  localparam logic [AddrBits-1:0] RegLutStatus = 18'h00038;
+  localparam logic [AddrBits-1:0] RegLutCommit = 18'h0003C;
+  localparam logic [AddrBits-1:0] RegLutErrCount = 18'h00040;
+  localparam logic [AddrBits-1:0] RegLutErrCapture = 18'h00044;
+  localparam logic [AddrBits-1:0] RegDropCount = 18'h00048;
+  localparam logic [AddrBits-1:0] RegSpyCtrl = 18'h0004C;
+  localparam logic [AddrBits-1:0] RegLinkStatus = 18'h00100;  // + 4 * link
+  localparam logic [AddrBits-1:0] WinCalShadow = 18'h01000;
+  localparam logic [AddrBits-1:0] WinIsoShadow = 18'h02000;
+  localparam logic [AddrBits-1:0] WinPileupShadow = 18'h04000;
+  localparam logic [AddrBits-1:0] WinCalActive = 18'h05000;
+  localparam logic [AddrBits-1:0] WinIsoActive = 18'h06000;
+  localparam logic [AddrBits-1:0] WinPileupActive = 18'h08000;
+  localparam logic [AddrBits-1:0] WinSpy = 18'h20000;
+
+  localparam logic [31:0] IdValue = 32'h4454_4155;  // "DTAU"
+
+  // Sticky error bits
+  localparam int unsigned ErrBc0 = 0;
+  localparam int unsigned ErrCrc = 1;
+  localparam int unsigned ErrFraming = 2;
+  localparam int unsigned ErrLinkId = 3;
+  localparam int unsigned ErrBx = 4;
+  localparam int unsigned ErrWindow = 5;
+  localparam int unsigned ErrLinkDown = 6;
+  localparam int unsigned ErrLutDed = 7;
+  localparam int unsigned ErrOverflow = 8;
+  localparam int unsigned ErrBits = 9;
+
+endpackage
