@@ -1,0 +1,99 @@
+Microarchitecture
+=================
+
+The block is a straight pipeline on one clock. Every unit works on a fixed
+schedule keyed to the release of a crossing, so nothing in the datapath
+stalls. Only the AXI4-Lite slave has backpressure.
+
+.. code-block:: text
+
+   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_grid -> dtau_row_pipe
+                    (rx, CRC, elastic      (double     (maxima, clusters,
+                     buffer, link FSM)      buffer)     isolation, pre-sort)
+     -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
+                        -> dtau_out_framer -> link_tx_o[2]
+   dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
+   dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
+
+Schedule
+--------
+
+Cycle numbers are counted from R, the cycle in which the headers of a
+crossing leave the elastic buffers (``rel_i.start``). The constants live in
+``dtau_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - R - 3
+     - earliest header arrival on the pins (window edge, A = 3)
+   * - R to R + 9
+     - the ten entries are read from every elastic buffer
+   * - R + 16 (GridPresent)
+     - the grid shows the crossing, gated, with nTT and the valid mask
+   * - R + 28 + i (RowOut)
+     - the row pipeline gives core row i, up to four clusters
+   * - R + 46 (OutputOffset)
+     - word 0 of both output frames
+
+The grid output shows one crossing for ten cycles from R + 16. Rows 2k and
+2k + 1 stay correct until R + 22 + k at least, after which the next crossing
+of the same parity starts to overwrite them. The row pipeline reads inside
+that window, and an assertion in the grid checks it.
+
+Unit boundaries
+---------------
+
+Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
+
+``dtau_timing``
+  Inputs ``bc0_i``, the orbit length and release latency, a relock pulse, a
+  commit request (valid and orbit), and the LUT init-done flag. Outputs
+  ``rel_o`` (``dtau_rel_t``, one cycle per release cycle, with ``start`` at
+  phase 0 and the tag of the crossing), ``drop_lanes_o`` (one cycle, every
+  lane to DOWN) and ``status_o`` (``dtau_timing_status_t``). The commit logic
+  lives here because the bank is a bit of the tag.
+
+``dtau_link_lane``
+  One lane: ``dtau_link_rx``, ``dtau_crc32``, ``dtau_deskew`` and
+  ``dtau_link_fsm``. Parameter ``LaneIndex``. Inputs the link, ``rel_i``,
+  ``drop_i`` and ``mask_i[1:0]`` (its mask bit in bank 0 and bank 1).
+  Outputs the released payload word (``word_o``, ``word_valid_o``,
+  ``word_index_o``), the tower validity of the crossing
+  (``col_valid_o`` with ``col_valid_strobe_o``) and ``status_o``
+  (``dtau_lane_status_t``).
+
+``dtau_grid``
+  Inputs ``rel_i``, the lanes' words and validity, and ``ntt_thr_i[2]``.
+  Outputs ``et_o[GridRows][GridCols]`` and ``valid_o[GridRows][GridCols]``,
+  gated, and ``xing_valid_o`` with ``xing_o`` (``dtau_xing_t``: tag, nTT,
+  compressed nTT and link-valid mask) at R + 16.
+
+``dtau_row_pipe``
+  Inputs the grid outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
+  ``row_index_o``, ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted) and
+  ``xing_o``, which is valid in every row cycle and has its seed, pre-sort
+  overflow and unmerged counts final in the last row cycle.
+
+``dtau_cand_path``
+  Calibration, sort, isolation decision, output framer and their LUTs.
+  Inputs the row pipeline outputs and the calibration and isolation window
+  requests (``dtau_win_req_t``). Outputs ``link_tx_o[2]``, the window
+  responses, ``lut_status_o`` (``dtau_lut_status_t``) and ``drop_o``
+  (``dtau_drop_t``).
+
+``dtau_csr``
+  The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
+  parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It holds
+  every register, both banks of the shadowed registers, the per-link counters
+  and the sticky errors, and drives ``irq_o``.
+
+RAMs and wrappers
+-----------------
+
+``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
+simulation and maps arrays over 4,096 bits to the PDK's RAM macros.
+``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
+clock edge.
