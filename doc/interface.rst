@@ -197,9 +197,9 @@ The timing unit runs a flywheel on ``bc0_i``.
   next lock. The local orbit counter restarts at 0.
 - Counting. The phase counts 0 to 9 and then advances the BX number. BX wraps
   from OL - 1 to 0, and the orbit counter increments at the wrap.
-- Checking. From the second orbit on, ``bc0_i`` is expected exactly in each
-  cycle of BX 0, phase 0. A ``bc0_i`` in any other cycle (misplaced), or a
-  BX 0 phase 0 without it (missing), sets the BC0 sticky error. It is
+- Checking. ``bc0_i`` is expected exactly in each cycle of BX 0, phase 0. A
+  ``bc0_i`` in any other cycle after the lock (misplaced), or a BX 0 phase 0
+  without it from the second orbit on (missing), sets the BC0 sticky error. It is
   otherwise ignored, so the schedule never moves.
 - Relock. Writing 1 to CTRL.RELOCK drops the lock. If the release timeline
   is running, this happens at its next crossing boundary: the crossing being
@@ -316,7 +316,10 @@ towers are valid no later than crossing g + OL + 8 (72 crossings with a
 Relock and reset put every lane DOWN with its counts at zero.
 
 Counters and errors of a lane count released frames by class while the lane is
-ALIGNING or UP at step 3. Frames released to a DOWN lane are not counted.
+ALIGNING or UP at step 3. Frames released to a DOWN lane are not counted. The
+window check runs at every BX 0 in every state. Any word with ``valid``,
+``sof`` and data bit 12 high is an anchor, even if its frame later fails the
+CRC.
 
 Tower validity and the grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -362,7 +365,7 @@ A tower (r, c) is a maximum when 1 <= r <= GridRows - 2,
   and dc = +1.
 
 No two 8-adjacent towers are both maxima, so a plateau that fits in 2 x 2
-gives exactly one maximum, at its last tower in row-major order. A wider
+gives exactly one maximum, at its first tower in row-major order. A wider
 plateau can give more than one (a U shape gives two, two columns apart).
 
 Maxima are totally ordered: M1 ranks above M2 when E1 > E2, or E1 = E2 and
@@ -413,8 +416,9 @@ exact sum of E over the window. The isolation sum is 8191 if W > 8191, and
 W minus the two core towers otherwise. It is 13 bits. Merged maxima stay in
 the sum.
 
-Quality flags: the core flag is set when the seed or its neighbor is invalid,
-and the window flag when any tower of the window (core included) is invalid.
+Quality flags: the core flag is set when the seed or any of its four edge
+neighbors is invalid, and the window flag when any tower of the window (core
+included) is invalid.
 
 Row pre-sort
 ~~~~~~~~~~~~
@@ -573,7 +577,9 @@ by SECDED (Hamming code plus overall parity).
   replica and address in LUT_ERR_CAPTURE if it is empty, and sets the LUT
   sticky error. Each read port has its own copy (replica) of each bank.
 - Init. After reset a hardware pass writes the default to every address of
-  every replica of both banks and then sets LUT_STATUS.INIT_DONE. Crossings
+  every replica of both banks and then sets LUT_STATUS.INIT_DONE. The pass
+  ends between 2,048 and 4,200 cycles after reset, and a crossing released
+  less than 2,048 cycles after reset always uses the defaults. Crossings
   released before then use the defaults, with the LUT quality bit set. Window
   accesses wait until the pass is done.
 - Scrub. In the two spare cycles of each crossing, the scrubber reads one
@@ -634,7 +640,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - ORBIT_LEN
      - RW
      - 3564
-     - [11:0] crossings per orbit, 16 to 4095, used from the next lock
+     - [11:0] crossings per orbit, used from the next lock (a write of a
+       value outside 16 to 4095 is refused)
    * - 0x00014
      - RELEASE_LAT
      - RW
@@ -802,7 +809,10 @@ Access rules
   accesses to one replica never overlap. A shadow write made while a commit is
   pending is refused, so it can never be split by the swap.
 - Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
-  for ``bc0_i``.
+  for ``bc0_i``. While locked but before the first release it drops the lock
+  at once.
+- Link status. A write to LINK_STATUS[k] clears its counts. The state and
+  the out-of-window flag are not changed.
 - Spy. Window accesses are refused while the spy RAM is busy, so no access
   waits for a capture or a playback to end.
 

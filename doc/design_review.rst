@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had the
+requirements and the plan only. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan added the cases
+marked with a letter. The table keeps each case, the fix now in the design,
+and the test or run that covers it. "Planned" means the test is in the test
+plan but the part it covers is not yet in RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - An UP lane loses ``valid`` after word 3. A write pointer that stops
+       with ``valid`` lets the read pointer run on into words of an older
+       frame, which are released as a good frame of stale towers.
+     - high
+     - The write pointer advances every cycle. Entries carry valid, start
+       of frame and a trailer mark with the class, and a frame is good only
+       with a good trailer mark at its tenth entry.
+     - lane testbench (gap and stop mid-frame)
+   * - 2
+     - An ET bit flips (3 becomes 259) and the CRC fails. Validity applied
+       only at the trailer lets the seed finder read 259 and build a fake
+       candidate.
+     - high
+     - The grid read port gates ET with validity, so every reader sees an
+       invalid tower as 0.
+     - grid unit test, top case ``crc_large_tower``
+   * - 3
+     - A commit swaps banks and software writes the shadow at once, while
+       the last crossing of the old bank has not made its isolation lookup.
+     - high
+     - The commit stays pending until the last crossing of the retiring
+       bank has made its last configuration read. Shadow writes get SLVERR
+       until then.
+     - planned (second bank not yet in RTL)
+   * - 4
+     - A seed on core row 4 has a greater maximum on row 2, which is not
+       evaluated, so two regions both claim the deposit.
+     - high
+     - Maxima are evaluated wherever the 3 x 3 fits (rows 1 to 14, columns
+       1 to 34). The reduced build clips at its edge.
+     - seed finder unit test (maxima on rows 1 and 14)
+   * - 5
+     - A U-shaped equal-ET plateau gives two maxima two columns apart, so
+       "one seed per plateau" is false for wide plateaus.
+     - medium
+     - The property is restated as no two 8-adjacent maxima, so a plateau
+       within 2 x 2 gives one maximum. Wide plateaus are documented.
+     - seed finder unit test (2 x 2 at the core-halo edge, U shape), top
+       case ``plateau_edge``
+   * - 6
+     - Three maxima where one is merged twice, one is lost, or a chain
+       loses its first member.
+     - high
+     - Merging is a partition. Each suppressed maximum goes to exactly one
+       owner.
+     - planned (veto and merge not yet in RTL), model self-test
+   * - 7
+     - Priming the 9-row sums one row per cycle needs 16 row steps in a
+       10-cycle crossing.
+     - high
+     - The priming stage reads rows 0 to 9 in parallel with an adder tree.
+       The grid overwrite schedule is per row pair and checked by an
+       assertion.
+     - row pipeline test (back-to-back crossings), grid assertion
+   * - 8
+     - A scrub read of a shadow word, then a register write to it, then the
+       scrub write-back of the old word loses the register write.
+     - high
+     - A scrub read and its write-back form one atomic pair, and window
+       accesses to that replica wait.
+     - planned (scrub not yet in RTL)
+   * - 9
+     - Raw ET 40 with a small factor calibrates to 0, and the candidate word
+       becomes all zero like an empty slot.
+     - medium
+     - The candidate word has a valid bit.
+     - top case ``cal_factor_zero``
+   * - 10
+     - The recovery bound has no slack: with a 64-crossing orbit and the
+       last bad frame on BX 0, the first valid crossing is 72 crossings
+       later.
+     - note
+     - The specification counts it exactly, and the state update adds no
+       crossing.
+     - lane testbench, top case ``link_drop_restore``
+   * - A
+     - Spy-window access during playback, or with a capture armed before
+       lock, waits for an idle RAM that never comes, and hangs the bus.
+     - high
+     - Spy-window accesses get SLVERR at once while capture is armed or
+       running or playback is active.
+     - planned (spy not yet in RTL), rule in the specification
+   * - B
+     - Maxima of 200, 180 and 160 in one column on rows 4, 6 and 8. The 180
+       is merged into the 200, yet it still vetoes the 160, which is then in
+       no candidate.
+     - high
+     - Only surviving maxima suppress others, resolved from the highest
+       rank down. The 160 stays a seed.
+     - model self-test, planned in RTL
+   * - C
+     - An isolation word with a double-bit error returns thresholds of 0,
+       and a candidate with an isolation sum of 0 is then tight and loose.
+       The same happens before the LUT init pass has finished.
+     - medium
+     - Both isolation bits are forced to 0 when the lookup was
+       uncorrectable or made before init finished.
+     - top case ``lut_not_ready``
+   * - D
+     - A link slips by exactly ten cycles. Its frame of BX 20 is released in
+       the slot of BX 21 with good framing, CRC and ID, and enters the grid
+       as valid.
+     - high
+     - A BX mismatch is a bad frame in every state. It invalidates its own
+       crossing and takes the lane DOWN.
+     - lane testbench, top case ``bx_slip``
+   * - E
+     - A link loses BX 61 and returns one cycle later from BX 62. The read
+       pointer keeps the old phase, the lane goes DOWN only after the BC0
+       frame has passed, and recovery takes 75 crossings against 72.
+     - high
+     - At every BX 0 the lane re-aligns when its read pointer does not
+       point at an in-window anchor.
+     - lane testbench, top case ``phase_change_bc0``
+   * - F
+     - A commit waits 100 orbits with the shadow scrubber held, so an upset
+       in the shadow bank outlives several scrub passes.
+     - medium
+     - The shadow scrubber keeps running while a commit is pending and
+       pauses only around the swap.
+     - planned (scrub not yet in RTL), rule in the specification
