@@ -1,0 +1,215 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .config import (CAL_DEFAULT, CAL_MAX, COMP_ET_BITS, COMP_ET_TABLE, COMP_NTT_BITS,
+                     ISO_MAX, SHAPE_BITS)
+from .frames import ieta_bin
+
+
+@dataclass
+class Maximum:
+    row: int
+    col: int
+    et: int
+    survives: bool = True
+    owner: "Maximum" = None
+
+    def rank_key(self):
+        return (-self.et, self.row, self.col)
+
+
+@dataclass
+class Candidate:
+    row: int
+    col: int
+    phi: int
+    eta: int
+    seed_et: int
+    neighbor: tuple
+    raw_et: int
+    merged: bool
+    shape: int
+    iso: int
+    q_core: bool
+    q_window: bool
+    cal_et: int = 0
+    cal_addr: int = 0
+    iso_addr: int = 0
+    tight: bool = False
+    loose: bool = False
+    q_lut: bool = False
+
+
+@dataclass
+class CrossingResult:
+    ntt: int
+    ntt_comp: int
+    seeds: int
+    presort_overflow: int
+    sort_overflow: int
+    unmerged: int
+    kept: list
+    sent: list
+    maxima: list = field(default_factory=list)
+    grid: np.ndarray = None
+
+
+def compress_et(value):
+    return sum(1 for step in COMP_ET_TABLE if step <= value)
+
+
+def core_range(cfg):
+    rows = range(cfg.halo_rows, cfg.grid_rows - cfg.halo_rows)
+    cols = range(cfg.halo_cols, cfg.grid_cols - cfg.halo_cols)
+    return rows, cols
+
+
+def count_ntt(cfg, et, valid, threshold):
+    rows, cols = core_range(cfg)
+    core_et = et[rows.start:rows.stop, cols.start:cols.stop]
+    core_valid = valid[rows.start:rows.stop, cols.start:cols.stop]
+    ntt = int(np.count_nonzero(core_valid & (core_et > threshold)))
+    return ntt, min(ntt >> cfg.ntt_shift, 7)
+
+
+def subtract_pileup(cfg, et, pileup_row):
+    out = et.copy()
+    for col in range(cfg.grid_cols):
+        out[:, col] = np.maximum(out[:, col] - int(pileup_row[ieta_bin(cfg, col)]), 0)
+    return out
+
+
+# LOCAL MAXIMA
+
+def find_maxima(cfg, et):
+    maxima = []
+    for row in range(1, cfg.grid_rows - 1):
+        for col in range(1, cfg.grid_cols - 1):
+            centre = et[row, col]
+            if centre <= 0:
+                continue
+            is_max = True
+            for dr in (-1, 0, 1):
+                for dc in (-1, 0, 1):
+                    if dr == 0 and dc == 0:
+                        continue
+                    other = et[row + dr, col + dc]
+                    earlier = dr == -1 or (dr == 0 and dc == -1)
+                    if (earlier and not centre > other) or (not earlier and not centre >= other):
+                        is_max = False
+            if is_max:
+                maxima.append(Maximum(row, col, int(centre)))
+    maxima.sort(key=Maximum.rank_key)
+    return maxima
+
+
+# VETO AND MERGE
+
+def in_merge_window(cfg, a, b):
+    return abs(a.row - b.row) == cfg.merge_rows and abs(a.col - b.col) <= 1
+
+
+def resolve_merge(cfg, maxima):
+    survivors = []
+    for maximum in maxima:
+        owner = None
+        for higher in survivors:
+            if in_merge_window(cfg, maximum, higher):
+                owner = higher
+                break
+        maximum.survives = owner is None
+        maximum.owner = owner
+        if owner is None:
+            survivors.append(maximum)
+    return maxima
+
+
+def in_core(cfg, row, col):
+    rows, cols = core_range(cfg)
+    return row in rows and col in cols
+
+
+# CLUSTERS AND ISOLATION
+
+def build_candidate(cfg, et, valid, seed, merged_list):
+    row, col = seed.row, seed.col
+    best = None
+    for dr, dc in ((-1, 0), (1, 0), (0, -1), (0, 1)):
+        value = int(et[row + dr, col + dc])
+        if best is None or value > best[2]:
+            best = (row + dr, col + dc, value)
+    n_row, n_col, n_et = best
+    raw = seed.et + n_et + sum(m.et for m in merged_list)
+    merged = len(merged_list) > 0
+    shape = int(merged) << 1 | int(n_row == row)
+
+    r0, r1 = row - cfg.iso_half_rows, row + cfg.iso_half_rows + 1
+    c0, c1 = col - cfg.iso_half_cols, col + cfg.iso_half_cols + 1
+    window_sum = int(et[r0:r1, c0:c1].sum())
+    iso = ISO_MAX if window_sum > ISO_MAX else window_sum - seed.et - n_et
+
+    return Candidate(
+        row=row, col=col, phi=row - cfg.halo_rows, eta=col - cfg.halo_cols,
+        seed_et=seed.et, neighbor=(n_row, n_col), raw_et=raw, merged=merged, shape=shape,
+        iso=iso, q_core=not (valid[row, col] and valid[n_row, n_col]),
+        q_window=not bool(valid[r0:r1, c0:c1].all()))
+
+
+# WHOLE CROSSING
+
+def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_ready):
+    """et and valid are the gated grid; the LUT arguments are the bank of the crossing."""
+    et = np.where(valid, et, 0).astype(np.int64)
+    ntt, ntt_comp = count_ntt(cfg, et, valid, ntt_thr)
+    if cfg.has_pileup:
+        pileup_row = pileup[ntt_comp] if lut_ready else [0] * cfg.pileup_bins
+        et = subtract_pileup(cfg, et, pileup_row)
+
+    maxima = resolve_merge(cfg, find_maxima(cfg, et))
+    seeds = [m for m in maxima if m.survives and in_core(cfg, m.row, m.col) and m.et > seed_thr]
+    seed_ids = {id(s) for s in seeds}
+    unmerged = sum(1 for m in maxima
+                   if not m.survives and in_core(cfg, m.row, m.col) and m.et > seed_thr
+                   and id(m.owner) not in seed_ids)
+
+    candidates = []
+    for seed in seeds:
+        owned = [m for m in maxima if m.owner is seed]
+        candidates.append(build_candidate(cfg, et, valid, seed, owned))
+
+    # row pre-sort
+    kept = []
+    presort_overflow = 0
+    for row in core_range(cfg)[0]:
+        in_row = sorted((c for c in candidates if c.row == row), key=lambda c: (-c.seed_et, c.col))
+        kept.extend(in_row[:cfg.row_keep])
+        presort_overflow += max(0, len(in_row) - cfg.row_keep)
+
+    # calibration
+    for cand in kept:
+        bin_ = ieta_bin(cfg, cand.col)
+        cand.cal_addr = (bin_ << (COMP_ET_BITS + SHAPE_BITS) | compress_et(cand.raw_et) << SHAPE_BITS
+                         | cand.shape)
+        factor = int(cal_lut[cand.cal_addr]) if lut_ready else CAL_DEFAULT
+        cand.cal_et = min((cand.raw_et * factor) >> 8, CAL_MAX)
+
+    # sort
+    ordered = sorted(kept, key=lambda c: (-c.cal_et, c.phi, c.eta))
+    sent = ordered[:cfg.num_out]
+    sort_overflow = len(ordered) - len(sent)
+
+    # isolation decision
+    for cand in sent:
+        bin_ = ieta_bin(cfg, cand.col)
+        cand.iso_addr = (bin_ << (COMP_ET_BITS + COMP_NTT_BITS) | compress_et(cand.cal_et) << COMP_NTT_BITS
+                         | ntt_comp)
+        cand.q_lut = not lut_ready
+        if lut_ready:
+            word = int(iso_lut[cand.iso_addr])
+            cand.tight = cand.iso <= (word >> 9 & 0x1FF)
+            cand.loose = cand.iso <= (word & 0x1FF)
+
+    return CrossingResult(ntt=ntt, ntt_comp=ntt_comp, seeds=len(seeds),
+                          presort_overflow=presort_overflow, sort_overflow=sort_overflow,
+                          unmerged=unmerged, kept=kept, sent=sent, maxima=maxima, grid=et)

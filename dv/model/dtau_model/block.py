@@ -1,0 +1,768 @@
+import bisect
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import algorithm
+from .config import *  # noqa: F401,F403
+from .frames import crc32_words, output_frames, payload_slots, tower_position
+
+DOWN, ALIGNING, UP = 0, 1, 2
+GOOD, FRAMING, CRC, LINK_ID, BX = "good", "framing", "crc", "id", "bx"
+RX_GOOD, RX_CRC, RX_ID = 0, 2, 3
+
+# AXI timing bounds in cycles, seen from the start of a queued command
+AXI_ACCEPT = 3
+AXI_REG_DONE = 12
+AXI_WIN_DONE = 80
+
+# Visibility of hardware effects in registers, in cycles after the release
+LANE_EVENT = (0, 24)
+DROP_EVENT = (16, 72)
+
+
+class ModelError(Exception):
+    pass
+
+
+@dataclass
+class AxiOp:
+    kind: str                 # W, R or P
+    cycle: int
+    addr: int
+    data: int = 0
+    mask: int = 0xFFFFFFFF
+    resp: int = None          # expected response, None lets the model decide
+    tries: int = None
+    expect_data: int = None   # optional cross-check of a read
+    note: str = ""
+    start: tuple = None
+    end: tuple = None
+    seen: int = None
+
+
+@dataclass
+class Stimulus:
+    cfg: object
+    end: int
+    data: np.ndarray
+    valid: np.ndarray
+    sof: np.ndarray
+    bc0: set
+    resets: list
+    axi: list
+
+
+@dataclass
+class Lane:
+    index: int
+    state: int = DOWN
+    offset: int = None        # anchor age loaded into the read pointer
+    good: int = 0
+    bad: int = 0
+    out_of_window: bool = False
+    crc: int = 0
+    bx: int = 0
+    framing: int = 0
+    link_id: int = 0
+
+    def status_word(self):
+        return (self.state | int(self.out_of_window) << 2 | self.crc << 4 | self.bx << 12
+                | self.framing << 20 | self.link_id << 28)
+
+
+@dataclass
+class Crossing:
+    lock: int
+    number: int
+    release: int
+    bx: int
+    orbit: int
+    bank: int
+    lut_ready: object
+    lane_state: list
+    lane_class: list
+    lane_valid: list
+    result: object = None
+    frames: list = None
+
+    @property
+    def link_valid_mask(self):
+        return sum(1 << k for k, v in enumerate(self.lane_valid) if v)
+
+
+@dataclass
+class Touch:
+    key: int
+    changed: int
+    event: int
+    lo: int
+    hi: int
+    source: str
+
+
+class Block:
+    def __init__(self, stim):
+        self.stim = stim
+        self.cfg = stim.cfg
+        # Idle pins past END, read only by crossings whose output falls after END
+        pad = ((0, 64), (0, 0))
+        self.data = np.pad(stim.data, pad)
+        self.valid = np.pad(stim.valid, pad)
+        self.sof = np.pad(stim.sof, pad)
+        self.errors = []
+        self.outputs = {}             # cycle -> {link: (data, sof)}
+        self.x_lines = []
+        self.crossings = []
+        self.touches = []
+        self.reads = []
+        self.hw_reads = []
+        self.lock_count = 0
+        self.reset_release = 10
+        self._internal_reset()
+        self._receive()
+
+    def crossing(self, number, lock=1):
+        for xing in self.crossings:
+            if xing.number == number and xing.lock == lock:
+                return xing
+        raise ModelError(f"crossing {number} of lock {lock} was not released")
+
+    def valid_numbers(self, link, lock=1):
+        return [x.number for x in self.crossings if x.lock == lock and x.lane_valid[link]]
+
+    # RESET
+
+    def _internal_reset(self):
+        cfg = self.cfg
+        self.locked = False
+        self.running = False
+        self.t0 = None
+        self.orbit_len = None
+        self.latency = None
+        self.next_number = 0
+        self.orbit_count = 0
+        self.drop_at = None
+        self.lanes = [Lane(k) for k in range(cfg.num_links)]
+        self.regs = {
+            REG_ORBIT_LEN: ORBIT_LEN_RESET, REG_RELEASE_LAT: RELEASE_LAT_RESET,
+            REG_IRQ_ENABLE: 0, REG_ERR_STICKY: 0, REG_LUT_COMMIT: 0, REG_SPY_CTRL: 0,
+        }
+        self.seed_thr = [0, 0]
+        self.ntt_thr = [0, 0]
+        self.link_mask = [0, 0]
+        self.active_bank = 0
+        self.commit_request = False
+        self.commit_pending = False
+        self.commit_clear_at = None
+        self.presort_drops = 0
+        self.sort_drops = 0
+        self.cal = [np.full(cfg.cal_words, CAL_DEFAULT, dtype=np.int64) for _ in range(2)]
+        self.iso = [np.zeros(cfg.iso_words, dtype=np.int64) for _ in range(2)]
+        self.pileup = [np.zeros((8, cfg.pileup_bins), dtype=np.int64) for _ in range(2)]
+        self.spy = {}
+        self.init_done = False
+
+    def _reset_windows(self):
+        cycles = np.zeros(self.data.shape[0], dtype=bool)
+        for start, length in self.stim.resets:
+            cycles[start:start + length + 2] = True
+        return cycles
+
+    # RECEIVER
+
+    def _receive(self):
+        stim, cfg = self.stim, self.cfg
+        count = self.data.shape[0]
+        self.in_reset = self._reset_windows()
+        self.trailer = np.zeros((count, cfg.num_links), dtype=bool)
+        self.rx_class = np.zeros((count, cfg.num_links), dtype=np.int8)
+        self.anchors = [[] for _ in range(cfg.num_links)]
+        for link in range(cfg.num_links):
+            words = None
+            for cycle in range(count):
+                if self.in_reset[cycle]:
+                    words = None
+                    continue
+                valid, sof = self.valid[cycle, link], self.sof[cycle, link]
+                word = int(self.data[cycle, link])
+                if valid and sof:
+                    words = [word]
+                    if word >> 12 & 1:
+                        self.anchors[link].append(cycle)
+                elif valid and words is not None:
+                    words.append(word)
+                    if len(words) == FRAME_WORDS:
+                        self.trailer[cycle, link] = True
+                        if crc32_words(words[:9]) != words[9]:
+                            self.rx_class[cycle, link] = RX_CRC
+                        elif (words[0] >> 13 & 0x3F) != link:
+                            self.rx_class[cycle, link] = RX_ID
+                        words = None
+                elif not valid:
+                    words = None
+
+    def anchor_age(self, link, release):
+        cycles = self.anchors[link]
+        pos = bisect.bisect_right(cycles, release)
+        if pos == 0:
+            return None
+        return release - cycles[pos - 1]
+
+    # REGISTER BOOKKEEPING
+
+    def touch(self, key, changed, event, lo, hi, source):
+        if changed or event:
+            self.touches.append(Touch(key, changed, event, lo, hi, source))
+
+    def set_sticky(self, bit, lo, hi, source):
+        old = self.regs[REG_ERR_STICKY]
+        self.regs[REG_ERR_STICKY] = old | 1 << bit
+        self.touch(REG_ERR_STICKY, (old ^ self.regs[REG_ERR_STICKY]), 1 << bit, lo, hi, source)
+
+    def fail(self, message):
+        self.errors.append(message)
+
+    # MAIN LOOP
+
+    def run(self):
+        stim = self.stim
+        resets = {start: length for start, length in stim.resets}
+        self.axi_index = 0
+        self.axi_prev_end = (0, 0)
+        self.axi_wait = None
+        for cycle in range(stim.end + 1):
+            if cycle in resets and cycle > 0:
+                self._reset_at(cycle, resets[cycle])
+            if self.in_reset[cycle]:
+                continue
+            self._init_pass(cycle)
+            self._timing(cycle)
+            self._commit_timer(cycle)
+            self._axi(cycle)
+        if self.axi_index < len(stim.axi):
+            op = stim.axi[self.axi_index]
+            self.fail(f"AXI command at cycle {op.cycle} ({op.note or hex(op.addr)}) not done by END")
+        for op in stim.axi:
+            if op.end is not None and op.end[1] > stim.end:
+                self.fail(f"AXI command at cycle {op.cycle} may end after END ({op.end[1]})")
+        self._check_races()
+        if self.errors:
+            raise ModelError("\n".join(self.errors))
+        return self
+
+    def _reset_at(self, cycle, length):
+        for op in self.stim.axi:
+            if op.start is not None and op.end is not None and op.start[0] <= cycle <= op.end[1]:
+                self.fail(f"AXI command at cycle {op.cycle} may be in flight at reset {cycle}")
+        for out_cycle in [c for c in self.outputs if c >= cycle]:
+            del self.outputs[out_cycle]
+        self.x_lines = [x for x in self.x_lines if x[0] < cycle]
+        for t in self.touches:
+            t.hi = min(t.hi, cycle)
+        self._internal_reset()
+        self.reset_release = cycle + length
+
+    def _init_pass(self, cycle):
+        if not self.init_done and cycle == self.reset_release + INIT_MAX_CYCLES:
+            self.init_done = True
+            self.touch(REG_LUT_STATUS, 1, 1, self.reset_release + self.cfg.init_min_cycles,
+                       cycle, "LUT init pass")
+
+    def lut_ready_at(self, cycle):
+        if cycle < self.reset_release + self.cfg.init_min_cycles:
+            return False
+        if cycle > self.reset_release + INIT_MAX_CYCLES:
+            return True
+        return None
+
+    # TIMING
+
+    def _timing(self, cycle):
+        bc0 = cycle in self.stim.bc0
+        if self.locked and self.drop_at == cycle:
+            self._drop(cycle)
+        if not self.locked:
+            if bc0:
+                self._lock(cycle)
+            return
+
+        since = cycle - self.t0
+        period = CYCLES_PER_BX * self.orbit_len
+        if since > 0:
+            expected = since % period == 0
+            if expected:
+                self.orbit_count += 1
+                self.touch(REG_ORBIT_COUNT, 0xFFFFFFFF, 0, cycle - 2, cycle + 4, "orbit wrap")
+            if (expected and not bc0 and since >= period) or (bc0 and not expected):
+                self.set_sticky(ERR_BC0, cycle, cycle + 6, f"bc0 check at {cycle}")
+
+        if self.drop_at is None or cycle < self.drop_at:
+            release = self.t0 + self.latency + CYCLES_PER_BX * self.next_number
+            if cycle == release:
+                if not self.running:
+                    self.running = True
+                    self.touch(REG_STATUS, 2, 2, cycle - 4, cycle + 4, "timeline start")
+                self._release(cycle, self.next_number)
+                self.next_number += 1
+
+    def _lock(self, cycle):
+        self.locked = True
+        self.running = False
+        self.t0 = cycle
+        self.orbit_len = self.regs[REG_ORBIT_LEN]
+        self.latency = self.regs[REG_RELEASE_LAT]
+        self.next_number = 0
+        self.orbit_count = 0
+        self.drop_at = None
+        self.lock_count += 1
+        self.hw_reads.append((REG_ORBIT_LEN, cycle - 1, cycle + 1, "lock"))
+        self.hw_reads.append((REG_RELEASE_LAT, cycle - 1, cycle + 1, "lock"))
+        self.touch(REG_STATUS, 1, 1, cycle, cycle + 4, "lock")
+        self.touch(REG_ORBIT_COUNT, 0xFFFFFFFF, 0, cycle, cycle + 4, "lock")
+
+    def _drop(self, cycle):
+        was = self.running
+        self.locked = False
+        self.running = False
+        self.drop_at = None
+        self.touch(REG_STATUS, 1 | int(was) << 1, 3, cycle - 2, cycle + 4, "relock")
+        for lane in self.lanes:
+            if lane.state != DOWN:
+                self.touch(REG_LINK_STATUS + 4 * lane.index, 3, 3, cycle - 2, cycle + 4, "relock")
+            lane.state, lane.good, lane.bad = DOWN, 0, 0
+        for bc0 in self.stim.bc0:
+            if cycle - 3 <= bc0 <= cycle + 2:
+                self.fail(f"bc0_i at {bc0} too close to the relock at {cycle}")
+
+    def _commit_timer(self, cycle):
+        if self.commit_clear_at == cycle:
+            self.commit_pending = False
+            self.commit_clear_at = None
+            self.touch(REG_LUT_STATUS, 2, 2, cycle - 4, cycle + 6, "commit done")
+
+    # RELEASE OF ONE CROSSING
+
+    def _release(self, cycle, number):
+        cfg = self.cfg
+        bx = number % self.orbit_len
+        orbit = number // self.orbit_len
+        if bx == 0:
+            self.hw_reads.append((REG_LUT_COMMIT, cycle - 2, cycle + 2, "BX 0 release"))
+            if self.commit_request and (orbit - self.regs[REG_LUT_COMMIT]) % (1 << 32) < (1 << 31):
+                self._swap(cycle)
+        bank = self.active_bank
+        mask = self.link_mask[bank]
+        lut_ready = self.lut_ready_at(cycle)
+
+        states, classes, valids = [], [], []
+        slots_by_link = []
+        for lane in self.lanes:
+            masked = bool(mask >> lane.index & 1)
+            state, cls, valid, slots = self._lane_step(lane, cycle, bx, masked)
+            states.append(state)
+            classes.append(cls)
+            valids.append(valid)
+            slots_by_link.append(slots)
+
+        xing = Crossing(self.lock_count, number, cycle, bx, orbit, bank, lut_ready,
+                        states, classes, valids)
+        et = np.zeros((cfg.grid_rows, cfg.grid_cols), dtype=np.int64)
+        valid_grid = np.zeros((cfg.grid_rows, cfg.grid_cols), dtype=bool)
+        for link, slots in enumerate(slots_by_link):
+            for slot in range(cfg.towers_per_link):
+                row, col = tower_position(cfg, link, slot)
+                valid_grid[row, col] = valids[link]
+                et[row, col] = (slots[slot] & cfg.et_mask) if valids[link] else 0
+        xing.et = et
+        xing.valid = valid_grid
+        xing.result = algorithm.process(
+            cfg, et, valid_grid, self.seed_thr[bank], self.ntt_thr[bank], self.cal[bank],
+            self.iso[bank], self.pileup[bank], bool(lut_ready))
+        result = xing.result
+        if result.presort_overflow or result.sort_overflow:
+            lo, hi = cycle + DROP_EVENT[0], cycle + DROP_EVENT[1]
+            self.set_sticky(ERR_OVERFLOW, lo, hi, f"overflow in crossing at {cycle}")
+            self.presort_drops = min(self.presort_drops + result.presort_overflow, 0xFFFF)
+            self.sort_drops = min(self.sort_drops + result.sort_overflow, 0xFFFF)
+            self.touch(REG_DROP_COUNT, 0xFFFFFFFF, 0xFFFFFFFF, lo, hi, f"drops at {cycle}")
+
+        first_word = cycle + OUTPUT_OFFSET
+        if first_word > self.stim.end:
+            return
+        self.crossings.append(xing)
+        if lut_ready is None:
+            self.fail(f"crossing released at {cycle} may or may not see LUT init done; "
+                      f"its output is listed before END")
+            return
+        xing.frames = output_frames(cfg, xing, result)
+        for word in range(FRAME_WORDS):
+            slot = self.outputs.setdefault(first_word + word, {})
+            for link in range(2):
+                slot[link] = (xing.frames[link][word], int(word == 0))
+        self.x_lines.append((first_word, bx, cycle + LAST_WORD_OFFSET))
+
+    def _swap(self, cycle):
+        self.active_bank ^= 1
+        self.commit_request = False
+        self.commit_clear_at = cycle + COMMIT_HOLD
+        self.touch(REG_LUT_STATUS, 4, 4, cycle - 2, cycle + 4, "bank swap")
+        for key in (REG_SEED_THR, REG_NTT_THR, REG_LINK_MASK0, REG_LINK_MASK1):
+            self.touch(key, 0xFFFFFFFF, 0, cycle - 2, cycle + 4, "bank swap")
+
+    def _lane_step(self, lane, release, bx, masked):
+        key = REG_LINK_STATUS + 4 * lane.index
+        lo, hi = release + LANE_EVENT[0], release + LANE_EVENT[1]
+        before = lane.status_word()
+        source = f"lane {lane.index} at {release}"
+
+        # alignment
+        if bx == 0:
+            age = self.anchor_age(lane.index, release)
+            if age is None or not ANCHOR_AGE_MIN <= age <= ANCHOR_AGE_MAX:
+                lane.out_of_window = True
+                if not masked:
+                    self.set_sticky(ERR_WINDOW, lo, hi, source)
+                if lane.state == UP and not masked:
+                    self.set_sticky(ERR_LINK_DOWN, lo, hi, source)
+                lane.state, lane.good, lane.bad = DOWN, 0, 0
+            else:
+                lane.out_of_window = False
+                if lane.state == DOWN or lane.offset != age:
+                    lane.offset = age
+                    lane.state, lane.good, lane.bad = ALIGNING, 0, 0
+
+        state = lane.state
+        if state == DOWN:
+            self.touch(key, before ^ lane.status_word(), 0, lo, hi, source)
+            return state, None, False, [0] * TOWER_SLOTS
+
+        # classification
+        first = release - lane.offset
+        tenth = first + FRAME_WORDS - 1
+        words = [int(w) for w in self.data[first:tenth + 1, lane.index]]
+        if not self.trailer[tenth, lane.index]:
+            cls = FRAMING
+        elif self.rx_class[tenth, lane.index] == RX_CRC:
+            cls = CRC
+        elif self.rx_class[tenth, lane.index] == RX_ID:
+            cls = LINK_ID
+        elif words[0] & 0xFFF != bx:
+            cls = BX
+        else:
+            cls = GOOD
+        valid = state == UP and cls == GOOD and not masked
+
+        # counters and sticky errors
+        event = 0
+        if cls != GOOD:
+            field_of = {CRC: ("crc", 4, 0xFF, ERR_CRC), BX: ("bx", 12, 0xFF, ERR_BX),
+                        FRAMING: ("framing", 20, 0xFF, ERR_FRAMING),
+                        LINK_ID: ("link_id", 28, 0xF, ERR_LINK_ID)}
+            name, lsb, top, bit = field_of[cls]
+            setattr(lane, name, min(getattr(lane, name) + 1, top))
+            event = top << lsb
+            if not masked:
+                self.set_sticky(bit, lo, hi, source)
+
+        # state update
+        if state == ALIGNING:
+            if cls != GOOD:
+                lane.state, lane.good, lane.bad = DOWN, 0, 0
+            else:
+                lane.good += 1
+                if lane.good == ALIGN_GOOD_FRAMES:
+                    lane.state, lane.bad = UP, 0
+        elif state == UP:
+            if cls == BX:
+                lane.state, lane.good, lane.bad = DOWN, 0, 0
+            elif cls != GOOD:
+                lane.bad += 1
+                if lane.bad == DOWN_BAD_FRAMES:
+                    lane.state, lane.good, lane.bad = DOWN, 0, 0
+            else:
+                lane.bad = 0
+            if lane.state == DOWN and not masked:
+                self.set_sticky(ERR_LINK_DOWN, lo, hi, source)
+
+        self.touch(key, before ^ lane.status_word(), event, lo, hi, source)
+        slots = payload_slots(words) if valid else [0] * TOWER_SLOTS
+        return state, cls, valid, slots
+
+    # AXI4-LITE SLAVE
+
+    def _axi(self, cycle):
+        ops = self.stim.axi
+        if self.axi_wait is not None:
+            self._poll_check(cycle)
+            return
+        while self.axi_index < len(ops):
+            op = ops[self.axi_index]
+            start_lo = max(op.cycle, self.axi_prev_end[0])
+            start_hi = max(op.cycle, self.axi_prev_end[1])
+            if start_lo > cycle:
+                return
+            # A command queued during reset is taken once ready rises.
+            start_lo = cycle
+            start_hi = max(start_hi, cycle)
+            op.start = (start_lo, start_hi)
+            window = self._is_window(op.addr & ADDR_MASK)
+            done = AXI_WIN_DONE if window else AXI_REG_DONE
+            if window and start_hi < self.reset_release + INIT_MAX_CYCLES:
+                start_hi = self.reset_release + INIT_MAX_CYCLES
+            if op.kind == "P":
+                self.axi_wait = op
+                self._poll_check(cycle)
+                return
+            if op.kind == "W":
+                resp = self._write(op, cycle, (start_lo, start_hi + AXI_ACCEPT))
+            else:
+                resp = self._read(op, cycle, (start_lo, start_hi + AXI_ACCEPT))
+            if op.resp is not None and op.resp != resp:
+                self.fail(f"{op.kind} {op.addr:#x} at {op.cycle}: case expects resp {op.resp}, "
+                          f"model gives {resp}")
+            op.resp = resp
+            op.end = (start_lo + 2, start_hi + done)
+            self.axi_prev_end = (op.end[0] + 1, op.end[1] + 1)
+            self.axi_index += 1
+
+    def _poll_check(self, cycle):
+        op = self.axi_wait
+        value, resp = self._read_value(op.addr & ADDR_MASK)
+        if resp != OKAY or (value & op.mask) != (op.data & op.mask):
+            return
+        key = op.addr & ADDR_MASK
+        lo, hi = cycle, cycle
+        for t in reversed(self.touches):
+            if t.key == key and t.changed & op.mask:
+                lo, hi = t.lo, t.hi
+                break
+        op.end = (max(op.start[0], lo) + 2, max(op.start[1], hi) + AXI_REG_DONE)
+        if op.tries is None:
+            op.tries = op.end[1] - op.start[0] + 20
+        self.axi_prev_end = (op.end[0] + 1, op.end[1] + 1)
+        self.axi_wait = None
+        self.axi_index += 1
+
+    def _is_window(self, addr):
+        return WIN_CAL_SHADOW <= addr < WIN_SPY + 0x20000 and not (0x09000 <= addr < WIN_SPY)
+
+    def _window(self, addr):
+        """Returns (kind, bank or None, index) for a mapped window address, else None."""
+        cfg = self.cfg
+        if addr & 3:
+            return None
+        shadow = 1 - self.active_bank
+        active = self.active_bank
+        for base, kind, bank in ((WIN_CAL_SHADOW, "cal", shadow), (WIN_CAL_ACTIVE, "cal", active)):
+            if base <= addr < base + 4 * cfg.cal_words:
+                return kind, bank, (addr - base) // 4, base == WIN_CAL_ACTIVE
+        for base, bank in ((WIN_ISO_SHADOW, shadow), (WIN_ISO_ACTIVE, active)):
+            if base <= addr < base + 4 * cfg.iso_words:
+                return "iso", bank, (addr - base) // 4, base == WIN_ISO_ACTIVE
+        for base, bank in ((WIN_PU_SHADOW, shadow), (WIN_PU_ACTIVE, active)):
+            index = (addr - base) // 4
+            if base <= addr < base + 4 * 32 * 8 and index % 32 < cfg.pileup_bins:
+                if not cfg.has_pileup:
+                    return None
+                return "pu", bank, index, base == WIN_PU_ACTIVE
+        if WIN_SPY <= addr < WIN_SPY + 4 * 512 * 64:
+            index = (addr - WIN_SPY) // 4
+            if cfg.has_spy and index % 512 < 8 * cfg.num_links + 2:
+                return "spy", None, index, False
+        return None
+
+    def _read_value(self, addr):
+        cfg = self.cfg
+        regs = self.regs
+        shadow = 1 - self.active_bank
+        simple = {
+            REG_ID: ID_VALUE,
+            REG_CAPS: caps_value(cfg),
+            REG_CTRL: 0,
+            REG_STATUS: int(self.locked) | int(self.running) << 1,
+            REG_ORBIT_LEN: regs[REG_ORBIT_LEN],
+            REG_RELEASE_LAT: regs[REG_RELEASE_LAT],
+            REG_SEED_THR: self.seed_thr[shadow],
+            REG_NTT_THR: self.ntt_thr[shadow],
+            REG_LINK_MASK0: self.link_mask[shadow] & 0xFFFFFFFF,
+            REG_LINK_MASK1: self.link_mask[shadow] >> 32 & 0xF,
+            REG_ORBIT_COUNT: self.orbit_count & 0xFFFFFFFF,
+            REG_ERR_STICKY: regs[REG_ERR_STICKY],
+            REG_IRQ_ENABLE: regs[REG_IRQ_ENABLE],
+            REG_LUT_STATUS: (int(self.init_done) | int(self.commit_pending) << 1
+                             | self.active_bank << 2),
+            REG_LUT_COMMIT: regs[REG_LUT_COMMIT],
+            REG_LUT_ERR_COUNT: 0,
+            REG_LUT_ERR_CAPTURE: 0,
+            REG_DROP_COUNT: self.presort_drops | self.sort_drops << 16,
+        }
+        if addr in simple:
+            return simple[addr], OKAY
+        if addr == REG_SPY_CTRL and cfg.has_spy:
+            return regs[REG_SPY_CTRL], OKAY
+        if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
+            return self.lanes[(addr - REG_LINK_STATUS) // 4].status_word(), OKAY
+        win = self._window(addr)
+        if win is None:
+            return 0, SLVERR
+        kind, bank, index, _ = win
+        if kind == "cal":
+            return int(self.cal[bank][index]), OKAY
+        if kind == "iso":
+            return int(self.iso[bank][index]), OKAY
+        if kind == "pu":
+            return int(self.pileup[bank][index // 32, index % 32]), OKAY
+        if self.regs[REG_SPY_CTRL] & 3:
+            return 0, SLVERR
+        return self.spy.get(index), OKAY
+
+    def _read(self, op, cycle, interval):
+        addr = op.addr & ADDR_MASK
+        value, resp = self._read_value(addr)
+        if resp != OKAY:
+            op.mask = 0
+            value = 0
+        elif value is None:
+            op.mask = 0
+            value = 0
+        if op.expect_data is not None and (op.expect_data & op.mask) != (value & op.mask):
+            self.fail(f"R {addr:#x} at {op.cycle}: case expects {op.expect_data:#010x}, "
+                      f"model gives {value:#010x}")
+        op.data = value & op.mask
+        op.seen = value
+        self.reads.append((addr, op.mask, interval[0], interval[1], f"read at {op.cycle}"))
+        return resp
+
+    def _write(self, op, cycle, interval):
+        cfg = self.cfg
+        addr = op.addr & ADDR_MASK
+        data = op.data & 0xFFFFFFFF
+        regs = self.regs
+        lo, hi = interval
+        shadow = 1 - self.active_bank
+        source = f"write at {op.cycle}"
+
+        def clear(key, bits):
+            self.touch(key, 0, bits, lo, hi, source + " (clear)")
+
+        if addr in (REG_ID, REG_CAPS, REG_STATUS, REG_ORBIT_COUNT, REG_LUT_STATUS):
+            return SLVERR
+        if addr == REG_CTRL:
+            if data & 1:
+                self._relock(lo, hi)
+            return OKAY
+        if addr == REG_ORBIT_LEN:
+            if not ORBIT_LEN_MIN <= data <= ORBIT_LEN_MAX:
+                return SLVERR
+            regs[addr] = data
+            self.touch(addr, 0, 0xFFF, lo, hi, source)
+            return OKAY
+        if addr == REG_RELEASE_LAT:
+            regs[addr] = data & 0x3FF
+            self.touch(addr, 0, 0x3FF, lo, hi, source)
+            return OKAY
+        if addr in (REG_SEED_THR, REG_NTT_THR, REG_LINK_MASK0, REG_LINK_MASK1):
+            if self.commit_pending:
+                return SLVERR
+            if addr == REG_SEED_THR:
+                self.seed_thr[shadow] = data & 0x1FF
+            elif addr == REG_NTT_THR:
+                self.ntt_thr[shadow] = data & 0x1FF
+            elif addr == REG_LINK_MASK0:
+                self.link_mask[shadow] = self.link_mask[shadow] & ~0xFFFFFFFF | data
+            else:
+                self.link_mask[shadow] = self.link_mask[shadow] & 0xFFFFFFFF | (data & 0xF) << 32
+            return OKAY
+        if addr == REG_ERR_STICKY:
+            regs[addr] &= ~data
+            clear(addr, data & 0x1FF)
+            return OKAY
+        if addr == REG_IRQ_ENABLE:
+            regs[addr] = data & 0x1FF
+            return OKAY
+        if addr == REG_LUT_COMMIT:
+            if self.commit_pending:
+                return SLVERR
+            regs[addr] = data
+            self.commit_request = True
+            self.commit_pending = True
+            self.touch(addr, 0, 0xFFFFFFFF, lo, hi, source)
+            return OKAY
+        if addr in (REG_LUT_ERR_COUNT, REG_LUT_ERR_CAPTURE):
+            return OKAY
+        if addr == REG_DROP_COUNT:
+            self.presort_drops = self.sort_drops = 0
+            clear(addr, 0xFFFFFFFF)
+            return OKAY
+        if addr == REG_SPY_CTRL and cfg.has_spy:
+            if data & 3:
+                raise NotImplementedError("spy capture and playback are not modelled")
+            return OKAY
+        if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
+            lane = self.lanes[(addr - REG_LINK_STATUS) // 4]
+            lane.crc = lane.bx = lane.framing = lane.link_id = 0
+            clear(addr, 0xFFFFFFF0)
+            return OKAY
+        win = self._window(addr)
+        if win is None:
+            return SLVERR
+        kind, bank, index, active = win
+        if active:
+            return SLVERR
+        if kind == "spy":
+            if self.regs[REG_SPY_CTRL] & 3:
+                return SLVERR
+            self.spy[index] = data
+            return OKAY
+        if self.commit_pending:
+            return SLVERR
+        if kind == "cal":
+            self.cal[bank][index] = data & 0x3FF
+        elif kind == "iso":
+            self.iso[bank][index] = data & 0x3FFFF
+        else:
+            self.pileup[bank][index // 32, index % 32] = data & 0xFF
+        return OKAY
+
+    def _relock(self, lo, hi):
+        if not self.locked:
+            if any(lo - 2 <= c <= hi + 3 for c in self.stim.bc0):
+                self.fail(f"relock write in [{lo}, {hi}] meets bc0_i while unlocked")
+            return
+        if not self.running and self.t0 + self.latency > hi + 2:
+            self.drop_at = hi + 1
+            return
+        first = self.t0 + self.latency
+        numbers = {(t - first) // CYCLES_PER_BX for t in (lo, hi + 1)}
+        if len(numbers) != 1 or lo < first:
+            self.fail(f"relock write in [{lo}, {hi}] does not fall inside one crossing")
+            return
+        self.drop_at = first + CYCLES_PER_BX * (numbers.pop() + 1)
+
+    # RACES BETWEEN AXI AND HARDWARE
+
+    def _check_races(self):
+        by_key = {}
+        for t in self.touches:
+            by_key.setdefault(t.key, []).append(t)
+        for key, mask, lo, hi, source in self.reads:
+            for t in by_key.get(key, []):
+                clearing = t.source.endswith("(clear)") or t.source.startswith("write")
+                if clearing:
+                    continue
+                if t.changed & mask and t.lo <= hi and t.hi >= lo:
+                    self.fail(f"{source} of {key:#x} races {t.source} ({t.lo}..{t.hi}); "
+                              f"bits {t.changed & mask:#x}")
+        for t in self.touches:
+            if not t.source.endswith("(clear)"):
+                continue
+            for other in by_key.get(t.key, []):
+                if other is t or other.source.endswith("(clear)"):
+                    continue
+                if other.event & t.event and other.lo <= t.hi and other.hi >= t.lo:
+                    self.fail(f"{t.source} of {t.key:#x} races {other.source}")
+        for key, lo, hi, source in self.hw_reads:
+            for t in by_key.get(key, []):
+                if t.source.startswith("write") and t.lo <= hi and t.hi >= lo:
+                    self.fail(f"{t.source} of {key:#x} races {source} ({lo}..{hi})")

@@ -1,0 +1,137 @@
+from dataclasses import dataclass
+
+
+@dataclass(frozen=True)
+class Config:
+    name: str
+    num_links: int
+    grid_rows: int
+    grid_cols: int
+    halo_rows: int
+    halo_cols: int
+    et_bits: int
+    iso_half_rows: int
+    iso_half_cols: int
+    merge_rows: int
+    row_keep: int
+    num_out: int
+    ieta_bin_bits: int
+    ntt_shift: int
+    has_spy: bool
+    has_pileup: bool
+
+    @property
+    def core_rows(self):
+        return self.grid_rows - 2 * self.halo_rows
+
+    @property
+    def core_cols(self):
+        return self.grid_cols - 2 * self.halo_cols
+
+    @property
+    def towers_per_link(self):
+        return self.grid_rows * self.grid_cols // self.num_links
+
+    @property
+    def cal_words(self):
+        return 1 << (self.ieta_bin_bits + COMP_ET_BITS + SHAPE_BITS)
+
+    @property
+    def iso_words(self):
+        return 1 << (self.ieta_bin_bits + COMP_ET_BITS + COMP_NTT_BITS)
+
+    @property
+    def pileup_bins(self):
+        return self.grid_cols // 2
+
+    @property
+    def et_mask(self):
+        return (1 << self.et_bits) - 1
+
+    # Shortest possible LUT init pass: one write per address of the deepest one-port RAM.
+    @property
+    def init_min_cycles(self):
+        return self.iso_words
+
+
+FULL = Config("full", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, True, True)
+MIN = Config("min", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, False, False)
+REDUCED = Config("reduced", 4, 6, 8, 1, 1, 4, 1, 1, 2, 2, 4, 2, 2, True, True)
+BUILDS = {"full": FULL, "min": MIN, "reduced": REDUCED}
+
+# FIXED CONSTANTS
+CYCLES_PER_BX = 10
+FRAME_WORDS = 10
+TOWER_SLOTS = 16
+ANCHOR_AGE_MIN = 3
+ANCHOR_AGE_MAX = 34
+ALIGN_GOOD_FRAMES = 9
+DOWN_BAD_FRAMES = 4
+OUTPUT_OFFSET = 46
+LAST_WORD_OFFSET = 6
+COMMIT_HOLD = 64
+INIT_MAX_CYCLES = 4200
+ORBIT_LEN_RESET = 3564
+RELEASE_LAT_RESET = 64
+ORBIT_LEN_MIN = 16
+ORBIT_LEN_MAX = 4095
+
+COMP_ET_TABLE = (8, 16, 24, 30, 36, 44, 52, 64, 80, 100, 130, 180, 260, 360, 520)
+COMP_ET_BITS = 4
+COMP_NTT_BITS = 3
+SHAPE_BITS = 2
+CAL_DEFAULT = 256
+CAL_MAX = 4095
+ISO_MAX = 8191
+RAW_ET_MAX = 4095
+
+# REGISTER MAP
+REG_ID = 0x00000
+REG_CAPS = 0x00004
+REG_CTRL = 0x00008
+REG_STATUS = 0x0000C
+REG_ORBIT_LEN = 0x00010
+REG_RELEASE_LAT = 0x00014
+REG_SEED_THR = 0x00018
+REG_NTT_THR = 0x0001C
+REG_LINK_MASK0 = 0x00020
+REG_LINK_MASK1 = 0x00024
+REG_ORBIT_COUNT = 0x00028
+REG_ERR_STICKY = 0x00030
+REG_IRQ_ENABLE = 0x00034
+REG_LUT_STATUS = 0x00038
+REG_LUT_COMMIT = 0x0003C
+REG_LUT_ERR_COUNT = 0x00040
+REG_LUT_ERR_CAPTURE = 0x00044
+REG_DROP_COUNT = 0x00048
+REG_SPY_CTRL = 0x0004C
+REG_LINK_STATUS = 0x00100
+WIN_CAL_SHADOW = 0x01000
+WIN_ISO_SHADOW = 0x02000
+WIN_PU_SHADOW = 0x04000
+WIN_CAL_ACTIVE = 0x05000
+WIN_ISO_ACTIVE = 0x06000
+WIN_PU_ACTIVE = 0x08000
+WIN_SPY = 0x20000
+ADDR_MASK = 0x3FFFF
+ID_VALUE = 0x44544155
+
+# Sticky error bits
+ERR_BC0 = 0
+ERR_CRC = 1
+ERR_FRAMING = 2
+ERR_LINK_ID = 3
+ERR_BX = 4
+ERR_WINDOW = 5
+ERR_LINK_DOWN = 6
+ERR_LUT_DED = 7
+ERR_OVERFLOW = 8
+ERR_BITS = 9
+
+OKAY = 0
+SLVERR = 2
+
+
+def caps_value(cfg):
+    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | cfg.num_links << 8
+            | cfg.grid_rows << 16 | cfg.grid_cols << 24)

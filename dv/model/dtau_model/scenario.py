@@ -1,0 +1,367 @@
+import numpy as np
+
+from . import algorithm, generators
+from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
+                    Stimulus)
+from .config import *  # noqa: F401,F403
+from .frames import header_word, input_frame, link_slots
+
+
+class ScenarioError(Exception):
+    pass
+
+
+class Scenario:
+    def __init__(self, build="full", seed=1):
+        self.cfg = BUILDS[build]
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.now = 20
+        self.end_cycle = None
+        self.axi = []
+        self.axi_free = 0
+        self.resets = [(0, 10)]
+        self.reset_release = 10
+        self.checks = []
+        self.model = None
+
+        # timing system and links
+        self.orbit_len = ORBIT_LEN_RESET
+        self.latency = RELEASE_LAT_RESET
+        self.bc0_origin = None
+        self.bc0_extra = set()
+        self.bc0_missing = set()
+        self.bc0_stop = None
+        self.link_origin = None
+        self.first_crossing = -2
+        self.skew = self._default_skews()
+        self.slips = {k: [] for k in range(self.cfg.num_links)}
+        self.stops = {k: [] for k in range(self.cfg.num_links)}
+        self.faults = {}
+        self.content = {}
+
+    def _default_skews(self):
+        ages = [int(a) for a in self.rng.integers(ANCHOR_AGE_MIN, ANCHOR_AGE_MAX + 1,
+                                                   size=self.cfg.num_links)]
+        ages[int(self.rng.integers(0, self.cfg.num_links))] = ANCHOR_AGE_MIN
+        return ages
+
+    # TIME
+
+    def wait(self, cycles):
+        self.now += cycles
+        return self.now
+
+    def at(self, cycle):
+        if cycle < self.now:
+            raise ScenarioError(f"cannot move back from {self.now} to {cycle}")
+        self.now = cycle
+        return self.now
+
+    def sync(self):
+        self.now = max(self.now, self.axi_free)
+        return self.now
+
+    def release(self, number):
+        """Release cycle of link-side crossing number (0 is BX 0 of the first lock)."""
+        return self.link_origin + CYCLES_PER_BX * number
+
+    def run_to(self, number, offset=0):
+        return self.at(max(self.now, self.release(number) + offset))
+
+    # RESET
+
+    def reset(self, cycles=6):
+        if self.axi_free > self.now:
+            raise ScenarioError(f"AXI queue may still be busy at reset {self.now}")
+        self.resets.append((self.now, cycles))
+        self.now += cycles
+        self.reset_release = self.now
+        return self.now
+
+    # AXI
+
+    def _queue(self, op, window=False, busy_until=None):
+        start = max(self.now, self.axi_free)
+        done = AXI_WIN_DONE if window else AXI_REG_DONE
+        if window:
+            start = max(start, self.reset_release + INIT_MAX_CYCLES)
+        if busy_until is not None:
+            start = max(start, busy_until)
+        self.axi_free = start + done + 1
+        self.axi.append(op)
+        return op
+
+    @staticmethod
+    def _window(addr):
+        return 0x01000 <= addr & ADDR_MASK < 0x09000 or addr & ADDR_MASK >= WIN_SPY
+
+    def write(self, addr, data, resp=None, note=""):
+        return self._queue(AxiOp("W", self.now, addr, data, resp=resp, note=note),
+                           self._window(addr))
+
+    def read(self, addr, mask=0xFFFFFFFF, expect=None, resp=None, note=""):
+        return self._queue(AxiOp("R", self.now, addr, mask=mask, resp=resp, expect_data=expect,
+                                 note=note), self._window(addr))
+
+    def poll(self, addr, data, mask=0xFFFFFFFF, ready_by=None, note=""):
+        return self._queue(AxiOp("P", self.now, addr, data, mask=mask, note=note),
+                           busy_until=ready_by)
+
+    def wait_lut_init(self):
+        self.poll(REG_LUT_STATUS, 1, 1, ready_by=self.reset_release + INIT_MAX_CYCLES,
+                  note="LUT init done")
+        return self.sync()
+
+    def load_lut(self, kind, entries):
+        base = {"cal": WIN_CAL_SHADOW, "iso": WIN_ISO_SHADOW, "pu": WIN_PU_SHADOW}[kind]
+        for index, value in sorted(entries.items()):
+            self.write(base + 4 * index, value, note=f"{kind} {index}")
+
+    def commit(self, orbit):
+        return self.write(REG_LUT_COMMIT, orbit, note="commit")
+
+    def configure(self, orbit_len=None, latency=None):
+        if orbit_len is not None:
+            self.write(REG_ORBIT_LEN, orbit_len)
+            if ORBIT_LEN_MIN <= orbit_len <= ORBIT_LEN_MAX:
+                self.orbit_len = orbit_len
+        if latency is not None:
+            self.write(REG_RELEASE_LAT, latency)
+            self.latency = latency & 0x3FF
+        return self.sync()
+
+    # TIMING SYSTEM
+
+    def lock(self, at=None):
+        """Starts bc0_i once per orbit from now; the links follow the same timeline."""
+        self.sync()
+        if at is not None:
+            self.at(at)
+        self.bc0_origin = self.now
+        self.link_origin = self.now + self.latency
+        return self.now
+
+    def bc0_cycle(self, orbit):
+        return self.bc0_origin + CYCLES_PER_BX * self.orbit_len * orbit
+
+    def miss_bc0(self, orbit):
+        self.bc0_missing.add(self.bc0_cycle(orbit))
+
+    def extra_bc0(self, cycle):
+        self.bc0_extra.add(cycle)
+
+    def relock(self):
+        return self.write(REG_CTRL, 1, note="relock")
+
+    # LINKS
+
+    def set_skew(self, link, age):
+        self.skew[link] = age
+
+    def link_off(self, link):
+        self.stops[link].append((-10 ** 6, 0, None))
+
+    def stop_link(self, link, number, word=0, until=None):
+        """Link silent from word of crossing number up to crossing until (exclusive)."""
+        self.stops[link].append((number, word, until))
+
+    def slip(self, link, number, cycles):
+        """From crossing number on, the link sends its frames cycles later."""
+        self.slips[link].append((number, cycles))
+
+    def inject(self, link, number, kind, **params):
+        kinds = {"crc", "gap", "early_sof", "missing_sof", "id", "bx"}
+        if kind not in kinds:
+            raise ScenarioError(f"unknown fault {kind}")
+        self.faults.setdefault((link, number), []).append((kind, params))
+
+    def header_cycle(self, link, number):
+        shift = sum(c for n, c in self.slips[link] if n <= number)
+        return self.link_origin + CYCLES_PER_BX * number - self.skew[link] + shift
+
+    # CROSSING CONTENT
+
+    def towers(self, number, grid):
+        self.content[number] = np.array(grid, dtype=np.int64)
+
+    def deposit(self, number, row, col, et):
+        grid = self.content.setdefault(number, generators.empty(self.cfg))
+        grid[row, col] = et
+
+    def random_crossings(self, first, count, kind="sparse", **params):
+        make = {"sparse": generators.sparse, "dense": generators.dense}[kind]
+        for number in range(first, first + count):
+            self.towers(number, make(self.cfg, self.rng, **params))
+
+    def random_luts(self, numbers, entries=16):
+        """Loads random calibration and isolation words at addresses the crossings will use.
+
+        Addresses come from the placed towers with every link valid, so pick crossings that
+        carry no injected faults.
+        """
+        cfg = self.cfg
+        cal = np.full(cfg.cal_words, CAL_DEFAULT, dtype=np.int64)
+        iso = np.zeros(cfg.iso_words, dtype=np.int64)
+        valid = np.ones((cfg.grid_rows, cfg.grid_cols), dtype=bool)
+        pileup = np.zeros((8, cfg.pileup_bins), dtype=np.int64)
+
+        def used(kind):
+            counts = {}
+            for number in numbers:
+                et = self.content[number] & cfg.et_mask
+                result = algorithm.process(cfg, et, valid, 0, 0, cal, iso, pileup, True)
+                cands = result.kept if kind == "cal" else result.sent
+                for cand in cands:
+                    addr = cand.cal_addr if kind == "cal" else cand.iso_addr
+                    counts[addr] = counts.get(addr, 0) + 1
+            return sorted(counts, key=lambda a: (-counts[a], a))[:entries]
+
+        cal_words = {}
+        for addr in used("cal"):
+            cal_words[addr] = int(self.rng.integers(0, 1024))
+            cal[addr] = cal_words[addr]
+        iso_words = {}
+        for addr in used("iso"):
+            iso_words[addr] = int(self.rng.integers(0, 1 << 18))
+        self.load_lut("cal", cal_words)
+        self.load_lut("iso", iso_words)
+        return cal_words, iso_words
+
+    # STIMULUS
+
+    def check(self, function):
+        self.checks.append(function)
+
+    def end_after(self, number):
+        """Ends once the output frames of crossing number have left."""
+        self.run_to(number, OUTPUT_OFFSET + FRAME_WORDS)
+        return self.end()
+
+    def end(self, extra=0):
+        self.sync()
+        self.end_cycle = self.now + extra
+        return self.end_cycle
+
+    def _render(self):
+        cfg = self.cfg
+        size = self.end_cycle + 1
+        data = np.zeros((size, cfg.num_links), dtype=np.uint32)
+        valid = np.zeros((size, cfg.num_links), dtype=bool)
+        sof = np.zeros((size, cfg.num_links), dtype=bool)
+        if self.link_origin is not None:
+            last = (self.end_cycle - self.link_origin) // CYCLES_PER_BX + 2
+            for link in range(cfg.num_links):
+                for number in range(self.first_crossing, last):
+                    self._render_frame(link, number, data, valid, sof)
+        for start, length in self.resets:
+            data[start:start + length] = 0
+            valid[start:start + length] = False
+            sof[start:start + length] = False
+        return data, valid, sof
+
+    def _render_frame(self, link, number, data, valid, sof):
+        cfg = self.cfg
+        words_sent = 10
+        for start, word, until in self.stops[link]:
+            if number == start:
+                words_sent = min(words_sent, word)
+            elif start < number and (until is None or number < until):
+                words_sent = 0
+        if words_sent == 0:
+            return
+        bx = number % self.orbit_len
+        header = header_word(bx, link)
+        faults = self.faults.get((link, number), [])
+        for kind, params in faults:
+            if kind == "id":
+                header = header & ~(0x3F << 13) | (params.get("value", link ^ 1) & 0x3F) << 13
+            elif kind == "bx":
+                header = header & ~0xFFF | params.get("value", (bx + 1) % self.orbit_len) & 0xFFF
+        grid = self.content.get(number)
+        slots = link_slots(cfg, grid, link) if grid is not None else [0] * TOWER_SLOTS
+        words = input_frame(header, slots)
+        frame_valid = [True] * 10
+        frame_sof = [True] + [False] * 9
+        for kind, params in faults:
+            if kind == "crc":
+                words[params.get("word", 9)] ^= 1 << params.get("bit", 0)
+            elif kind == "gap":
+                frame_valid[params.get("word", 4)] = False
+            elif kind == "early_sof":
+                frame_sof[params.get("word", 5)] = True
+            elif kind == "missing_sof":
+                frame_sof[0] = False
+        first = self.header_cycle(link, number)
+        for word in range(words_sent):
+            cycle = first + word
+            if cycle < 0 or cycle >= data.shape[0]:
+                continue
+            data[cycle, link] = words[word] if frame_valid[word] else 0
+            valid[cycle, link] = frame_valid[word]
+            sof[cycle, link] = frame_sof[word] and frame_valid[word]
+
+    def _bc0_cycles(self):
+        cycles = set()
+        if self.bc0_origin is not None:
+            period = CYCLES_PER_BX * self.orbit_len
+            stop = self.end_cycle if self.bc0_stop is None else self.bc0_stop
+            cycles = set(range(self.bc0_origin, stop + 1, period))
+        cycles = (cycles - self.bc0_missing) | self.bc0_extra
+        for start, length in self.resets:
+            cycles -= set(range(start, start + length))
+        return {c for c in cycles if c <= self.end_cycle}
+
+    def finish(self):
+        if self.end_cycle is None:
+            self.end()
+        data, valid, sof = self._render()
+        stim = Stimulus(self.cfg, self.end_cycle, data, valid, sof, self._bc0_cycles(),
+                        self.resets, self.axi)
+        self.stim = stim
+        self.model = Block(stim).run()
+        for function in self.checks:
+            function(self.model)
+        return self.model
+
+    # OUTPUT FILES
+
+    def drive_lines(self):
+        stim = self.stim
+        events = []
+        for cycle, link in zip(*np.nonzero(stim.valid | stim.sof | (stim.data != 0))):
+            events.append((int(cycle), 1, f"{cycle} L {link} {int(stim.data[cycle, link]):08x} "
+                                          f"{int(stim.valid[cycle, link])} {int(stim.sof[cycle, link])}"))
+        for cycle in sorted(stim.bc0):
+            events.append((cycle, 0, f"{cycle} B"))
+        for start, length in self.resets[1:]:
+            events.append((start, 0, f"{start} RST {length}"))
+        for order, op in enumerate(stim.axi):
+            if op.kind == "W":
+                text = f"{op.cycle} W {op.addr:08x} {op.data & 0xFFFFFFFF:08x} {op.resp}"
+            elif op.kind == "R":
+                text = f"{op.cycle} R {op.addr:08x} {op.data:08x} {op.mask:08x} {op.resp}"
+            else:
+                text = f"{op.cycle} P {op.addr:08x} {op.data:08x} {op.mask:08x} {op.tries}"
+            events.append((op.cycle, 2 + order, text))
+        events.sort(key=lambda e: (e[0], e[1]))
+        lines = [text for _, _, text in events]
+        lines.append(f"{self.end_cycle} END")
+        return lines
+
+    def expect_lines(self):
+        model = self.model
+        lines = []
+        for cycle in sorted(model.outputs):
+            if cycle > self.end_cycle:
+                continue
+            for link, (word, first) in sorted(model.outputs[cycle].items()):
+                lines.append(f"{cycle} O {link} {word:08x} {first}")
+        for cycle, bx, ref in model.x_lines:
+            if cycle <= self.end_cycle:
+                lines.append(f"{cycle} X {bx} {ref}")
+        lines.sort(key=lambda line: int(line.split()[0]))
+        return lines
+
+
+__all__ = ["Scenario", "ScenarioError", "ModelError"]

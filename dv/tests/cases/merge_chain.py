@@ -1,0 +1,25 @@
+def build(sc):
+    # 200, 180, 160 in one column: the 180 merges into the 200, the 160 stays a seed
+    for row, et in ((4, 200), (6, 180), (8, 160)):
+        sc.deposit(12, row, 10, et)
+    # a secondary in the row below, owned by the seed above it
+    sc.deposit(13, 7, 20, 150)
+    sc.deposit(13, 9, 21, 120)
+    sc.deposit(13, 8, 20, 30)
+    # a halo maximum vetoes a core one
+    sc.deposit(14, 2, 15, 250)
+    sc.deposit(14, 4, 16, 100)
+    sc.wait_lut_init()
+    sc.configure(orbit_len=16)
+    sc.lock()
+    sc.end_after(14)
+
+    def chain(model):
+        sent = model.crossing(12).result.sent
+        assert [(c.row, c.raw_et, c.merged) for c in sent] == [(4, 380, True), (8, 160, False)]
+        sent = model.crossing(13).result.sent
+        assert [(c.row, c.col, c.raw_et, c.merged) for c in sent] == [(7, 20, 300, True)], sent
+        result = model.crossing(14).result
+        assert result.seeds == 0 and result.unmerged == 1
+
+    sc.check(chain)

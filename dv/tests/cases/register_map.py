@@ -1,0 +1,72 @@
+from dtau_model import *  # noqa: F401,F403
+
+RESET_VALUES = {
+    REG_ID: ID_VALUE, REG_CTRL: 0, REG_STATUS: 0, REG_ORBIT_LEN: 3564, REG_RELEASE_LAT: 64,
+    REG_SEED_THR: 0, REG_NTT_THR: 0, REG_LINK_MASK0: 0, REG_LINK_MASK1: 0, REG_ORBIT_COUNT: 0,
+    REG_ERR_STICKY: 0, REG_IRQ_ENABLE: 0, REG_LUT_STATUS: 0, REG_LUT_COMMIT: 0,
+    REG_LUT_ERR_COUNT: 0, REG_LUT_ERR_CAPTURE: 0, REG_DROP_COUNT: 0,
+}
+READ_ONLY = (REG_ID, REG_CAPS, REG_STATUS, REG_ORBIT_COUNT, REG_LUT_STATUS)
+WRITE_CLEARS = (REG_LUT_ERR_COUNT, REG_LUT_ERR_CAPTURE, REG_DROP_COUNT, REG_LINK_STATUS)
+READ_WRITE = {
+    REG_RELEASE_LAT: 0x3FF, REG_SEED_THR: 0x1FF, REG_NTT_THR: 0x1FF,
+    REG_LINK_MASK0: 0xFFFFFFFF, REG_LINK_MASK1: 0xF, REG_IRQ_ENABLE: 0x1FF,
+}
+UNMAPPED = (0x0002C, 0x00050, 0x000FC, 0x00FFC, 0x00100 + 4 * 36, 0x09000, 0x10000)
+
+
+def build(sc):
+    cfg = sc.cfg
+
+    # reset values
+    for addr, value in RESET_VALUES.items():
+        sc.read(addr, expect=value)
+    sc.read(REG_CAPS, expect=caps_value(cfg))
+    sc.read(REG_SPY_CTRL, resp=OKAY if cfg.has_spy else SLVERR)
+    for link in range(cfg.num_links):
+        sc.read(REG_LINK_STATUS + 4 * link, expect=0)
+    sc.read(0x40000 | REG_ID, expect=ID_VALUE)
+
+    # read-only and unmapped
+    for addr in READ_ONLY:
+        sc.write(addr, 0xFFFFFFFF, resp=SLVERR)
+        sc.read(addr, mask=0xFFFFFFFE if addr == REG_LUT_STATUS else 0xFFFFFFFF)
+    for addr in UNMAPPED:
+        sc.write(addr, 0x12345678, resp=SLVERR)
+        sc.read(addr, resp=SLVERR)
+
+    # read-write fields
+    for addr, mask in READ_WRITE.items():
+        sc.write(addr, 0xFFFFFFFF, resp=OKAY)
+        sc.read(addr, expect=mask)
+        sc.write(addr, 0x5A5A5A5A & mask)
+        sc.read(addr, expect=0x5A5A5A5A & mask)
+    sc.write(REG_CTRL, 0xFFFFFFFE)
+    sc.read(REG_CTRL, expect=0)
+    sc.write(REG_CTRL, 1)
+    sc.read(REG_STATUS, expect=0)
+
+    # orbit length limits
+    for value, resp in ((15, SLVERR), (16, OKAY), (4095, OKAY), (4096, SLVERR), (0, SLVERR)):
+        sc.write(REG_ORBIT_LEN, value, resp=resp)
+    sc.read(REG_ORBIT_LEN, expect=4095)
+
+    # write-clears and W1C
+    for addr in WRITE_CLEARS:
+        sc.write(addr, 0xFFFFFFFF, resp=OKAY)
+        sc.read(addr, expect=0)
+    sc.write(REG_ERR_STICKY, 0xFFFFFFFF, resp=OKAY)
+    sc.read(REG_ERR_STICKY, expect=0)
+    if cfg.has_spy:
+        sc.write(REG_SPY_CTRL, 0, resp=OKAY)
+
+    # pending commit without lock: shadowed writes refused
+    sc.write(REG_LUT_COMMIT, 5, resp=OKAY)
+    sc.read(REG_LUT_COMMIT, expect=5)
+    sc.read(REG_LUT_STATUS, mask=0x6, expect=2)
+    sc.write(REG_SEED_THR, 3, resp=SLVERR)
+    sc.write(REG_LINK_MASK0, 3, resp=SLVERR)
+    sc.write(REG_LUT_COMMIT, 6, resp=SLVERR)
+    sc.read(REG_SEED_THR, expect=0x5A5A5A5A & 0x1FF)
+    sc.read(REG_LUT_COMMIT, expect=5)
+    sc.end(20)
