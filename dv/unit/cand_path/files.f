@@ -1,0 +1,1 @@
+dv/unit/cand_path/tb_cand_path.sv

@@ -1,0 +1,581 @@
+module tb_cand_path;
+
+  import dtau_pkg::*;
+
+  localparam dtau_cfg_t Cfg = CfgBuild;
+  localparam int unsigned Keep = Cfg.RowKeep;
+  localparam int unsigned NumOut = Cfg.NumOut;
+  localparam int unsigned Pairs = NumOut / 2;
+  localparam int unsigned CoreRows = core_rows(Cfg);
+  localparam int unsigned CoreCols = core_cols(Cfg);
+  localparam int unsigned CalWords = 1 << cal_addr_bits(Cfg);
+  localparam int unsigned IsoWords = 1 << iso_addr_bits(Cfg);
+  localparam int unsigned RowToWord0 = 18;
+  localparam int unsigned RowToDrop = 14;
+  localparam int unsigned WinWaitMax = 64;
+
+  // Compressed ET thresholds
+  localparam int CompTable[15] = '{8, 16, 24, 30, 36, 44, 52, 64, 80, 100, 130, 180, 260, 360, 520};
+
+  typedef struct {
+    bit valid;
+    int raw;
+    int et;
+    int eta;
+    int phi;
+    int bin;
+    int shape;
+    int iso;
+    bit q_core;
+    bit q_window;
+    bit q_lut;
+  } ref_cand_t;
+
+  typedef struct {
+    logic [31:0] data0;
+    logic [31:0] data1;
+    bit          sof;
+  } out_word_t;
+
+  typedef struct {
+    int presort;
+    int sort;
+  } drop_t;
+
+  // DUT
+  logic                        clk;
+  logic                        rst_n;
+  logic                        row_valid;
+  logic             [     2:0] row_index;
+  dtau_cluster_t    [Keep-1:0] clus;
+  dtau_xing_t                  xing;
+  dtau_win_req_t               cal_req;
+  dtau_win_rsp_t               cal_rsp;
+  dtau_win_req_t               iso_req;
+  dtau_win_rsp_t               iso_rsp;
+  dtau_link_t                  link_tx    [2];
+  dtau_lut_status_t            lut_status;
+  dtau_drop_t                  drop;
+
+  dtau_cand_path #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .row_valid_i  (row_valid),
+      .row_index_i  (row_index),
+      .clus_i       (clus),
+      .xing_i       (xing),
+      .cal_win_req_i(cal_req),
+      .cal_win_rsp_o(cal_rsp),
+      .iso_win_req_i(iso_req),
+      .iso_win_rsp_o(iso_rsp),
+      .link_tx_o    (link_tx),
+      .lut_status_o (lut_status),
+      .drop_o       (drop)
+  );
+
+  // CLOCK AND BOOKKEEPING
+  int        cycle;
+  int        errors;
+  int        frames_checked;
+  int        words_checked;
+  int        crossings_sent;
+  int        win_accesses;
+  out_word_t expected       [int];
+  drop_t     expected_drop  [int];
+  int        cal_ref        [CalWords];
+  int        iso_ref        [IsoWords];
+  ref_cand_t clusters       [CoreRows] [Keep];  // crossing being driven
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("MISMATCH cycle %0d: %s", cycle, text);
+    if (errors >= 20) begin
+      $display("TEST FAILED");
+      $fatal(1, "cand_path: too many mismatches");
+    end
+  endfunction
+
+  // REFERENCE MODEL
+  function automatic int compress(int value);
+    int count;
+    count = 0;
+    foreach (CompTable[step]) if (value >= CompTable[step]) count++;
+    return count;
+  endfunction
+
+  function automatic int ieta_bin(int eta);
+    int column;
+    int ieta;
+    column = eta + Cfg.HaloCols;
+    ieta = (column < Cfg.GridCols / 2) ? column - Cfg.GridCols / 2 : column - Cfg.GridCols / 2 + 1;
+    return ((ieta < 0) ? -ieta : ieta) - 1;
+  endfunction
+
+  function automatic int cal_addr(int bin, int raw, int shape);
+    return (bin << (CompEtBits + ShapeBits)) | (compress(raw) << ShapeBits) | shape;
+  endfunction
+
+  function automatic int iso_addr(int bin, int et, int ntt_comp);
+    return (bin << (CompEtBits + CompNttBits)) | (compress(et) << CompNttBits) | ntt_comp;
+  endfunction
+
+  function automatic bit outranks(ref_cand_t a, ref_cand_t b);
+    if (a.et != b.et) return a.et > b.et;
+    if (a.phi != b.phi) return a.phi < b.phi;
+    return a.eta < b.eta;
+  endfunction
+
+  function automatic logic [31:0] crc32(logic [31:0] words[9]);
+    logic [31:0] crc;
+    crc = '1;
+    foreach (words[index]) begin
+      for (int octet = 0; octet < 4; octet++) begin
+        crc = crc ^ 32'(words[index][8*octet+:8]);
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+        end
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic logic [31:0] cand_word(ref_cand_t cand, int ntt_comp, bit lut_ready);
+    logic [31:0] word;
+    int          data;
+    int          tight;
+    int          loose;
+    word = '0;
+    if (!cand.valid) return word;
+    data = lut_ready ? iso_ref[iso_addr(cand.bin, cand.et, ntt_comp)] : 0;
+    tight = (data >> 9) & 511;
+    loose = data & 511;
+    word[31] = 1'b1;
+    word[30:19] = 12'(cand.et);
+    word[18:14] = 5'(cand.eta);
+    word[13:11] = 3'(cand.phi);
+    word[10] = lut_ready && (cand.iso <= tight);
+    word[9] = lut_ready && (cand.iso <= loose);
+    word[8] = !lut_ready;
+    word[7] = cand.shape[1];
+    word[6] = cand.q_window;
+    word[5] = cand.q_core;
+    return word;
+  endfunction
+
+  // Expected frames of one crossing whose row 0 is driven with the given cycle count.
+  function automatic void predict(dtau_xing_t info, int row0_cycle);
+    ref_cand_t        list       [$];
+    int               kept;
+    int               sort_over;
+    int               invalid;
+    logic      [35:0] link_valid;
+    logic      [31:0] words      [2] [10];
+
+    foreach (clusters[row, slot]) begin
+      ref_cand_t cand;
+      cand = clusters[row][slot];
+      if (cand.valid) begin
+        int factor;
+        int place;
+        factor  = info.tag.lut_ready ? cal_ref[cal_addr(cand.bin, cand.raw, cand.shape)] : 256;
+        cand.et = (cand.raw * factor) >> 8;
+        if (cand.et > 4095) cand.et = 4095;
+        place = 0;
+        while (place < list.size() && outranks(list[place], cand)) place++;
+        list.insert(place, cand);
+      end
+    end
+    kept = list.size();
+    sort_over = (kept > NumOut) ? kept - NumOut : 0;
+    link_valid = info.link_valid & ((36'd1 << Cfg.NumLinks) - 1);
+    invalid = Cfg.NumLinks - $countones(link_valid);
+
+    for (int link = 0; link < 2; link++) begin
+      words[link][0] = '0;
+      words[link][0][11:0] = info.tag.bx;
+      words[link][0][12] = info.tag.bc0;
+      words[link][0][13] = 1'(link);
+      words[link][0][17:14] = link_valid[35:32];
+      words[link][0][18] = (info.presort_overflow != 0) || (sort_over != 0);
+      words[link][0][19] = info.tag.bank;
+      words[link][0][20] = info.tag.lut_ready;
+      words[link][0][21] = (invalid != 0);
+      words[link][1] = link_valid[31:0];
+      for (int pair = 0; pair < 6; pair++) begin
+        int rank;
+        rank = link * Pairs + pair;
+        words[link][2+pair] = (pair < Pairs && rank < kept) ?
+            cand_word(list[rank], info.ntt_comp, info.tag.lut_ready) : '0;
+      end
+    end
+    words[0][8] = '0;
+    words[0][8][6:0] = info.seeds;
+    words[0][8][13:7] = info.presort_overflow;
+    words[0][8][18:14] = 5'(sort_over);
+    words[0][8][26:19] = info.ntt;
+    words[0][8][29:27] = info.ntt_comp;
+    words[1][8] = '0;
+    words[1][8][6] = info.tag.bank;
+    words[1][8][12:7] = 6'(invalid);
+    words[1][8][19:13] = info.unmerged;
+
+    for (int link = 0; link < 2; link++) begin
+      logic [31:0] body[9];
+      foreach (body[index]) body[index] = words[link][index];
+      words[link][9] = crc32(body);
+    end
+
+    for (int index = 0; index < 10; index++) begin
+      out_word_t word;
+      word.data0 = words[0][index];
+      word.data1 = words[1][index];
+      word.sof   = (index == 0);
+      if (expected.exists(row0_cycle + RowToWord0 + index)) fail("frames overlap in the testbench");
+      expected[row0_cycle+RowToWord0+index] = word;
+    end
+    expected_drop[row0_cycle+RowToDrop] = '{presort: info.presort_overflow, sort: sort_over};
+  endfunction
+
+  // CROSSING STIMULUS
+  function automatic ref_cand_t empty_cand();
+    ref_cand_t cand;
+    cand = '{default: 0};
+    return cand;
+  endfunction
+
+  function automatic int random_raw();
+    case ($urandom_range(
+        5
+    ))
+      0: return CompTable[$urandom_range(14)] - $urandom_range(1);
+      1: return $urandom_range(4095, 3800);
+      2: return $urandom_range(60);
+      default: return $urandom_range(4095);
+    endcase
+  endfunction
+
+  // Fills the rows with distinct towers. Phi is the core row.
+  function automatic void random_clusters(int fill);
+    for (int row = 0; row < CoreRows; row++) begin
+      bit used[CoreCols];
+      for (int slot = 0; slot < Keep; slot++) begin
+        ref_cand_t cand;
+        cand = empty_cand();
+        cand.valid = ($urandom_range(99) < fill);
+        do cand.eta = $urandom_range(CoreCols - 1); while (used[cand.eta]);
+        used[cand.eta] = 1'b1;
+        cand.phi = row;
+        cand.bin = ieta_bin(cand.eta);
+        cand.raw = random_raw();
+        cand.shape = $urandom_range(3);
+        cand.iso = ($urandom_range(3) == 0) ? $urandom_range(8191) : $urandom_range(600);
+        cand.q_core = 1'($urandom);
+        cand.q_window = 1'($urandom);
+        clusters[row][slot] = cand;
+      end
+    end
+  endfunction
+
+  function automatic dtau_xing_t random_xing(bit lut_ready);
+    dtau_xing_t info;
+    int kept;
+    kept = 0;
+    foreach (clusters[row, slot]) kept += int'(clusters[row][slot].valid);
+    info = '0;
+    info.tag.bx = BxBits'($urandom);
+    info.tag.bc0 = (info.tag.bx == 0);
+    info.tag.orbit = $urandom;
+    info.tag.bank = 1'($urandom);
+    info.tag.lut_ready = lut_ready;
+    info.ntt = NttBits'($urandom);
+    info.ntt_comp = (info.ntt >> Cfg.NttShift) > 7 ? 3'd7 : CompNttBits'(info.ntt >> Cfg.NttShift);
+    info.presort_overflow = SeedCountBits'($urandom_range(12));
+    info.seeds = SeedCountBits'(kept) + info.presort_overflow;
+    info.unmerged = SeedCountBits'($urandom_range(5));
+    info.link_valid = ($urandom_range(1) == 1) ? '1 : {4'($urandom), 32'($urandom)};
+    return info;
+  endfunction
+
+  task automatic drive_crossing(dtau_xing_t info);
+    for (int row = 0; row < CoreRows; row++) begin
+      @(negedge clk);
+      if (row == 0) predict(info, cycle);
+      row_valid = 1'b1;
+      row_index = 3'(row);
+      for (int slot = 0; slot < Keep; slot++) begin
+        ref_cand_t cand;
+        cand = clusters[row][slot];
+        clus[slot] = dtau_cluster_t'({$urandom, $urandom, $urandom});
+        clus[slot].valid = cand.valid;
+        if (cand.valid || $urandom_range(1) == 1) begin
+          clus[slot].raw_et = RawEtBits'(cand.raw);
+          clus[slot].seed_et = 9'($urandom);
+          clus[slot].eta = EtaIdxBits'(cand.eta);
+          clus[slot].phi = PhiIdxBits'(cand.phi);
+          clus[slot].ieta_bin = 4'(cand.bin);
+          clus[slot].shape = ShapeBits'(cand.shape);
+          clus[slot].iso = IsoBits'(cand.iso);
+          clus[slot].q_core = cand.q_core;
+          clus[slot].q_window = cand.q_window;
+        end
+      end
+      xing = info;
+      if (row != CoreRows - 1) begin
+        xing.seeds = SeedCountBits'($urandom);
+        xing.presort_overflow = SeedCountBits'($urandom);
+        xing.unmerged = SeedCountBits'($urandom);
+      end
+    end
+    for (int idle = 0; idle < 10 - CoreRows; idle++) begin
+      @(negedge clk);
+      row_valid = 1'b0;
+      row_index = 3'($urandom);
+    end
+    crossings_sent++;
+  endtask
+
+  task automatic random_crossings(int count, bit lut_ready);
+    for (int crossing = 0; crossing < count; crossing++) begin
+      random_clusters((crossing % 4 == 0) ? 100 : $urandom_range(100));
+      drive_crossing(random_xing(lut_ready));
+    end
+  endtask
+
+  // WINDOW ACCESS
+  task automatic win_access(input bit iso, input bit write, input int addr, input int wdata,
+                            output int rdata, output bit error);
+    dtau_win_req_t request;
+    int waited;
+    request = '{valid: 1'b1, write: write, active: 1'b0, addr: 16'(addr), wdata: wdata};
+    @(negedge clk);
+    if (iso) iso_req = request;
+    else cal_req = request;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(iso ? iso_rsp.done : cal_rsp.done) && waited < 5000);
+    if (lut_status.init_done && waited > WinWaitMax)
+      fail($sformatf("window waited %0d cycles", waited));
+    rdata = iso ? iso_rsp.rdata : cal_rsp.rdata;
+    error = iso ? iso_rsp.error : cal_rsp.error;
+    @(negedge clk);
+    if (iso) iso_req = '0;
+    else cal_req = '0;
+    win_accesses++;
+  endtask
+
+  task automatic win_write(bit iso, int addr, int data);
+    int rdata;
+    bit error;
+    win_access(iso, 1'b1, addr, data, rdata, error);
+    if (error) fail($sformatf("window write %0d/%0d refused", iso, addr));
+    if (iso) iso_ref[addr] = data & 32'h3FFFF;
+    else cal_ref[addr] = data & 32'h3FF;
+  endtask
+
+  task automatic win_check(bit iso, int addr);
+    int rdata;
+    bit error;
+    int want;
+    win_access(iso, 1'b0, addr, 0, rdata, error);
+    want = iso ? iso_ref[addr] : cal_ref[addr];
+    if (error || rdata != want) begin
+      fail($sformatf(
+           "window read %0d/%0d expected %h seen %h error %0d", iso, addr, want, rdata, error));
+    end
+  endtask
+
+  task automatic program_luts();
+    for (int addr = 0; addr < CalWords; addr++) begin
+      case ($urandom_range(
+          7
+      ))
+        0: win_write(1'b0, addr, 0);
+        1: win_write(1'b0, addr, 1023);
+        2: win_write(1'b0, addr, 256);
+        default: win_write(1'b0, addr, $urandom_range(1023) | (int'($urandom_range(1)) << 20));
+      endcase
+    end
+    for (int addr = 0; addr < IsoWords; addr++) begin
+      win_write(1'b1, addr, ($urandom_range(511) << 9) | $urandom_range(511));
+    end
+  endtask
+
+  // DIRECTED EDGES
+  // Each case sits on its own |ieta| bin, so its two LUT words are its own.
+  task automatic edge_crossing(bit lut_ready);
+    dtau_xing_t info;
+    // raw, factor, isolation sum, tight, loose
+    int cases[8][5] = '{
+        '{40, 0, 5, 5, 5},
+        '{4095, 1023, 6, 5, 6},
+        '{4080, 257, 7, 6, 6},
+        '{4081, 257, 0, 0, 0},
+        '{1000, 128, 8191, 511, 511},
+        '{511, 512, 511, 511, 510},
+        '{2, 1, 300, 299, 300},
+        '{0, 300, 1, 0, 1}
+    };
+    int count;
+    count = (CoreRows < 8) ? CoreRows : 8;
+    if (count > CoreCols / 2) count = CoreCols / 2;
+    foreach (clusters[row, slot]) clusters[row][slot] = empty_cand();
+    info = '0;
+    for (int index = 0; index < count; index++) begin
+      ref_cand_t cand;
+      int et;
+      cand = empty_cand();
+      cand.valid = 1'b1;
+      cand.phi = index;
+      cand.eta = index;
+      cand.bin = ieta_bin(index);
+      cand.raw = cases[index][0];
+      cand.shape = index % 4;
+      cand.iso = cases[index][2];
+      clusters[index][0] = cand;
+      win_write(1'b0, cal_addr(cand.bin, cand.raw, cand.shape), cases[index][1]);
+      et = (cand.raw * cases[index][1]) >> 8;
+      if (et > 4095) et = 4095;
+      for (int ntt_comp = 0; ntt_comp < 8; ntt_comp++) begin
+        win_write(1'b1, iso_addr(cand.bin, et, ntt_comp), (cases[index][3] << 9) | cases[index][4]);
+      end
+    end
+    info = random_xing(lut_ready);
+    drive_crossing(info);
+  endtask
+
+  // OUTPUT MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (expected.exists(cycle)) begin
+        out_word_t want;
+        want = expected[cycle];
+        expected.delete(cycle);
+        if (!link_tx[0].valid || !link_tx[1].valid || link_tx[0].sof !== want.sof ||
+            link_tx[1].sof !== want.sof || link_tx[0].data !== want.data0 ||
+            link_tx[1].data !== want.data1) begin
+          fail($sformatf(
+               "expected %h %h sof %0d, seen %h %h sof %0d/%0d valid %0d/%0d",
+               want.data0,
+               want.data1,
+               want.sof,
+               link_tx[0].data,
+               link_tx[1].data,
+               link_tx[0].sof,
+               link_tx[1].sof,
+               link_tx[0].valid,
+               link_tx[1].valid
+               ));
+        end
+        words_checked++;
+        if (want.sof) frames_checked++;
+      end else if (link_tx[0].valid || link_tx[1].valid) begin
+        fail("output valid outside a frame");
+      end
+
+      if (expected_drop.exists(cycle)) begin
+        drop_t want;
+        want = expected_drop[cycle];
+        expected_drop.delete(cycle);
+        if (!drop.valid || int'(drop.presort) != want.presort || int'(drop.sort) != want.sort) begin
+          fail($sformatf(
+               "drop expected %0d/%0d seen %0d/%0d valid %0d",
+               want.presort,
+               want.sort,
+               drop.presort,
+               drop.sort,
+               drop.valid
+               ));
+        end
+      end else if (drop.valid) begin
+        fail("drop strobe outside its cycle");
+      end
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    int rdata;
+    bit error;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors = 0;
+    frames_checked = 0;
+    words_checked = 0;
+    crossings_sent = 0;
+    win_accesses = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    row_valid = 1'b0;
+    row_index = '0;
+    clus = '0;
+    xing = '0;
+    cal_req = '0;
+    iso_req = '0;
+    foreach (cal_ref[addr]) cal_ref[addr] = CalDefault;
+    foreach (iso_ref[addr]) iso_ref[addr] = 0;
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Crossings released during the init pass, and a window read that must
+    // wait for the pass to end.
+    fork
+      random_crossings(20, 1'b0);
+      win_check(1'b0, 5);
+    join
+    if (!lut_status.init_done) begin
+      repeat (IsoWords + 10) @(negedge clk);
+      if (!lut_status.init_done) fail("init pass did not finish");
+    end
+    win_check(1'b1, IsoWords - 1);
+
+    // defaults seen through the lookups
+    random_crossings(20, 1'b1);
+
+    // Program both LUTs while crossings flow, with results that do not
+    // depend on the LUT contents, then check them through the lookups.
+    fork
+      random_crossings(CalWords + IsoWords, 1'b0);
+      program_luts();
+    join_any
+    wait fork;
+    for (int sample = 0; sample < 64; sample ++) begin
+      win_check(1'b0, $urandom_range(CalWords - 1));
+      win_check(1'b1, $urandom_range(IsoWords - 1));
+    end
+
+    // out-of-range addresses are refused and alias nothing
+    win_access(1'b0, 1'b1, CalWords, 77, rdata, error);
+    if (!error) fail("calibration window accepted an address beyond the LUT");
+    win_access(1'b1, 1'b0, IsoWords, 0, rdata, error);
+    if (!error || rdata != 0) fail("isolation window read beyond the LUT");
+    win_check(1'b0, 0);
+
+    random_crossings(200, 1'b1);
+    edge_crossing(1'b1);
+    edge_crossing(1'b0);
+    random_crossings(50, 1'b1);
+    random_crossings(10, 1'b0);
+
+    repeat (40) @(negedge clk);
+    if (expected.size() != 0) fail($sformatf("%0d expected words never seen", expected.size()));
+    $display("cand_path: %0d crossings, %0d frames, %0d words, %0d window accesses",
+             crossings_sent, frames_checked, words_checked, win_accesses);
+    if (errors == 0 && frames_checked == crossings_sent && frames_checked > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "cand_path: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+import struct
+import sys
+import zlib
+from pathlib import Path
+
+DUMP_NAME = "frames.txt"
+
+
+def expected_frames(cfg, crossing, cands):
+    num_links, num_out = cfg
+    (bx, bc0, bank, lut_ready, link_valid, seeds, presort, sort_over, ntt, ntt_comp,
+     unmerged, early, late) = crossing
+    link_valid &= (1 << num_links) - 1
+    invalid = num_links - bin(link_valid).count("1")
+    events = early | late
+    pairs = num_out // 2
+    frames = []
+    for link in range(2):
+        header = (bx & 0xFFF) | (bc0 << 12) | (link << 13)
+        header |= ((link_valid >> 32) & 0xF) << 14
+        header |= int(presort != 0 or sort_over != 0) << 18
+        header |= bank << 19
+        header |= lut_ready << 20
+        header |= int(invalid != 0) << 21
+        words = [header, link_valid & 0xFFFFFFFF]
+        for index in range(6):
+            words.append(cands[index][link] if index < pairs else 0)
+        if link == 0:
+            summary = seeds | (presort << 7) | (sort_over << 14) | (ntt << 19) | (ntt_comp << 27)
+        else:
+            summary = events | (bank << 6) | (invalid << 7) | (unmerged << 13)
+        words.append(summary)
+        words.append(zlib.crc32(struct.pack("<9I", *words)))
+        frames.append(words)
+    return frames
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check.py BUILD_DIR")
+        return 2
+    path = Path(sys.argv[1]) / DUMP_NAME
+    if not path.is_file():
+        print(f"check.py: no dump at {path}")
+        print("TEST FAILED")
+        return 1
+
+    cfg = None
+    crossings = []
+    seen = [[], []]
+    ended = False
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "CFG":
+            cfg = (int(fields[1]), int(fields[2]))
+        elif fields[0] == "X":
+            values = [int(field, 16) if position in (4, 11, 12) else int(field)
+                      for position, field in enumerate(fields[1:])]
+            crossings.append((values, {}))
+        elif fields[0] == "C":
+            crossings[-1][1][int(fields[1])] = (int(fields[2], 16), int(fields[3], 16))
+        elif fields[0] == "O":
+            seen[int(fields[1])].append((int(fields[2]), int(fields[3], 16)))
+        elif fields[0] == "END":
+            ended = True
+
+    errors = 0
+    if cfg is None or not ended or not crossings:
+        print("check.py: dump incomplete")
+        errors += 1
+    else:
+        for link in range(2):
+            words = seen[link]
+            if len(words) != 10 * len(crossings):
+                print(f"MISMATCH link {link}: {len(words)} words for {len(crossings)} frames")
+                errors += 1
+                continue
+            for number, (crossing, cands) in enumerate(crossings):
+                want = expected_frames(cfg, crossing, cands)[link]
+                got = words[10 * number:10 * number + 10]
+                for index, (sof, data) in enumerate(got):
+                    if sof != int(index == 0) or data != want[index]:
+                        print(f"MISMATCH frame {number} link {link} word {index}: "
+                              f"expected {want[index]:08x} sof {int(index == 0)}, "
+                              f"seen {data:08x} sof {sof}")
+                        errors += 1
+                        if errors >= 20:
+                            break
+    print(f"check.py: {len(crossings)} frames, {errors} mismatches")
+    print("TEST PASSED" if errors == 0 else "TEST FAILED")
+    return 0 if errors == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

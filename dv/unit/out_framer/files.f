@@ -1,0 +1,1 @@
+dv/unit/out_framer/tb_out_framer.sv

@@ -1,0 +1,1 @@
+dv/unit/sorter/tb_sorter.sv

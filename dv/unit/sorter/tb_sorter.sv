@@ -1,0 +1,279 @@
+module tb_sorter;
+
+  import dtau_pkg::*;
+  import dtau_cand_pkg::*;
+
+  localparam dtau_cfg_t Cfg = CfgBuild;
+  localparam int unsigned Keep = Cfg.RowKeep;
+  localparam int unsigned NumOut = Cfg.NumOut;
+  localparam int unsigned CoreRows = core_rows(Cfg);
+  localparam int unsigned CoreCols = core_cols(Cfg);
+  localparam int unsigned NumCand = num_cand(Cfg);
+  localparam int unsigned SortLatency = 10;  // row 0 in to sorted out
+
+  typedef struct {
+    dtau_cand_t [NumOut-1:0] sorted;
+    logic [4:0]              overflow;
+    dtau_xing_t              xing;
+    logic                    cal_sec;
+    logic                    cal_ded;
+    int                      due;
+  } expect_t;
+
+  // DUT
+  logic                    clk;
+  logic                    rst_n;
+  logic                    row_valid;
+  logic       [       2:0] row_index;
+  dtau_cand_t [  Keep-1:0] cand;
+  dtau_xing_t              xing;
+  logic                    cal_sec;
+  logic                    cal_ded;
+  logic                    sorted_valid;
+  dtau_cand_t [NumOut-1:0] sorted;
+  logic       [       4:0] sort_overflow;
+  dtau_xing_t              sorted_xing;
+  logic                    sorted_sec;
+  logic                    sorted_ded;
+
+  dtau_sorter #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .row_valid_i    (row_valid),
+      .row_index_i    (row_index),
+      .cand_i         (cand),
+      .xing_i         (xing),
+      .cal_sec_i      (cal_sec),
+      .cal_ded_i      (cal_ded),
+      .sorted_valid_o (sorted_valid),
+      .sorted_o       (sorted),
+      .sort_overflow_o(sort_overflow),
+      .xing_o         (sorted_xing),
+      .cal_sec_o      (sorted_sec),
+      .cal_ded_o      (sorted_ded)
+  );
+
+  // CLOCK AND CYCLE COUNT
+  int cycle;
+  int errors;
+  int checked;
+  expect_t expected[$];
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // REFERENCE
+  function automatic bit outranks(dtau_cand_t a, dtau_cand_t b);
+    if (a.et != b.et) return a.et > b.et;
+    if (a.phi != b.phi) return a.phi < b.phi;
+    return a.eta < b.eta;
+  endfunction
+
+  function automatic void reference(input dtau_cand_t slots[NumCand], output expect_t result);
+    dtau_cand_t list[$];
+    int kept;
+    foreach (slots[slot]) begin
+      if (slots[slot].valid) begin
+        int place;
+        place = 0;
+        while (place < list.size() && outranks(list[place], slots[slot])) place++;
+        list.insert(place, slots[slot]);
+      end
+    end
+    kept = list.size();
+    result.sorted = '0;
+    for (int rank = 0; rank < NumOut && rank < kept; rank++) result.sorted[rank] = list[rank];
+    result.overflow = (kept > NumOut) ? 5'(kept - NumOut) : 5'd0;
+  endfunction
+
+  // STIMULUS
+  function automatic dtau_cand_t random_cand(int et_max);
+    dtau_cand_t value;
+    value          = '0;
+    value.valid    = 1'b1;
+    value.et       = CalEtBits'($urandom_range(et_max));
+    value.ieta_bin = 4'($urandom);
+    value.iso      = IsoBits'($urandom);
+    value.q_lut    = 1'($urandom);
+    value.q_merged = 1'($urandom);
+    value.q_window = 1'($urandom);
+    value.q_core   = 1'($urandom);
+    return value;
+  endfunction
+
+  // Places every slot on its own core tower, anywhere in the core.
+  function automatic void place(ref dtau_cand_t slots[NumCand]);
+    bit used[CoreRows][CoreCols];
+    foreach (slots[slot]) begin
+      int phi;
+      int eta;
+      do begin
+        phi = $urandom_range(CoreRows - 1);
+        eta = $urandom_range(CoreCols - 1);
+      end while (used[phi][eta]);
+      used[phi][eta]  = 1'b1;
+      slots[slot].phi = PhiIdxBits'(phi);
+      slots[slot].eta = EtaIdxBits'(eta);
+    end
+  endfunction
+
+  task automatic drive_crossing(input dtau_cand_t slots[NumCand], input int gap);
+    expect_t result;
+    int kept;
+    dtau_xing_t info;
+
+    reference(slots, result);
+    kept = 0;
+    foreach (slots[slot]) kept += int'(slots[slot].valid);
+    info = '0;
+    info.tag.bx = BxBits'($urandom);
+    info.tag.orbit = $urandom;
+    info.tag.bank = 1'($urandom);
+    info.tag.lut_ready = 1'($urandom);
+    info.ntt = NttBits'($urandom);
+    info.presort_overflow = SeedCountBits'($urandom_range(20));
+    info.seeds = SeedCountBits'(kept) + info.presort_overflow;
+    info.unmerged = SeedCountBits'($urandom);
+    info.link_valid = {$urandom, $urandom};
+    result.xing = info;
+    result.cal_sec = 1'($urandom);
+    result.cal_ded = 1'($urandom);
+
+    for (int row = 0; row < CoreRows; row++) begin
+      @(negedge clk);
+      if (row == 0) begin
+        result.due = cycle + SortLatency;
+        expected.push_back(result);
+      end
+      row_valid = 1'b1;
+      row_index = 3'(row);
+      for (int slot = 0; slot < Keep; slot++) begin
+        cand[slot] = slots[row*Keep+slot];
+        if (!cand[slot].valid) cand[slot] = random_cand(4095) & ~('1 << ($bits(dtau_cand_t) - 1));
+      end
+      // counts and events are final in the last row only
+      xing = (row == CoreRows - 1) ? info : dtau_xing_t'({$urandom, $urandom, $urandom, $urandom});
+      cal_sec = (row == CoreRows - 1) ? result.cal_sec : 1'($urandom);
+      cal_ded = (row == CoreRows - 1) ? result.cal_ded : 1'($urandom);
+    end
+    for (int idle = 0; idle < 10 - CoreRows + gap; idle++) begin
+      @(negedge clk);
+      row_valid = 1'b0;
+      row_index = 3'($urandom);
+      cand = {Keep{random_cand(4095)}};
+    end
+  endtask
+
+  task automatic crossing_of(int count, int et_max, int gap);
+    dtau_cand_t slots[NumCand];
+    int order[NumCand];
+    foreach (slots[slot]) begin
+      slots[slot] = random_cand(et_max);
+      order[slot] = slot;
+    end
+    order.shuffle();
+    for (int slot = count; slot < NumCand; slot++) slots[order[slot]].valid = 1'b0;
+    place(slots);
+    drive_crossing(slots, gap);
+  endtask
+
+  // CHECK
+  always @(posedge clk) begin
+    if (rst_n && sorted_valid) begin
+      expect_t want;
+      if (expected.size() == 0) begin
+        $error("MISMATCH cycle %0d: sorted output with no crossing pending", cycle);
+        errors++;
+      end else begin
+        want = expected.pop_front();
+        checked++;
+        if (cycle != want.due) begin
+          $error("MISMATCH cycle %0d: sorted output expected at cycle %0d", cycle, want.due);
+          errors++;
+        end
+        for (int rank = 0; rank < NumOut; rank++) begin
+          if (sorted[rank] !== want.sorted[rank]) begin
+            $error("MISMATCH cycle %0d rank %0d: expected %h seen %h", cycle, rank,
+                   want.sorted[rank], sorted[rank]);
+            errors++;
+          end
+        end
+        if (sort_overflow !== want.overflow) begin
+          $error("MISMATCH cycle %0d sort overflow: expected %0d seen %0d", cycle, want.overflow,
+                 sort_overflow);
+          errors++;
+        end
+        if (sorted_xing !== want.xing || sorted_sec !== want.cal_sec ||
+            sorted_ded !== want.cal_ded) begin
+          $error("MISMATCH cycle %0d crossing summary: expected %h seen %h", cycle, want.xing,
+                 sorted_xing);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    row_valid = 1'b0;
+    row_index = '0;
+    cand = '0;
+    xing = '0;
+    cal_sec = 1'b0;
+    cal_ded = 1'b0;
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // equal ET everywhere, order from phi then eta
+    crossing_of(NumCand, 0, 0);
+    for (int et = 0; et < 3; et++) begin
+      dtau_cand_t slots[NumCand];
+      foreach (slots[slot]) begin
+        slots[slot] = random_cand(0);
+        slots[slot].et = (et == 0) ? '0 : (et == 1) ? '1 : 12'd300;
+      end
+      place(slots);
+      drive_crossing(slots, 0);
+    end
+
+    // more and fewer than NumOut, none at all
+    crossing_of(NumOut + 1, 4095, 0);
+    crossing_of(NumCand - 1, 4095, 0);
+    crossing_of(NumOut, 4095, 0);
+    crossing_of(NumOut - 1, 4095, 0);
+    crossing_of(1, 4095, 0);
+    crossing_of(0, 4095, 0);
+
+    // random streams, back to back and with gaps
+    for (int crossing = 0; crossing < 300; crossing++) begin
+      crossing_of($urandom_range(NumCand), ($urandom_range(1) == 1) ? 15 : 4095, ($urandom_range(7
+                  ) == 0) ? $urandom_range(25) : 0);
+    end
+
+    repeat (30) @(negedge clk);
+    if (expected.size() != 0) begin
+      $error("MISMATCH cycle %0d: %0d crossings never sorted", cycle, expected.size());
+      errors++;
+    end
+    $display("sorter: %0d crossings checked", checked);
+    if (errors == 0 && checked > 300) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "sorter: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
