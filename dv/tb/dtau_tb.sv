@@ -1,0 +1,739 @@
+module dtau_tb;
+  import dtau_pkg::*;
+
+  localparam dtau_cfg_t Cfg = CfgBuild;
+  localparam int NumLinks = int'(Cfg.NumLinks);
+  localparam int ResetCycles = 10;
+  localparam int WatchdogCycles = 1000;
+  localparam int MaxMismatches = 20;
+  localparam int LatencyTarget = int'(OutputLatency);
+  localparam int LatencyLimit = 48;
+  localparam int MatchWindow = 100;  // cycles searched around the expected word 0
+
+  // ---------------------------------------------------------------------------
+  // TYPES
+  // ---------------------------------------------------------------------------
+
+  typedef string token_q_t[$];
+
+  typedef struct {
+    int          cycle;
+    int          link;
+    logic [31:0] data;
+    logic        valid;
+    logic        sof;
+  } link_word_t;
+
+  typedef struct {
+    int cycle;
+    int count;
+  } reset_pulse_t;
+
+  typedef enum {
+    AxiWrite,
+    AxiRead,
+    AxiPoll
+  } axi_kind_e;
+
+  typedef struct {
+    axi_kind_e   kind;
+    int          cycle;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [1:0]  resp;
+    int          tries;
+  } axi_cmd_t;
+
+  typedef struct {
+    int bx;
+    int ref_cycle;
+    int cycle;
+  } crossing_t;
+
+  typedef struct {
+    int cycle;
+    int bx;
+  } frame_start_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic           clk;
+  logic           rst_ni;
+  logic           bc0;
+  dtau_link_t     link_rx        [NumLinks];
+  dtau_link_t     link_tx        [2];
+  dtau_axil_req_t axil_req;
+  dtau_axil_rsp_t axil_rsp;
+  logic           irq;
+
+  dtau_top #(
+      .Cfg(dtau_pkg::CfgBuild)
+  ) dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_ni),
+      .bc0_i     (bc0),
+      .link_rx_i (link_rx),
+      .link_tx_o (link_tx),
+      .axil_req_i(axil_req),
+      .axil_rsp_o(axil_rsp),
+      .irq_o     (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  int          cycle;  // edge being sampled at posedge, edge being driven at negedge
+  logic        armed;
+  int unsigned assert_failures;
+
+  dtau_tb_props props (
+      .clk_i     (clk),
+      .rst_ni    (rst_ni),
+      .armed_i   (armed),
+      .cycle_i   (cycle),
+      .link_tx_i (link_tx),
+      .axil_req_i(axil_req),
+      .axil_rsp_i(axil_rsp),
+      .irq_i     (irq),
+      .failures_o(assert_failures)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS AND EXPECTED DATA
+  // ---------------------------------------------------------------------------
+
+  link_word_t   link_words [$];
+  int           bc0_cycles [$];
+  reset_pulse_t resets     [$];
+  axi_cmd_t     axi_cmds   [$];
+  int           end_cycle;
+
+  logic [32:0]  expected   [longint];  // {sof, data} by cycle * 2 + link
+  crossing_t    crossings  [$];
+  frame_start_t frame_starts[$];
+
+  int           errors;
+  int           mismatches;
+  int           expected_words;
+  int           checked_words;
+  logic [31:0]  rng_state;
+  int           axi_done_count;
+  int           axi_held_cycles;
+  int           axi_finish_cycle;
+  logic         axi_idle;
+
+  // ---------------------------------------------------------------------------
+  // REPORTING
+  // ---------------------------------------------------------------------------
+
+  function automatic void report_mismatch(int at_cycle, string text);
+    mismatches++;
+    if (mismatches <= MaxMismatches) $display("MISMATCH cycle %0d %s", at_cycle, text);
+  endfunction
+
+  function automatic void report_error(string text);
+    errors++;
+    $display("ERROR %s", text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FILE PARSING
+  // ---------------------------------------------------------------------------
+
+  function automatic token_q_t split_line(string line);
+    token_q_t tokens;
+    int start = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      byte ch = (i < line.len()) ? line[i] : " ";
+      bit  space = ch inside {" ", "\t", "\n", 8'h0D, "#"};  // 8'h0D: CR of DOS line ends
+      if (space && start >= 0) begin
+        tokens.push_back(line.substr(start, i - 1));
+        start = -1;
+      end else if (!space && start < 0) begin
+        start = i;
+      end
+      if (ch == "#") break;
+    end
+    return tokens;
+  endfunction
+
+  function automatic bit parse_dec(string text, output int value);
+    value = 0;
+    if (text.len() == 0 || text.len() > 9) return 0;
+    for (int i = 0; i < text.len(); i++) if (!(text[i] inside {["0" : "9"]})) return 0;
+    value = text.atoi();
+    return 1;
+  endfunction
+
+  function automatic bit parse_hex(string text, output logic [31:0] value);
+    int fields;
+    value = '0;
+    if (text.len() == 0 || text.len() > 8) return 0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (!(text[i] inside {["0" : "9"], ["a" : "f"], ["A" : "F"]})) return 0;
+    end
+    fields = $sscanf(text, "%h", value);
+    return fields == 1;
+  endfunction
+
+  function automatic bit parse_drive_line(token_q_t tokens, int prev_cycle, output string why);
+    int          at;
+    int          link;
+    int          valid;
+    int          sof;
+    int          count;
+    int          resp;
+    int          tries;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    why = "";
+    if (tokens.size() < 2 || !parse_dec(tokens[0], at)) begin
+      why = "expected <cycle> <kind>";
+      return 0;
+    end
+    if (at < prev_cycle) begin
+      why = "cycles must ascend";
+      return 0;
+    end
+    if (end_cycle >= 0) begin
+      why = "line after END";
+      return 0;
+    end
+
+    case (tokens[1])
+      "L": begin
+        if (tokens.size() != 6 || !parse_dec(tokens[2], link) || !parse_hex(tokens[3], data) ||
+            !parse_dec(tokens[4], valid) || !parse_dec(tokens[5], sof) || link >= NumLinks ||
+            valid > 1 || sof > 1) begin
+          why = "bad link line";
+          return 0;
+        end
+        link_words.push_back('{at, link, data, valid[0], sof[0]});
+      end
+      "B": begin
+        if (tokens.size() != 2) begin
+          why = "bad bc0 line";
+          return 0;
+        end
+        bc0_cycles.push_back(at);
+      end
+      "RST": begin
+        if (tokens.size() != 3 || !parse_dec(tokens[2], count)) begin
+          why = "bad reset line";
+          return 0;
+        end
+        resets.push_back('{at, count});
+      end
+      "W": begin
+        if (tokens.size() != 5 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
+            !parse_dec(tokens[4], resp) || resp > 3) begin
+          why = "bad write line";
+          return 0;
+        end
+        axi_cmds.push_back('{AxiWrite, at, addr, data, '1, resp[1:0], 1});
+      end
+      "R": begin
+        if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
+            !parse_hex(tokens[4], mask) || !parse_dec(tokens[5], resp) || resp > 3) begin
+          why = "bad read line";
+          return 0;
+        end
+        axi_cmds.push_back('{AxiRead, at, addr, data, mask, resp[1:0], 1});
+      end
+      "P": begin
+        if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
+            !parse_hex(tokens[4], mask) || !parse_dec(tokens[5], tries) || tries < 1) begin
+          why = "bad poll line";
+          return 0;
+        end
+        axi_cmds.push_back('{AxiPoll, at, addr, data, mask, AxiOkay, tries});
+      end
+      "END": begin
+        if (tokens.size() != 2 || at < 1) begin
+          why = "bad END line";
+          return 0;
+        end
+        end_cycle = at;
+      end
+      default: begin
+        why = {"unknown kind ", tokens[1]};
+        return 0;
+      end
+    endcase
+    return 1;
+  endfunction
+
+  task automatic load_drive(string path);
+    int       fd;
+    int       line_number = 0;
+    int       prev_cycle = 0;
+    string    line;
+    string    why;
+    token_q_t tokens;
+    bit       initial_reset = 0;
+
+    end_cycle = -1;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error({"cannot open drive file ", path});
+      return;
+    end
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      tokens = split_line(line);
+      if (tokens.size() == 0) continue;
+      if (!parse_drive_line(tokens, prev_cycle, why)) begin
+        report_error($sformatf("%s line %0d: %s", path, line_number, why));
+        if (errors >= MaxMismatches) break;
+        continue;
+      end
+      void'(parse_dec(tokens[0], prev_cycle));
+    end
+    $fclose(fd);
+
+    if (end_cycle < 0) report_error({path, " has no END line"});
+    foreach (resets[i]) if (resets[i].cycle == 0) initial_reset = 1;
+    if (!initial_reset) resets.push_front('{0, ResetCycles});
+  endtask
+
+  task automatic load_expect(string path);
+    int          fd;
+    int          line_number = 0;
+    int          at;
+    int          link;
+    int          sof;
+    int          bx;
+    int          ref_cycle;
+    logic [31:0] data;
+    string       line;
+    token_q_t    tokens;
+    bit          ok;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      report_error({"cannot open expect file ", path});
+      return;
+    end
+    while ($fgets(line, fd) != 0) begin
+      line_number++;
+      tokens = split_line(line);
+      if (tokens.size() == 0) continue;
+      ok = tokens.size() >= 2 && parse_dec(tokens[0], at) && at >= 1 && at <= end_cycle;
+      if (ok && tokens[1] == "O") begin
+        ok = tokens.size() == 5 && parse_dec(tokens[2], link) && parse_hex(tokens[3], data) &&
+            parse_dec(tokens[4], sof) && link <= 1 && sof <= 1 &&
+            !expected.exists(longint'(at) * 2 + longint'(link));
+        if (ok) begin
+          expected[longint'(at)*2+longint'(link)] = {sof[0], data};
+          expected_words++;
+        end
+      end else if (ok && tokens[1] == "X") begin
+        ok = tokens.size() == 4 && parse_dec(tokens[2], bx) && parse_dec(tokens[3], ref_cycle);
+        if (ok) crossings.push_back('{bx, ref_cycle, at});
+      end else begin
+        ok = 0;
+      end
+      if (!ok) begin
+        report_error($sformatf("%s line %0d: bad, duplicate or out-of-range line", path, line_number));
+        if (errors >= MaxMismatches) break;
+      end
+    end
+    $fclose(fd);
+    crossings.sort() with (item.cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LINK AND CONTROL DRIVER
+  // ---------------------------------------------------------------------------
+
+  function automatic bit reset_low(int at);
+    foreach (resets[i]) begin
+      if (at >= resets[i].cycle && at < resets[i].cycle + resets[i].count) return 1;
+    end
+    return 0;
+  endfunction
+
+  int link_index;
+  int bc0_index;
+
+  function automatic void drive_cycle(int at);
+    bit in_reset = reset_low(at);
+    rst_ni = !in_reset;
+    bc0    = 1'b0;
+    while (bc0_index < bc0_cycles.size() && bc0_cycles[bc0_index] <= at) begin
+      bc0 = bc0_cycles[bc0_index] == at;
+      bc0_index++;
+    end
+    for (int k = 0; k < NumLinks; k++) link_rx[k] = '0;
+    while (link_index < link_words.size() && link_words[link_index].cycle <= at) begin
+      link_word_t word = link_words[link_index];
+      if (word.cycle == at && !in_reset) begin
+        link_rx[word.link] = '{data: word.data, valid: word.valid, sof: word.sof};
+      end
+      link_index++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI4-LITE MASTER
+  // ---------------------------------------------------------------------------
+
+  // xorshift32, so the backpressure pattern of a seed is the same in every simulator
+  function automatic int unsigned draw_hold();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state % 4;
+  endfunction
+
+  function automatic void axil_idle_request();
+    axil_req = '0;
+  endfunction
+
+  task automatic write_transfer(input logic [31:0] addr, input logic [31:0] data,
+                                output logic [1:0] resp, output bit done);
+    bit          aw_done = 0;
+    bit          w_done = 0;
+    int unsigned hold = draw_hold();
+    int unsigned waited = 0;
+
+    done = 0;
+    resp = '0;
+    axil_req.awaddr  = addr;
+    axil_req.awprot  = '0;
+    axil_req.awvalid = 1'b1;
+    axil_req.wdata   = data;
+    axil_req.wstrb   = 4'hF;
+    axil_req.wvalid  = 1'b1;
+    axil_req.bready  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (axil_req.bready && axil_rsp.bvalid === 1'b1) begin
+        resp = axil_rsp.bresp;
+        done = 1;
+        axi_finish_cycle = cycle;
+      end else if (aw_done && w_done && axil_rsp.bvalid === 1'b1) begin
+        waited++;
+        axi_held_cycles++;
+      end
+      if (axil_req.awvalid && axil_rsp.awready === 1'b1) aw_done = 1;
+      if (axil_req.wvalid && axil_rsp.wready === 1'b1) w_done = 1;
+
+      @(negedge clk);
+      if (aw_done) axil_req.awvalid = 1'b0;
+      if (w_done) axil_req.wvalid = 1'b0;
+      axil_req.bready = !done && aw_done && w_done && waited >= hold;
+      if (done) return;
+      if (reset_low(cycle)) begin
+        axil_idle_request();
+        report_mismatch(cycle, $sformatf("AXI write %08h: interrupted by reset", addr));
+        return;
+      end
+    end
+  endtask
+
+  task automatic read_transfer(input logic [31:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp, output bit done);
+    bit          ar_done = 0;
+    int unsigned hold = draw_hold();
+    int unsigned waited = 0;
+
+    done = 0;
+    data = '0;
+    resp = '0;
+    axil_req.araddr  = addr;
+    axil_req.arprot  = '0;
+    axil_req.arvalid = 1'b1;
+    axil_req.rready  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (axil_req.rready && axil_rsp.rvalid === 1'b1) begin
+        data = axil_rsp.rdata;
+        resp = axil_rsp.rresp;
+        done = 1;
+        axi_finish_cycle = cycle;
+      end else if (ar_done && axil_rsp.rvalid === 1'b1) begin
+        waited++;
+        axi_held_cycles++;
+      end
+      if (axil_req.arvalid && axil_rsp.arready === 1'b1) ar_done = 1;
+
+      @(negedge clk);
+      if (ar_done) axil_req.arvalid = 1'b0;
+      axil_req.rready = !done && ar_done && waited >= hold;
+      if (done) return;
+      if (reset_low(cycle)) begin
+        axil_idle_request();
+        report_mismatch(cycle, $sformatf("AXI read %08h: interrupted by reset", addr));
+        return;
+      end
+    end
+  endtask
+
+  task automatic axil_write(input logic [31:0] addr, input logic [31:0] data,
+                            input logic [1:0] exp_resp);
+    logic [1:0] resp;
+    bit         done;
+    write_transfer(addr, data, resp, done);
+    if (done && resp !== exp_resp) begin
+      report_mismatch(axi_finish_cycle, $sformatf(
+                      "AXI write %08h data %08h: expected resp %0d, seen resp %0d",
+                      addr,
+                      data,
+                      exp_resp,
+                      resp
+                      ));
+    end
+  endtask
+
+  task automatic axil_read(input logic [31:0] addr, input logic [31:0] exp_data,
+                           input logic [31:0] mask, input logic [1:0] exp_resp);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          done;
+    read_transfer(addr, data, resp, done);
+    if (done && ((data & mask) !== exp_data || resp !== exp_resp)) begin
+      report_mismatch(axi_finish_cycle, $sformatf(
+                      "AXI read %08h: expected data %08h mask %08h resp %0d, seen data %08h resp %0d",
+                      addr,
+                      exp_data,
+                      mask,
+                      exp_resp,
+                      data,
+                      resp
+                      ));
+    end
+  endtask
+
+  task automatic axil_poll(input logic [31:0] addr, input logic [31:0] exp_data,
+                           input logic [31:0] mask, input int tries);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          done;
+    for (int i = 0; i < tries; i++) begin
+      read_transfer(addr, data, resp, done);
+      if (!done) return;
+      if (resp !== AxiOkay) begin
+        report_mismatch(axi_finish_cycle, $sformatf(
+                        "AXI poll %08h: expected resp 0, seen resp %0d", addr, resp));
+        return;
+      end
+      if ((data & mask) === exp_data) return;
+    end
+    report_mismatch(axi_finish_cycle, $sformatf(
+                    "AXI poll %08h: expected data %08h mask %08h within %0d reads, seen data %08h",
+                    addr,
+                    exp_data,
+                    mask,
+                    tries,
+                    data
+                    ));
+  endtask
+
+  task automatic axi_runner();
+    foreach (axi_cmds[i]) begin
+      axi_cmd_t cmd = axi_cmds[i];
+      while (cycle < cmd.cycle || reset_low(cycle)) @(negedge clk);
+      case (cmd.kind)
+        AxiWrite: axil_write(cmd.addr, cmd.data, cmd.resp);
+        AxiRead:  axil_read(cmd.addr, cmd.data, cmd.mask, cmd.resp);
+        default:  axil_poll(cmd.addr, cmd.data, cmd.mask, cmd.tries);
+      endcase
+      axi_done_count++;
+    end
+    axi_idle = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT CHECK
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_outputs(int at);
+    for (int j = 0; j < 2; j++) begin
+      longint key = longint'(at) * 2 + longint'(j);
+      if (expected.exists(key)) begin
+        logic [32:0] word = expected[key];
+        checked_words++;
+        if (link_tx[j].valid !== 1'b1 || link_tx[j].data !== word[31:0] ||
+            link_tx[j].sof !== word[32]) begin
+          report_mismatch(at, $sformatf(
+                          "link %0d: expected valid 1 data %08h sof %0d, seen valid %b data %08h sof %b",
+                          j,
+                          word[31:0],
+                          word[32],
+                          link_tx[j].valid,
+                          link_tx[j].data,
+                          link_tx[j].sof
+                          ));
+        end
+      end else if (link_tx[j].valid !== 1'b0) begin
+        report_mismatch(at, $sformatf(
+                        "link %0d: expected valid 0, seen valid %b data %08h sof %b",
+                        j,
+                        link_tx[j].valid,
+                        link_tx[j].data,
+                        link_tx[j].sof
+                        ));
+      end
+    end
+    if (link_tx[0].valid === 1'b1 && link_tx[0].sof === 1'b1) begin
+      frame_starts.push_back('{at, int'(link_tx[0].data[BxBits-1:0])});
+    end
+  endfunction
+
+  // Word 0 of a crossing is matched by BX number to the nearest frame start, so a
+  // frame that leaves a few cycles early or late still gives a latency figure.
+  function automatic void measure_latency();
+    int first = 0;
+    int lowest = 0;
+    int highest = 0;
+    int measured = 0;
+    foreach (crossings[i]) begin
+      crossing_t xing = crossings[i];
+      int best = -1;
+      while (first < frame_starts.size() && frame_starts[first].cycle < xing.cycle - MatchWindow)
+        first++;
+      for (int k = first; k < frame_starts.size(); k++) begin
+        if (frame_starts[k].cycle > xing.cycle + MatchWindow) break;
+        if (frame_starts[k].bx != xing.bx) continue;
+        if (best < 0 || abs_diff(frame_starts[k].cycle, xing.cycle) <
+            abs_diff(frame_starts[best].cycle, xing.cycle))
+          best = k;
+      end
+      if (best < 0) begin
+        report_mismatch(xing.cycle, $sformatf(
+                        "latency of BX %0d: expected word 0, seen no frame within %0d cycles",
+                        xing.bx,
+                        MatchWindow
+                        ));
+      end else begin
+        int latency = frame_starts[best].cycle - xing.ref_cycle;
+        if (measured == 0 || latency < lowest) lowest = latency;
+        if (measured == 0 || latency > highest) highest = latency;
+        measured++;
+        if (latency != LatencyTarget || latency > LatencyLimit) begin
+          report_mismatch(frame_starts[best].cycle, $sformatf(
+                          "latency of BX %0d: expected %0d, seen %0d",
+                          xing.bx,
+                          LatencyTarget,
+                          latency
+                          ));
+        end
+      end
+    end
+    if (measured == 0) $display("latency: none");
+    else $display("latency: min %0d max %0d over %0d crossings", lowest, highest, measured);
+  endfunction
+
+  function automatic int abs_diff(int a, int b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RUN
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic finish_test(bit measure);
+    if (measure) measure_latency();
+    $display("checked %0d of %0d expected words, %0d of %0d AXI commands done, %0d response cycles held",
+             checked_words, expected_words, axi_done_count, axi_cmds.size(), axi_held_cycles);
+    if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d mismatches, %0d assertion failures, %0d other errors", mismatches,
+               assert_failures, errors);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  endtask
+
+  task automatic run_cycles(output bit complete);
+    // Assert reset with a falling edge, so flops with a random start state are
+    // cleared before the first clock edge.
+    complete = 0;
+    rst_ni   = 1'b1;
+    #1;
+    drive_cycle(0);
+    fork
+      axi_runner();
+    join_none
+
+    forever begin
+      @(posedge clk);
+      if (cycle <= end_cycle && armed) check_outputs(cycle);
+      if (mismatches + int'(assert_failures) >= MaxMismatches) begin
+        $display("stopping after %0d mismatches", MaxMismatches);
+        return;
+      end
+      if (cycle > end_cycle && axi_idle) break;
+      if (cycle >= end_cycle + WatchdogCycles) begin
+        report_error($sformatf("WATCHDOG at cycle %0d: %0d of %0d AXI commands done", cycle,
+                               axi_done_count, axi_cmds.size()));
+        return;
+      end
+      cycle <= cycle + 1;
+
+      @(negedge clk);
+      armed = 1'b1;
+      drive_cycle(cycle);
+    end
+
+    if (axi_finish_cycle > end_cycle) begin
+      report_mismatch(axi_finish_cycle, $sformatf("AXI queue: expected done by END at cycle %0d",
+                                                  end_cycle));
+    end
+    complete = 1;
+  endtask
+
+  initial begin : main
+    string drive_path;
+    string expect_path;
+    int    seed;
+    bit    complete;
+
+    seed             = 1;
+    cycle            = 0;
+    armed            = 1'b0;
+    errors           = 0;
+    mismatches       = 0;
+    expected_words   = 0;
+    checked_words    = 0;
+    axi_done_count   = 0;
+    axi_held_cycles  = 0;
+    axi_finish_cycle = -1;
+    axi_idle         = 1'b0;
+    link_index       = 0;
+    bc0_index        = 0;
+    complete         = 0;
+    axil_idle_request();
+
+    // Plusargs and files
+    if (!$value$plusargs("drive=%s", drive_path)) report_error("missing +drive=FILE");
+    else load_drive(drive_path);
+    if (!$value$plusargs("expect=%s", expect_path)) report_error("missing +expect=FILE");
+    else if (errors == 0) load_expect(expect_path);
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 32'(seed) * 32'h9E37_79B9 ^ 32'h2545_F491;
+    if (rng_state == 0) rng_state = 32'd1;
+
+    // Run
+    if (errors == 0) begin
+      $display("drive %s: %0d link words, %0d AXI commands, END at cycle %0d", drive_path,
+               link_words.size(), axi_cmds.size(), end_cycle);
+      run_cycles(complete);
+    end
+    finish_test(complete);
+  end
+
+endmodule
