@@ -1,0 +1,1 @@
+dv/unit/grid/tb_grid.sv

@@ -1,0 +1,1 @@
+dv/unit/link_lane/tb_link_lane.sv

@@ -1,0 +1,234 @@
+// Frame class at release and link state machine of one lane.
+module dtau_link_fsm #(
+    // verilator lint_off UNUSEDPARAM
+    // Kept for the common module signature, the state machine is the same in every build.
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  dtau_pkg::dtau_rel_t                                rel_i,
+    input  logic                                               drop_i,
+    input  logic                        [                 1:0] mask_i,
+    input  logic                                               in_window_i,
+    input  logic                                               at_anchor_i,
+    input  logic                        [dtau_pkg::BxBits-1:0] rd_bx_i,
+    input  logic                                               rd_valid_i,
+    input  logic                                               rd_sof_i,
+    input  logic                                               rd_trailer_i,
+    input  dtau_pkg::dtau_rx_class_e                           rd_class_i,
+    output logic                                               load_o,
+    output logic                                               col_valid_o,
+    output logic                                               col_valid_strobe_o,
+    output dtau_pkg::dtau_lane_status_t                        status_o
+);
+
+  import dtau_pkg::*;
+
+  localparam logic [3:0] LastPhase = 4'(FrameWords - 1);
+  localparam int unsigned GoodBits = $clog2(AlignGoodFrames);
+  localparam int unsigned BadBits = $clog2(DownBadFrames);
+  localparam logic [GoodBits-1:0] GoodToUp = GoodBits'(AlignGoodFrames - 1);
+  localparam logic [BadBits-1:0] BadToDown = BadBits'(DownBadFrames - 1);
+
+  // RELEASE TIMELINE
+  logic start;
+  logic align_check;
+  logic last;
+  logic open_q;  // a crossing is being read
+
+  assign start       = rel_i.active && rel_i.start;
+  assign align_check = start && (rel_i.tag.bx == '0);
+  assign last        = rel_i.active && open_q && (rel_i.phase == LastPhase);
+
+  // HEADER CAPTURE
+  logic bx_ok_q;
+  logic mask_q;
+  logic header_sof_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      bx_ok_q      <= 1'b0;
+      mask_q       <= 1'b0;
+      header_sof_q <= 1'b0;
+    end else if (start) begin
+      open_q       <= 1'b1;
+      bx_ok_q      <= rd_bx_i == rel_i.tag.bx;
+      mask_q       <= mask_i[rel_i.tag.bank];
+      header_sof_q <= rd_valid_i && rd_sof_i;
+    end else if (last) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  // FRAME CLASS
+  dtau_frame_class_e frame_class;
+  logic              frame_good;
+
+  always_comb begin
+    if (!rd_trailer_i) begin
+      frame_class = FrameFraming;
+    end else if (rd_class_i == RxCrc) begin
+      frame_class = FrameCrc;
+    end else if (rd_class_i == RxId) begin
+      frame_class = FrameId;
+    end else if (!bx_ok_q) begin
+      frame_class = FrameBx;
+    end else begin
+      frame_class = FrameGood;
+    end
+  end
+
+  assign frame_good = frame_class == FrameGood;
+
+  // STATE MACHINE
+  dtau_link_state_e                state_q;
+  dtau_link_state_e                state_d;
+  logic             [GoodBits-1:0] good_q;
+  logic             [GoodBits-1:0] good_d;
+  logic             [ BadBits-1:0] bad_q;
+  logic             [ BadBits-1:0] bad_d;
+  logic                            window_fail_q;
+  logic                            window_fail_d;
+  logic                            down_event;
+
+  assign load_o = align_check && in_window_i && ((state_q == LinkDown) || !at_anchor_i);
+
+  always_comb begin
+    state_d       = state_q;
+    good_d        = good_q;
+    bad_d         = bad_q;
+    window_fail_d = window_fail_q;
+    down_event    = 1'b0;
+
+    // Step 1, alignment at BX 0
+    if (align_check) begin
+      window_fail_d = !in_window_i;
+      if (!in_window_i) begin
+        state_d    = LinkDown;
+        down_event = state_q == LinkUp;
+      end else if (load_o) begin
+        state_d = LinkAligning;
+        good_d  = '0;
+      end
+    end
+
+    // Step 4, update on the released frame
+    if (last) begin
+      unique case (state_q)
+        LinkAligning: begin
+          if (!frame_good) begin
+            state_d = LinkDown;
+          end else if (good_q == GoodToUp) begin
+            state_d = LinkUp;
+            bad_d   = '0;
+          end else begin
+            good_d = good_q + GoodBits'(1);
+          end
+        end
+        LinkUp: begin
+          if (frame_good) begin
+            bad_d = '0;
+          end else if ((frame_class == FrameBx) || (bad_q == BadToDown)) begin
+            state_d    = LinkDown;
+            down_event = 1'b1;
+          end else begin
+            bad_d = bad_q + BadBits'(1);
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    if (state_d == LinkDown) begin
+      good_d = '0;
+      bad_d  = '0;
+    end
+
+    // Relock takes the lane down without a down event
+    if (drop_i) begin
+      state_d    = LinkDown;
+      good_d     = '0;
+      bad_d      = '0;
+      down_event = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= LinkDown;
+      good_q        <= '0;
+      bad_q         <= '0;
+      window_fail_q <= 1'b0;
+    end else begin
+      state_q       <= state_d;
+      good_q        <= good_d;
+      bad_q         <= bad_d;
+      window_fail_q <= window_fail_d;
+    end
+  end
+
+  // OUTPUTS
+  logic counted;
+
+  assign counted = last && (state_q != LinkDown);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_valid_o        <= 1'b0;
+      col_valid_strobe_o <= 1'b0;
+      status_o           <= '0;
+    end else begin
+      col_valid_o            <= last && (state_q == LinkUp) && frame_good && !mask_q;
+      col_valid_strobe_o     <= last;
+      status_o.state         <= state_d;
+      status_o.out_of_window <= window_fail_d;
+      status_o.masked        <= start ? mask_i[rel_i.tag.bank] : mask_q;
+      status_o.ev_framing    <= counted && (frame_class == FrameFraming);
+      status_o.ev_crc        <= counted && (frame_class == FrameCrc);
+      status_o.ev_id         <= counted && (frame_class == FrameId);
+      status_o.ev_bx         <= counted && (frame_class == FrameBx);
+      status_o.ev_window     <= align_check && !in_window_i;
+      status_o.ev_down       <= down_event;
+    end
+  end
+
+  // ASSERTIONS
+  // The reset only disables the checks below, it is not sampled as data.
+  // verilator lint_off SYNCASYNCNET
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {LinkDown, LinkAligning, LinkUp});
+
+  a_up_from_aligning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == LinkUp) && ($past(
+      state_q
+  ) != LinkUp) |-> $past(
+      state_q
+  ) == LinkAligning);
+
+  a_aligning_only_at_bx0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == LinkAligning) && ($past(
+      state_q
+  ) != LinkAligning) |-> $past(
+      load_o
+  ));
+
+  a_load_at_bx0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_o |-> align_check);
+
+  a_valid_with_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_o |-> col_valid_strobe_o);
+
+  a_good_frame_framed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last && frame_good |-> header_sof_q && rd_valid_i && !rd_sof_i);
+
+  a_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {status_o.ev_framing, status_o.ev_crc, status_o.ev_id, status_o.ev_bx}
+  ));
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
