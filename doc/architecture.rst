@@ -38,10 +38,10 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 46 (OutputOffset)
      - word 0 of both output frames
 
-The grid output shows one crossing for ten cycles from R + 16. Rows 2k and
-2k + 1 stay correct until R + 22 + k at least, after which the next crossing
-of the same parity starts to overwrite them. The row pipeline reads inside
-that window, and an assertion in the grid checks it.
+The grid output shows one crossing for ten cycles from R + 16, and every row
+must be read by R + 25. The next crossing of the same parity overwrites row
+pair k from R + 23 + k, after the read side has moved to the other buffer at
+R + 22, and an assertion in the grid checks that margin.
 
 Unit boundaries
 ---------------
