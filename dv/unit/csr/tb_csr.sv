@@ -1,0 +1,849 @@
+module tb_csr;
+  import dtau_pkg::*;
+
+  localparam dtau_cfg_t Cfg = CfgBuild;
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam longint WatchdogCycles = 200_000;
+  localparam int unsigned MaxErrors = 20;
+
+  logic                                                   clk;
+  logic                                                   rst_n;
+  dtau_axil_req_t                                         axil_req;
+  dtau_axil_rsp_t                                         axil_rsp;
+  logic                [  OrbitLenBits-1:0]               orbit_len;
+  logic                [ReleaseLatBits-1:0]               release_lat;
+  logic                                                   relock;
+  logic                                                   commit_valid;
+  logic                [     OrbitBits-1:0]               commit_orbit;
+  dtau_timing_status_t                                    timing_status;
+  logic                [               1:0][ ThrBits-1:0] seed_thr;
+  logic                [               1:0][ ThrBits-1:0] ntt_thr;
+  logic                [               1:0][MaxLinks-1:0] link_mask;
+  dtau_lane_status_t   [      NumLinks-1:0]               lane_status;
+  dtau_win_req_t                                          win_req       [4];
+  dtau_win_rsp_t                                          win_rsp       [4];
+  dtau_lut_status_t                                       lut_status;
+  dtau_drop_t                                             drop;
+  logic                                                   irq;
+
+  dtau_csr #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axil_req_i     (axil_req),
+      .axil_rsp_o     (axil_rsp),
+      .orbit_len_o    (orbit_len),
+      .release_lat_o  (release_lat),
+      .relock_o       (relock),
+      .commit_valid_o (commit_valid),
+      .commit_orbit_o (commit_orbit),
+      .timing_status_i(timing_status),
+      .seed_thr_o     (seed_thr),
+      .ntt_thr_o      (ntt_thr),
+      .link_mask_o    (link_mask),
+      .lane_status_i  (lane_status),
+      .cal_win_req_o  (win_req[0]),
+      .cal_win_rsp_i  (win_rsp[0]),
+      .iso_win_req_o  (win_req[1]),
+      .iso_win_rsp_i  (win_rsp[1]),
+      .pu_win_req_o   (win_req[2]),
+      .pu_win_rsp_i   (win_rsp[2]),
+      .spy_win_req_o  (win_req[3]),
+      .spy_win_rsp_i  (win_rsp[3]),
+      .lut_status_i   (lut_status),
+      .drop_i         (drop),
+      .irq_o          (irq)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  int     errors = 0;
+  int     checks = 0;
+
+  always @(posedge clk) cycle++;
+
+  always @(negedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("MISMATCH cycle %0d watchdog expired", cycle);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic fail(string what);
+    errors++;
+    $display("MISMATCH cycle %0d %s", cycle, what);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many mismatches");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WINDOW RESPONDERS
+  // ---------------------------------------------------------------------------
+
+  // One memory per window and bank, answered after 0 to max_wait cycles.
+  // Word error_word of every window answers with an error.
+  logic [31:0] shadow_mem            [4] [int];
+  logic [31:0] active_mem            [4] [int];
+  int          max_wait = 4;
+  int          error_word = 16'h0077;
+  int          win_count             [4];
+
+  for (genvar w = 0; w < 4; w++) begin : gen_responder
+    int wait_left = -1;
+
+    always @(negedge clk) begin
+      win_rsp[w].done  <= 1'b0;
+      win_rsp[w].error <= 1'b0;
+      win_rsp[w].rdata <= '0;
+      if (!rst_n) begin
+        wait_left = -1;
+      end else if (win_req[w].valid && !win_rsp[w].done) begin
+        if (wait_left < 0) wait_left = $urandom_range(max_wait, 0);
+        if (wait_left == 0) begin
+          win_count[w]++;
+          win_rsp[w].done <= 1'b1;
+          if (int'(win_req[w].addr) == error_word) begin
+            win_rsp[w].error <= 1'b1;
+            win_rsp[w].rdata <= 32'hDEAD_BEEF;
+          end else if (win_req[w].write) begin
+            shadow_mem[w][win_req[w].addr] = win_req[w].wdata;
+          end else if (win_req[w].active) begin
+            win_rsp[w].rdata <= active_mem[w].exists(win_req[w].addr) ?
+                active_mem[w][win_req[w].addr] : 32'h0;
+          end else begin
+            win_rsp[w].rdata <= shadow_mem[w].exists(win_req[w].addr) ?
+                shadow_mem[w][win_req[w].addr] : 32'h0;
+          end
+          wait_left = -1;
+        end else begin
+          wait_left--;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI MASTER
+  // ---------------------------------------------------------------------------
+
+  int max_backpressure = 3;
+
+  task automatic axi_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb,
+                           output logic [1:0] resp);
+    logic [1:0] held;
+    @(negedge clk);
+    axil_req.awvalid = 1'b1;
+    axil_req.awaddr  = addr;
+    axil_req.awprot  = 3'b000;
+    axil_req.wvalid  = 1'b1;
+    axil_req.wdata   = data;
+    axil_req.wstrb   = strb;
+    @(negedge clk);
+    while (!axil_rsp.awready) @(negedge clk);
+    if (!axil_rsp.wready) fail("awready without wready");
+    @(negedge clk);
+    axil_req.awvalid = 1'b0;
+    axil_req.wvalid  = 1'b0;
+    while (!axil_rsp.bvalid) @(negedge clk);
+    held = axil_rsp.bresp;
+    repeat ($urandom_range(
+        max_backpressure, 0
+    )) begin
+      @(negedge clk);
+      if (!axil_rsp.bvalid || axil_rsp.bresp !== held) fail("B changed under backpressure");
+    end
+    axil_req.bready = 1'b1;
+    resp = axil_rsp.bresp;
+    @(negedge clk);
+    axil_req.bready = 1'b0;
+  endtask
+
+  task automatic axi_read(logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    logic [31:0] held;
+    @(negedge clk);
+    axil_req.arvalid = 1'b1;
+    axil_req.araddr  = addr;
+    axil_req.arprot  = 3'b000;
+    @(negedge clk);
+    while (!axil_rsp.arready) @(negedge clk);
+    @(negedge clk);
+    axil_req.arvalid = 1'b0;
+    while (!axil_rsp.rvalid) @(negedge clk);
+    held = axil_rsp.rdata;
+    repeat ($urandom_range(
+        max_backpressure, 0
+    )) begin
+      @(negedge clk);
+      if (!axil_rsp.rvalid || axil_rsp.rdata !== held) fail("R changed under backpressure");
+    end
+    axil_req.rready = 1'b1;
+    data = axil_rsp.rdata;
+    resp = axil_rsp.rresp;
+    @(negedge clk);
+    axil_req.rready = 1'b0;
+  endtask
+
+  task automatic write_expect(logic [31:0] addr, logic [31:0] data, logic [1:0] expected,
+                              logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    axi_write(addr, data, strb, resp);
+    checks++;
+    if (resp !== expected) begin
+      fail($sformatf("write %05h: bresp expected %0d seen %0d", addr, expected, resp));
+    end
+  endtask
+
+  task automatic read_expect(logic [31:0] addr, logic [31:0] expected,
+                             logic [1:0] expected_resp = AxiOkay);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(addr, data, resp);
+    checks++;
+    if (resp !== expected_resp || data !== expected) begin
+      fail($sformatf(
+           "read %05h: expected %08h/%0d seen %08h/%0d", addr, expected, expected_resp, data, resp
+           ));
+    end
+  endtask
+
+  // Returns in the cycle of the next write handshake
+  task automatic wait_write_handshake();
+    @(negedge clk);
+    while (!(axil_rsp.awready && axil_req.awvalid)) @(negedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // REGISTER TABLE
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [31:0] addr;
+    logic [31:0] reset;
+    logic [31:0] writable;   // bits that keep a written value, zero for RO
+    bit          read_only;
+  } reg_t;
+
+  reg_t regs[$];
+
+  function automatic logic [31:0] caps_value();
+    return {
+      2'b0,
+      6'(Cfg.GridCols),
+      3'b0,
+      5'(Cfg.GridRows),
+      2'b0,
+      6'(Cfg.NumLinks),
+      6'b0,
+      Cfg.HasPileup,
+      Cfg.HasSpy
+    };
+  endfunction
+
+  initial begin
+    regs.push_back('{32'h00000, 32'h4454_4155, 32'h0, 1});
+    regs.push_back('{32'h00004, caps_value(), 32'h0, 1});
+    regs.push_back('{32'h00008, 32'h0, 32'h0, 0});
+    regs.push_back('{32'h0000C, 32'h0, 32'h0, 1});
+    regs.push_back('{32'h00010, 32'd3564, 32'h0000_0FFF, 0});
+    regs.push_back('{32'h00014, 32'd64, 32'h0000_03FF, 0});
+    regs.push_back('{32'h00018, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h0001C, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h00020, 32'h0, 32'hFFFF_FFFF, 0});
+    regs.push_back('{32'h00024, 32'h0, 32'h0000_000F, 0});
+    regs.push_back('{32'h00028, 32'h0, 32'h0, 1});
+    regs.push_back('{32'h00034, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h00038, 32'h0, 32'h0, 1});
+    regs.push_back('{32'h0003C, 32'h0, 32'hFFFF_FFFF, 0});
+  end
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_inputs();
+    axil_req = '0;
+    timing_status = '0;
+    lane_status = '0;
+    lut_status = '0;
+    drop = '0;
+  endtask
+
+  task automatic clear_counts();
+    for (int link = 0; link < NumLinks; link++) write_expect(32'h00100 + 4 * link, 32'h0, AxiOkay);
+    write_expect(32'h00040, 32'h0, AxiOkay);
+    write_expect(32'h00044, 32'h0, AxiOkay);
+    write_expect(32'h00048, 32'h0, AxiOkay);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+  endtask
+
+  task automatic test_reset_values();
+    foreach (regs[i]) read_expect(regs[i].addr, regs[i].reset);
+    read_expect(32'h00030, 32'h0);
+    read_expect(32'h00040, 32'h0);
+    read_expect(32'h00044, 32'h0);
+    read_expect(32'h00048, 32'h0);
+    for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
+    if (orbit_len !== 12'd3564 || release_lat !== 10'd64) fail("timing outputs after reset");
+    if (irq !== 1'b0 || relock !== 1'b0 || commit_valid !== 1'b0) fail("pulses after reset");
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] value;
+    foreach (regs[i]) begin
+      if (regs[i].addr == 32'h00010) continue;
+      if (regs[i].addr == 32'h0003C) continue;
+      if (regs[i].read_only) begin
+        write_expect(regs[i].addr, 32'hFFFF_FFFF, AxiSlvErr);
+        read_expect(regs[i].addr, regs[i].reset);
+      end else begin
+        write_expect(regs[i].addr, 32'hFFFF_FFFF, AxiOkay);
+        read_expect(regs[i].addr, regs[i].writable);
+        write_expect(regs[i].addr, 32'h0, AxiOkay);
+        read_expect(regs[i].addr, 32'h0);
+      end
+    end
+
+    // Orbit length range
+    write_expect(32'h00010, 32'd16, AxiOkay);
+    read_expect(32'h00010, 32'd16);
+    write_expect(32'h00010, 32'd4095, AxiOkay);
+    read_expect(32'h00010, 32'd4095);
+    write_expect(32'h00010, 32'd15, AxiSlvErr);
+    write_expect(32'h00010, 32'd4096, AxiSlvErr);
+    write_expect(32'h00010, 32'hFFFF_FFFF, AxiSlvErr);
+    read_expect(32'h00010, 32'd4095);
+    if (orbit_len !== 12'd4095) fail("orbit_len_o");
+    write_expect(32'h00010, 32'd3564, AxiOkay);
+    write_expect(32'h00014, 32'd100, AxiOkay);
+    if (release_lat !== 10'd100) fail("release_lat_o");
+
+    // Relock pulse, one cycle
+    fork
+      write_expect(32'h00008, 32'h1, AxiOkay);
+      begin
+        int seen = 0;
+        repeat (30) begin
+          @(negedge clk);
+          seen += relock;
+        end
+        if (seen != 1) fail($sformatf("relock pulse %0d cycles", seen));
+      end
+    join
+    read_expect(32'h00008, 32'h0);
+
+    // LUT_COMMIT pulse and value
+    fork
+      write_expect(32'h0003C, 32'h1234_5678, AxiOkay);
+      begin
+        int seen = 0;
+        repeat (30) begin
+          @(negedge clk);
+          if (commit_valid) begin
+            seen++;
+            if (commit_orbit !== 32'h1234_5678) fail("commit_orbit_o");
+          end
+        end
+        if (seen != 1) fail($sformatf("commit pulse %0d cycles", seen));
+      end
+    join
+    read_expect(32'h0003C, 32'h1234_5678);
+
+    // Write-clears registers accept a write
+    write_expect(32'h00040, 32'h0, AxiOkay);
+    write_expect(32'h00044, 32'h0, AxiOkay);
+    write_expect(32'h00048, 32'h0, AxiOkay);
+    write_expect(32'h00100, 32'h0, AxiOkay);
+  endtask
+
+  task automatic test_slverr();
+    logic [31:0] unmapped[$] = '{
+        32'h0000_002C,
+        32'h0000_0050,
+        32'h0000_00FC,
+        32'h0000_0100 + 4 * NumLinks,
+        32'h0000_01FC,
+        32'h0000_0200,
+        32'h0000_0FFC,
+        32'h0000_9000,
+        32'h0001_0000,
+        32'h0001_FFFC
+    };
+    foreach (unmapped[i]) begin
+      write_expect(unmapped[i], 32'h1, AxiSlvErr);
+      read_expect(unmapped[i], 32'h0, AxiSlvErr);
+    end
+
+    // LUT addresses past the build's LUT size
+    read_expect(32'h0000_1000 + 4 * (1 << cal_addr_bits(Cfg)), 32'h0, cal_addr_bits(Cfg
+                ) < 10 ? AxiSlvErr : AxiOkay);
+    if (iso_addr_bits(Cfg) < 11)
+      read_expect(32'h0000_2000 + 4 * (1 << iso_addr_bits(Cfg)), 32'h0, AxiSlvErr);
+
+    // Strobes other than 0xF change nothing
+    write_expect(32'h00018, 32'h55, AxiSlvErr, 4'h7);
+    write_expect(32'h00018, 32'h55, AxiSlvErr, 4'h0);
+    read_expect(32'h00018, 32'h0);
+
+    // Options that are not built
+    if (!Cfg.HasPileup) begin
+      write_expect(32'h0000_4000, 32'h1, AxiSlvErr);
+      read_expect(32'h0000_4000, 32'h0, AxiSlvErr);
+      read_expect(32'h0000_8000, 32'h0, AxiSlvErr);
+    end else begin
+      // |ieta| bin past the grid is unmapped
+      read_expect(32'h0000_4000 + 4 * (Cfg.GridCols / 2), 32'h0, AxiSlvErr);
+      read_expect(32'h0000_4000 + 4 * 32 * 8, 32'h0, AxiSlvErr);
+    end
+    if (!Cfg.HasSpy) begin
+      write_expect(32'h0000_004C, 32'h1, AxiSlvErr);
+      read_expect(32'h0000_004C, 32'h0, AxiSlvErr);
+      read_expect(32'h0002_0000, 32'h0, AxiSlvErr);
+    end else begin
+      read_expect(32'h0002_0000 + 4 * 290, 32'h0, AxiSlvErr);
+      read_expect(32'h0002_0000 + 4 * (8 * NumLinks), 32'h0,
+                  8 * NumLinks < 288 ? AxiSlvErr : AxiOkay);
+    end
+    if (win_count[2] != 0 && !Cfg.HasPileup) fail("pile-up window forwarded");
+    if (win_count[3] != 0 && !Cfg.HasSpy) fail("spy window forwarded");
+
+    // Commit pending refuses shadowed writes and LUT_COMMIT
+    @(negedge clk);
+    timing_status.commit_pending = 1'b1;
+    write_expect(32'h00018, 32'h11, AxiSlvErr);
+    write_expect(32'h0001C, 32'h11, AxiSlvErr);
+    write_expect(32'h00020, 32'h11, AxiSlvErr);
+    write_expect(32'h00024, 32'h1, AxiSlvErr);
+    write_expect(32'h0003C, 32'h9, AxiSlvErr);
+    write_expect(32'h0000_1004, 32'h11, AxiSlvErr);
+    write_expect(32'h0000_2004, 32'h11, AxiSlvErr);
+    read_expect(32'h00038, 32'h2);
+    read_expect(32'h0000_1004, 32'h0);
+    write_expect(32'h00034, 32'h1, AxiOkay);
+    write_expect(32'h00034, 32'h0, AxiOkay);
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+    read_expect(32'h00018, 32'h0);
+    read_expect(32'h0003C, 32'h1234_5678);
+
+    // Pending raised by the timing unit after a commit refuses the next one
+    write_expect(32'h0003C, 32'h20, AxiOkay);
+    fork
+      write_expect(32'h0003C, 32'h21, AxiSlvErr);
+      begin
+        @(negedge clk);
+        timing_status.commit_pending = 1'b1;
+      end
+    join
+    timing_status.commit_pending = 1'b0;
+    read_expect(32'h0003C, 32'h20);
+
+    // Active windows are read only, window errors read 0
+    write_expect(32'h0000_5000, 32'h1, AxiSlvErr);
+    write_expect(32'h0000_6000, 32'h1, AxiSlvErr);
+    read_expect(32'h0000_1000 + 4 * error_word, 32'h0, AxiSlvErr);
+    write_expect(32'h0000_2000 + 4 * error_word, 32'h1, AxiSlvErr);
+  endtask
+
+  task automatic test_sticky();
+    logic [31:0] all_set;
+    all_set = 32'h1FF;
+
+    // Every source sets its bit
+    @(negedge clk);
+    timing_status.ev_bc0_error = 1'b1;
+    lane_status[NumLinks-1].ev_crc = 1'b1;
+    lane_status[0].ev_framing = 1'b1;
+    lane_status[1].ev_id = 1'b1;
+    lane_status[2].ev_bx = 1'b1;
+    lane_status[3].ev_window = 1'b1;
+    lane_status[0].ev_down = 1'b1;
+    lut_status.ev_ded = 1'b1;
+    drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd2};
+    @(negedge clk);
+    clear_inputs();
+    read_expect(32'h00030, all_set);
+
+    // Write 1 clears, write 0 keeps
+    write_expect(32'h00030, 32'h0, AxiOkay);
+    read_expect(32'h00030, all_set);
+    write_expect(32'h00030, 32'h0F0, AxiOkay);
+    read_expect(32'h00030, 32'h10F);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+
+    // A masked lane counts but sets no sticky bit
+    write_expect(32'h00104, 32'h0, AxiOkay);
+    @(negedge clk);
+    lane_status[1].masked = 1'b1;
+    lane_status[1].ev_crc = 1'b1;
+    @(negedge clk);
+    lane_status[1] = '0;
+    read_expect(32'h00030, 32'h0);
+    read_expect(32'h00104, 32'h10);
+    write_expect(32'h00104, 32'h0, AxiOkay);
+
+    // Overflow needs a non-zero count
+    @(negedge clk);
+    drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd0};
+    @(negedge clk);
+    drop = '0;
+    read_expect(32'h00030, 32'h0);
+
+    // Hardware set in the cycle of the clear wins
+    @(negedge clk);
+    timing_status.ev_bc0_error = 1'b1;
+    @(negedge clk);
+    timing_status.ev_bc0_error = 1'b0;
+    fork
+      write_expect(32'h00030, 32'h1, AxiOkay);
+      begin
+        wait_write_handshake();
+        timing_status.ev_bc0_error = 1'b1;
+        @(negedge clk);
+        timing_status.ev_bc0_error = 1'b0;
+      end
+    join
+    read_expect(32'h00030, 32'h1);
+    write_expect(32'h00030, 32'h1, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+
+    // Interrupt follows enabled sticky bits
+    write_expect(32'h00034, 32'h080, AxiOkay);
+    @(negedge clk);
+    lut_status.ev_ded = 1'b1;
+    @(negedge clk);
+    lut_status.ev_ded = 1'b0;
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq not raised");
+    write_expect(32'h00034, 32'h000, AxiOkay);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq with enable off");
+    write_expect(32'h00034, 32'h080, AxiOkay);
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq not raised again");
+    write_expect(32'h00030, 32'h080, AxiOkay);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq after clear");
+    write_expect(32'h00034, 32'h000, AxiOkay);
+  endtask
+
+  task automatic test_counters();
+    int link;
+    link = NumLinks > 5 ? 5 : NumLinks - 1;
+    clear_counts();
+
+    // Counts per class, state and window flag pass through
+    @(negedge clk);
+    for (int i = 0; i < 300; i++) begin
+      lane_status[link].ev_crc = 1'b1;
+      lane_status[link].ev_bx = i < 7;
+      lane_status[link].ev_framing = i < 255;
+      lane_status[link].ev_id = i < 20;
+      @(negedge clk);
+    end
+    lane_status[link] = '0;
+    lane_status[link].state = LinkUp;
+    lane_status[link].out_of_window = 1'b1;
+    read_expect(32'h00100 + 4 * link, {4'hF, 8'hFF, 8'd7, 8'hFF, 4'b0110});
+
+    // Clear with an increment in the same cycle reads 1
+    fork
+      write_expect(32'h00100 + 4 * link, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        lane_status[link].ev_crc = 1'b1;
+        @(negedge clk);
+        lane_status[link].ev_crc = 1'b0;
+      end
+    join
+    read_expect(32'h00100 + 4 * link, {4'h0, 8'h0, 8'd0, 8'h01, 4'b0110});
+    write_expect(32'h00100 + 4 * link, 32'h0, AxiOkay);
+    read_expect(32'h00100 + 4 * link, {28'h0, 4'b0110});
+    lane_status[link] = '0;
+
+    // Other links untouched
+    read_expect(32'h00100, 32'h0);
+
+    // LUT error counts
+    @(negedge clk);
+    repeat (3) begin
+      lut_status.ev_sec = 1'b1;
+      @(negedge clk);
+    end
+    lut_status.ev_sec = 1'b0;
+    lut_status.ev_ded = 1'b1;
+    @(negedge clk);
+    lut_status.ev_ded = 1'b0;
+    read_expect(32'h00040, {16'd1, 16'd3});
+    fork
+      write_expect(32'h00040, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        lut_status.ev_sec = 1'b1;
+        @(negedge clk);
+        lut_status.ev_sec = 1'b0;
+      end
+    join
+    read_expect(32'h00040, {16'd0, 16'd1});
+    write_expect(32'h00040, 32'h0, AxiOkay);
+    read_expect(32'h00040, 32'h0);
+
+    // Drop sums
+    @(negedge clk);
+    drop = '{valid: 1'b1, presort: 7'd100, sort: 5'd31};
+    @(negedge clk);
+    drop = '{valid: 1'b0, presort: 7'd100, sort: 5'd31};
+    @(negedge clk);
+    drop = '{valid: 1'b1, presort: 7'd5, sort: 5'd1};
+    @(negedge clk);
+    drop = '0;
+    read_expect(32'h00048, {16'd32, 16'd105});
+    fork
+      write_expect(32'h00048, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        drop = '{valid: 1'b1, presort: 7'd3, sort: 5'd4};
+        @(negedge clk);
+        drop = '0;
+      end
+    join
+    read_expect(32'h00048, {16'd4, 16'd3});
+
+    // Saturation of the drop sums
+    @(negedge clk);
+    drop = '{valid: 1'b1, presort: 7'd127, sort: 5'd31};
+    repeat (600) @(negedge clk);
+    drop = '0;
+    read_expect(32'h00048, {16'd18600 + 16'd4, 16'hFFFF});
+    write_expect(32'h00048, 32'h0, AxiOkay);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+
+    // Capture keeps the first error until cleared
+    @(negedge clk);
+    lut_status.cap_valid = 1'b1;
+    lut_status.cap_lut = 2'd1;
+    lut_status.cap_bank = 1'b1;
+    lut_status.cap_replica = 2'd1;
+    lut_status.cap_addr = 11'h5A5;
+    @(negedge clk);
+    lut_status.cap_lut  = 2'd0;
+    lut_status.cap_addr = 11'h123;
+    @(negedge clk);
+    lut_status = '0;
+    read_expect(32'h00044, 32'hB400_05A5);
+    write_expect(32'h00044, 32'h0, AxiOkay);
+    read_expect(32'h00044, 32'h0);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+  endtask
+
+  task automatic test_shadow_banks();
+    // Bank 0 active: software sees bank 1
+    write_expect(32'h00018, 32'h0AB, AxiOkay);
+    write_expect(32'h0001C, 32'h0CD, AxiOkay);
+    write_expect(32'h00020, 32'hA5A5_0001, AxiOkay);
+    write_expect(32'h00024, 32'h9, AxiOkay);
+    if (seed_thr[1] !== 9'h0AB || seed_thr[0] !== 9'h0) fail("seed_thr_o banks");
+    if (ntt_thr[1] !== 9'h0CD || ntt_thr[0] !== 9'h0) fail("ntt_thr_o banks");
+    if (link_mask[1] !== 36'h9_A5A5_0001 || link_mask[0] !== 36'h0) fail("link_mask_o banks");
+
+    // After the swap the shadow is the retired bank 0
+    @(negedge clk);
+    timing_status.active_bank = 1'b1;
+    read_expect(32'h00018, 32'h0);
+    read_expect(32'h00038, 32'h4);
+    write_expect(32'h00018, 32'h011, AxiOkay);
+    if (seed_thr[0] !== 9'h011 || seed_thr[1] !== 9'h0AB) fail("seed_thr_o after swap");
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    read_expect(32'h00018, 32'h0AB);
+    write_expect(32'h00018, 32'h0, AxiOkay);
+    write_expect(32'h0001C, 32'h0, AxiOkay);
+    write_expect(32'h00020, 32'h0, AxiOkay);
+    write_expect(32'h00024, 32'h0, AxiOkay);
+
+    // Status inputs
+    @(negedge clk);
+    timing_status.locked  = 1'b1;
+    timing_status.running = 1'b1;
+    timing_status.orbit   = 32'hCAFE_0042;
+    lut_status.init_done  = 1'b1;
+    read_expect(32'h0000C, 32'h3);
+    read_expect(32'h00028, 32'hCAFE_0042);
+    read_expect(32'h00038, 32'h1);
+    clear_inputs();
+  endtask
+
+  task automatic test_same_cycle();
+    logic [31:0] data;
+    logic [ 1:0] rresp;
+    logic [ 1:0] bresp;
+
+    // Read and write taken together return the old value
+    write_expect(32'h00014, 32'd10, AxiOkay);
+    fork
+      axi_write(32'h00014, 32'd20, 4'hF, bresp);
+      axi_read(32'h00014, data, rresp);
+    join
+    checks++;
+    if (data !== 32'd10 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle register read %0d", data));
+    end
+    read_expect(32'h00014, 32'd20);
+
+    // The same holds for a window word
+    write_expect(32'h0000_1000 + 4 * 9, 32'h111, AxiOkay);
+    fork
+      axi_write(32'h0000_1000 + 4 * 9, 32'h222, 4'hF, bresp);
+      axi_read(32'h0000_1000 + 4 * 9, data, rresp);
+    join
+    checks++;
+    if (data !== 32'h111 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle window read %0h", data));
+    end
+    read_expect(32'h0000_1000 + 4 * 9, 32'h222);
+  endtask
+
+  task automatic test_windows();
+    // Writes land in the shadow memory of the right window with the word address
+    max_wait = 6;
+    for (int i = 0; i < 8; i++) begin
+      int word;
+      word = $urandom_range((1 << cal_addr_bits(Cfg)) - 1, 0);
+      if (word == error_word) continue;
+      write_expect(32'h0000_1000 + 4 * word, 32'h100 + i, AxiOkay);
+      if (shadow_mem[0][word] !== 32'h100 + i) fail("calibration window write");
+      read_expect(32'h0000_1000 + 4 * word, 32'h100 + i);
+    end
+    for (int i = 0; i < 8; i++) begin
+      int word;
+      word = $urandom_range((1 << iso_addr_bits(Cfg)) - 1, 0);
+      if (word == error_word) continue;
+      write_expect(32'h0000_2000 + 4 * word, 32'h3_0000 + i, AxiOkay);
+      if (shadow_mem[1][word] !== 32'h3_0000 + i) fail("isolation window write");
+      read_expect(32'h0000_2000 + 4 * word, 32'h3_0000 + i);
+    end
+
+    // Active windows read the other bank
+    active_mem[0][3] = 32'h0000_0155;
+    active_mem[1][(1<<iso_addr_bits(Cfg))-1] = 32'h0002_0304;
+    read_expect(32'h0000_5000 + 4 * 3, 32'h155);
+    read_expect(32'h0000_6000 + 4 * ((1 << iso_addr_bits(Cfg)) - 1), 32'h0002_0304);
+
+    // Pile-up and spy when built
+    if (Cfg.HasPileup) begin
+      write_expect(32'h0000_4000 + 4 * (32 * 7 + 3), 32'h42, AxiOkay);
+      if (shadow_mem[2][32*7+3] !== 32'h42) fail("pile-up window write");
+      active_mem[2][32*2+1] = 32'h17;
+      read_expect(32'h0000_8000 + 4 * (32 * 2 + 1), 32'h17);
+    end
+    if (Cfg.HasSpy) begin
+      write_expect(32'h0002_0000 + 4 * (512 * 63 + 289), 32'hF, AxiOkay);
+      if (shadow_mem[3][512*63+289] !== 32'hF) fail("spy window write");
+      write_expect(32'h0000_004C, 32'h1, AxiOkay);
+      if (shadow_mem[3][16'h8000] !== 32'h1) fail("SPY_CTRL forwarding");
+      read_expect(32'h0000_004C, 32'h1);
+    end
+
+    // Long waits and a register read while a window write waits
+    max_wait = 40;
+    fork
+      write_expect(32'h0000_1000 + 4 * 1, 32'h3FF, AxiOkay);
+      begin
+        wait_cycles(3);
+        read_expect(32'h00010, 32'd3564);
+      end
+    join
+    read_expect(32'h0000_1000 + 4 * 1, 32'h3FF);
+    max_wait = 4;
+  endtask
+
+  task automatic test_reset_mid_transaction();
+    // Write waiting in B, read waiting in R, then reset
+    write_expect(32'h00018, 32'h33, AxiOkay);
+    @(negedge clk);
+    axil_req.awvalid = 1'b1;
+    axil_req.awaddr  = 32'h00018;
+    axil_req.wvalid  = 1'b1;
+    axil_req.wdata   = 32'h44;
+    axil_req.wstrb   = 4'hF;
+    axil_req.arvalid = 1'b1;
+    axil_req.araddr  = 32'h00010;
+    while (!axil_rsp.awready) @(negedge clk);
+    @(negedge clk);
+    axil_req.awvalid = 1'b0;
+    axil_req.wvalid  = 1'b0;
+    axil_req.arvalid = 1'b0;
+    wait_cycles(2);
+    if (!axil_rsp.bvalid || !axil_rsp.rvalid) fail("responses not pending before reset");
+    rst_n = 1'b0;
+    #1;
+    if (axil_rsp.bvalid || axil_rsp.rvalid || axil_rsp.awready || axil_rsp.arready) begin
+      fail("AXI valid or ready during reset");
+    end
+    wait_cycles(3);
+    if (axil_rsp.bvalid || axil_rsp.rvalid || axil_rsp.awready || axil_rsp.arready) begin
+      fail("AXI valid or ready during reset");
+    end
+
+    // Access in the first cycle after reset
+    axil_req = '0;
+    axil_req.arvalid = 1'b1;
+    axil_req.araddr = 32'h00018;
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (!axil_rsp.arready) @(negedge clk);
+    @(negedge clk);
+    axil_req.arvalid = 1'b0;
+    while (!axil_rsp.rvalid) @(negedge clk);
+    checks++;
+    if (axil_rsp.rdata !== 32'h0 || axil_rsp.rresp !== AxiOkay) fail("first read after reset");
+    axil_req.rready = 1'b1;
+    @(negedge clk);
+    axil_req.rready = 1'b0;
+    read_expect(32'h00010, 32'd3564);
+  endtask
+
+  initial begin
+    clear_inputs();
+    rst_n = 1'b0;
+    #1;
+    wait_cycles(5);
+    if (axil_rsp.awready || axil_rsp.arready || axil_rsp.bvalid || axil_rsp.rvalid) begin
+      fail("AXI ready or valid in reset");
+    end
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_access_types();
+    test_slverr();
+    test_sticky();
+    test_counters();
+    test_shadow_banks();
+    test_same_cycle();
+    test_windows();
+    test_reset_mid_transaction();
+
+    // Everything back at reset values
+    test_reset_values();
+
+    $display("checks: %0d accesses", checks);
+    if (errors == 0 && checks > 200) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule

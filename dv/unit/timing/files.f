@@ -1,0 +1,1 @@
+dv/unit/timing/tb_timing.sv

@@ -1,0 +1,164 @@
+#ifndef DTAU_REGS_H
+#define DTAU_REGS_H
+
+/* Register byte addresses */
+#define DTAU_ID                 0x00000u
+#define DTAU_CAPS               0x00004u
+#define DTAU_CTRL               0x00008u
+#define DTAU_STATUS             0x0000Cu
+#define DTAU_ORBIT_LEN          0x00010u
+#define DTAU_RELEASE_LAT        0x00014u
+#define DTAU_SEED_THR           0x00018u
+#define DTAU_NTT_THR            0x0001Cu
+#define DTAU_LINK_MASK0         0x00020u
+#define DTAU_LINK_MASK1         0x00024u
+#define DTAU_ORBIT_COUNT        0x00028u
+#define DTAU_ERR_STICKY         0x00030u
+#define DTAU_IRQ_ENABLE         0x00034u
+#define DTAU_LUT_STATUS         0x00038u
+#define DTAU_LUT_COMMIT         0x0003Cu
+#define DTAU_LUT_ERR_COUNT      0x00040u
+#define DTAU_LUT_ERR_CAPTURE    0x00044u
+#define DTAU_DROP_COUNT         0x00048u
+#define DTAU_SPY_CTRL           0x0004Cu
+#define DTAU_LINK_STATUS(k)     (0x00100u + 4u * (unsigned)(k))
+
+/* Windows, one 32-bit word per entry */
+#define DTAU_CAL_SHADOW(a)      (0x01000u + 4u * (unsigned)(a))
+#define DTAU_ISO_SHADOW(a)      (0x02000u + 4u * (unsigned)(a))
+#define DTAU_PU_SHADOW(b, i)    (0x04000u + 4u * (32u * (unsigned)(b) + (unsigned)(i)))
+#define DTAU_CAL_ACTIVE(a)      (0x05000u + 4u * (unsigned)(a))
+#define DTAU_ISO_ACTIVE(a)      (0x06000u + 4u * (unsigned)(a))
+#define DTAU_PU_ACTIVE(b, i)    (0x08000u + 4u * (32u * (unsigned)(b) + (unsigned)(i)))
+#define DTAU_SPY(x, k, w)       (0x20000u + 4u * (512u * (unsigned)(x) + 8u * (unsigned)(k) + (unsigned)(w)))
+#define DTAU_SPY_VALID_LO(x)    (0x20000u + 4u * (512u * (unsigned)(x) + 288u))
+#define DTAU_SPY_VALID_HI(x)    (0x20000u + 4u * (512u * (unsigned)(x) + 289u))
+
+#define DTAU_ADDR_MASK          0x3FFFFu
+#define DTAU_ID_VALUE           0x44544155u
+#define DTAU_CAL_WORDS          1024u
+#define DTAU_ISO_WORDS          2048u
+#define DTAU_PU_NTT_BINS        8u
+#define DTAU_PU_IETA_BINS       18u
+#define DTAU_SPY_CROSSINGS      64u
+
+/* CAPS */
+#define DTAU_CAPS_SPY_SHIFT         0
+#define DTAU_CAPS_SPY_MASK          0x00000001u
+#define DTAU_CAPS_PILEUP_SHIFT      1
+#define DTAU_CAPS_PILEUP_MASK       0x00000002u
+#define DTAU_CAPS_LINKS_SHIFT       8
+#define DTAU_CAPS_LINKS_MASK        0x00003F00u
+#define DTAU_CAPS_ROWS_SHIFT        16
+#define DTAU_CAPS_ROWS_MASK         0x001F0000u
+#define DTAU_CAPS_COLS_SHIFT        24
+#define DTAU_CAPS_COLS_MASK         0x3F000000u
+
+/* CTRL */
+#define DTAU_CTRL_RELOCK_SHIFT      0
+#define DTAU_CTRL_RELOCK_MASK       0x00000001u
+
+/* STATUS */
+#define DTAU_STATUS_LOCKED_SHIFT    0
+#define DTAU_STATUS_LOCKED_MASK     0x00000001u
+#define DTAU_STATUS_RUNNING_SHIFT   1
+#define DTAU_STATUS_RUNNING_MASK    0x00000002u
+
+/* ORBIT_LEN and RELEASE_LAT */
+#define DTAU_ORBIT_LEN_SHIFT        0
+#define DTAU_ORBIT_LEN_MASK         0x00000FFFu
+#define DTAU_ORBIT_LEN_MIN          16u
+#define DTAU_ORBIT_LEN_MAX          4095u
+#define DTAU_ORBIT_LEN_RESET        3564u
+#define DTAU_RELEASE_LAT_SHIFT      0
+#define DTAU_RELEASE_LAT_MASK       0x000003FFu
+#define DTAU_RELEASE_LAT_RESET      64u
+
+/* SEED_THR, NTT_THR, LINK_MASK1 */
+#define DTAU_THR_SHIFT              0
+#define DTAU_THR_MASK               0x000001FFu
+#define DTAU_LINK_MASK1_SHIFT       0
+#define DTAU_LINK_MASK1_MASK        0x0000000Fu
+
+/* ERR_STICKY and IRQ_ENABLE bits */
+#define DTAU_ERR_BC0                (1u << 0)
+#define DTAU_ERR_CRC                (1u << 1)
+#define DTAU_ERR_FRAMING            (1u << 2)
+#define DTAU_ERR_LINK_ID            (1u << 3)
+#define DTAU_ERR_BX                 (1u << 4)
+#define DTAU_ERR_WINDOW             (1u << 5)
+#define DTAU_ERR_LINK_DOWN          (1u << 6)
+#define DTAU_ERR_LUT_DED            (1u << 7)
+#define DTAU_ERR_OVERFLOW           (1u << 8)
+#define DTAU_ERR_ALL                0x000001FFu
+
+/* LUT_STATUS */
+#define DTAU_LUT_STATUS_INIT_DONE_SHIFT      0
+#define DTAU_LUT_STATUS_INIT_DONE_MASK       0x00000001u
+#define DTAU_LUT_STATUS_COMMIT_PENDING_SHIFT 1
+#define DTAU_LUT_STATUS_COMMIT_PENDING_MASK  0x00000002u
+#define DTAU_LUT_STATUS_ACTIVE_BANK_SHIFT    2
+#define DTAU_LUT_STATUS_ACTIVE_BANK_MASK     0x00000004u
+
+/* LUT_ERR_COUNT */
+#define DTAU_LUT_ERR_SEC_SHIFT      0
+#define DTAU_LUT_ERR_SEC_MASK       0x0000FFFFu
+#define DTAU_LUT_ERR_DED_SHIFT      16
+#define DTAU_LUT_ERR_DED_MASK       0xFFFF0000u
+
+/* LUT_ERR_CAPTURE */
+#define DTAU_CAPTURE_ADDR_SHIFT     0
+#define DTAU_CAPTURE_ADDR_MASK      0x000007FFu
+#define DTAU_CAPTURE_REPLICA_SHIFT  26
+#define DTAU_CAPTURE_REPLICA_MASK   0x0C000000u
+#define DTAU_CAPTURE_BANK_SHIFT     28
+#define DTAU_CAPTURE_BANK_MASK      0x10000000u
+#define DTAU_CAPTURE_LUT_SHIFT      29
+#define DTAU_CAPTURE_LUT_MASK       0x60000000u
+#define DTAU_CAPTURE_VALID_SHIFT    31
+#define DTAU_CAPTURE_VALID_MASK     0x80000000u
+#define DTAU_CAPTURE_LUT_CAL        0u
+#define DTAU_CAPTURE_LUT_ISO        1u
+#define DTAU_CAPTURE_LUT_PILEUP     2u
+
+/* DROP_COUNT */
+#define DTAU_DROP_PRESORT_SHIFT     0
+#define DTAU_DROP_PRESORT_MASK      0x0000FFFFu
+#define DTAU_DROP_SORT_SHIFT        16
+#define DTAU_DROP_SORT_MASK         0xFFFF0000u
+
+/* SPY_CTRL */
+#define DTAU_SPY_ARM_SHIFT          0
+#define DTAU_SPY_ARM_MASK           0x00000001u
+#define DTAU_SPY_PLAYBACK_SHIFT     1
+#define DTAU_SPY_PLAYBACK_MASK      0x00000002u
+#define DTAU_SPY_DONE_SHIFT         2
+#define DTAU_SPY_DONE_MASK          0x00000004u
+
+/* LINK_STATUS */
+#define DTAU_LINK_STATE_SHIFT       0
+#define DTAU_LINK_STATE_MASK        0x00000003u
+#define DTAU_LINK_STATE_DOWN        0u
+#define DTAU_LINK_STATE_ALIGNING    1u
+#define DTAU_LINK_STATE_UP          2u
+#define DTAU_LINK_OOW_SHIFT         2
+#define DTAU_LINK_OOW_MASK          0x00000004u
+#define DTAU_LINK_CRC_SHIFT         4
+#define DTAU_LINK_CRC_MASK          0x00000FF0u
+#define DTAU_LINK_BX_SHIFT          12
+#define DTAU_LINK_BX_MASK           0x000FF000u
+#define DTAU_LINK_FRAMING_SHIFT     20
+#define DTAU_LINK_FRAMING_MASK      0x0FF00000u
+#define DTAU_LINK_ID_SHIFT          28
+#define DTAU_LINK_ID_MASK           0xF0000000u
+
+/* Window entries */
+#define DTAU_CAL_FACTOR_MASK        0x000003FFu
+#define DTAU_CAL_FACTOR_ONE         256u
+#define DTAU_ISO_LOOSE_SHIFT        0
+#define DTAU_ISO_LOOSE_MASK         0x000001FFu
+#define DTAU_ISO_TIGHT_SHIFT        9
+#define DTAU_ISO_TIGHT_MASK         0x0003FE00u
+#define DTAU_PU_VALUE_MASK          0x000000FFu
+
+#endif

@@ -1,0 +1,700 @@
+// AXI4-Lite register block with counters, sticky errors and LUT window forwarding.
+module dtau_csr
+  import dtau_pkg::*;
+#(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    parameter type axil_req_t = dtau_pkg::dtau_axil_req_t,
+    parameter type axil_rsp_t = dtau_pkg::dtau_axil_rsp_t,
+    parameter type win_req_t = dtau_pkg::dtau_win_req_t,
+    parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection bits are ignored.
+    input  axil_req_t                                              axil_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output axil_rsp_t                                              axil_rsp_o,
+    output logic                [  OrbitLenBits-1:0]               orbit_len_o,
+    output logic                [ReleaseLatBits-1:0]               release_lat_o,
+    output logic                                                   relock_o,
+    output logic                                                   commit_valid_o,
+    output logic                [     OrbitBits-1:0]               commit_orbit_o,
+    input  dtau_timing_status_t                                    timing_status_i,
+    output logic                [               1:0][ ThrBits-1:0] seed_thr_o,
+    output logic                [               1:0][ ThrBits-1:0] ntt_thr_o,
+    output logic                [               1:0][MaxLinks-1:0] link_mask_o,
+    input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]               lane_status_i,
+    output win_req_t                                               cal_win_req_o,
+    input  win_rsp_t                                               cal_win_rsp_i,
+    output win_req_t                                               iso_win_req_o,
+    input  win_rsp_t                                               iso_win_rsp_i,
+    output win_req_t                                               pu_win_req_o,
+    input  win_rsp_t                                               pu_win_rsp_i,
+    output win_req_t                                               spy_win_req_o,
+    input  win_rsp_t                                               spy_win_rsp_i,
+    input  dtau_lut_status_t                                       lut_status_i,
+    input  dtau_drop_t                                             drop_i,
+    output logic                                                   irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // ADDRESS DECODE
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned CalWords = 1 << cal_addr_bits(Cfg);
+  localparam int unsigned IsoWords = 1 << iso_addr_bits(Cfg);
+  localparam int unsigned PileupIetaBins = Cfg.GridCols / 2;
+  localparam int unsigned PileupWords = PileupBins * 32;
+  localparam int unsigned SpyLinkWords = 8 * Cfg.NumLinks;
+  localparam int unsigned SpyValidWord = 288;  // link validity, two words
+  localparam logic [15:0] SpyCtrlWord = 16'h8000;  // SPY_CTRL, past the spy RAM words
+  localparam logic [31:0] CapsValue = {
+    2'b0,
+    6'(Cfg.GridCols),
+    3'b0,
+    5'(Cfg.GridRows),
+    2'b0,
+    6'(Cfg.NumLinks),
+    6'b0,
+    Cfg.HasPileup,
+    Cfg.HasSpy
+  };
+
+  typedef enum logic [4:0] {
+    SelNone,
+    SelId,
+    SelCaps,
+    SelCtrl,
+    SelStatus,
+    SelOrbitLen,
+    SelReleaseLat,
+    SelSeedThr,
+    SelNttThr,
+    SelLinkMask0,
+    SelLinkMask1,
+    SelOrbitCount,
+    SelErrSticky,
+    SelIrqEnable,
+    SelLutStatus,
+    SelLutCommit,
+    SelLutErrCount,
+    SelLutErrCapture,
+    SelDropCount,
+    SelLinkStatus,
+    SelWindow
+  } sel_e;
+
+  typedef enum logic [1:0] {
+    TargetCal,
+    TargetIso,
+    TargetPileup,
+    TargetSpy
+  } win_e;
+
+  typedef struct packed {
+    sel_e        sel;
+    logic [5:0]  link;
+    win_e        win;
+    logic        active;  // active-bank window, read only
+    logic [15:0] word;
+  } decode_t;
+
+  function automatic decode_t decode(logic [AddrBits-1:0] addr);
+    decode_t result;
+    result = '{sel: SelNone, link: addr[7:2], win: TargetCal, active: 1'b0, word: '0};
+    if (addr[AddrBits-1:8] == '0) begin
+      unique case (addr[7:0])
+        RegId[7:0]: result.sel = SelId;
+        RegCaps[7:0]: result.sel = SelCaps;
+        RegCtrl[7:0]: result.sel = SelCtrl;
+        RegStatus[7:0]: result.sel = SelStatus;
+        RegOrbitLen[7:0]: result.sel = SelOrbitLen;
+        RegReleaseLat[7:0]: result.sel = SelReleaseLat;
+        RegSeedThr[7:0]: result.sel = SelSeedThr;
+        RegNttThr[7:0]: result.sel = SelNttThr;
+        RegLinkMask0[7:0]: result.sel = SelLinkMask0;
+        RegLinkMask1[7:0]: result.sel = SelLinkMask1;
+        RegOrbitCount[7:0]: result.sel = SelOrbitCount;
+        RegErrSticky[7:0]: result.sel = SelErrSticky;
+        RegIrqEnable[7:0]: result.sel = SelIrqEnable;
+        RegLutStatus[7:0]: result.sel = SelLutStatus;
+        RegLutCommit[7:0]: result.sel = SelLutCommit;
+        RegLutErrCount[7:0]: result.sel = SelLutErrCount;
+        RegLutErrCapture[7:0]: result.sel = SelLutErrCapture;
+        RegDropCount[7:0]: result.sel = SelDropCount;
+        RegSpyCtrl[7:0]: begin
+          if (Cfg.HasSpy) begin
+            result.sel  = SelWindow;
+            result.win  = TargetSpy;
+            result.word = SpyCtrlWord;
+          end
+        end
+        default: result.sel = SelNone;
+      endcase
+    end else if (addr[AddrBits-1:8] == RegLinkStatus[AddrBits-1:8]) begin
+      if (32'(addr[7:2]) < Cfg.NumLinks) result.sel = SelLinkStatus;
+    end else if (addr[AddrBits-1:12] == WinCalShadow[AddrBits-1:12] ||
+                 addr[AddrBits-1:12] == WinCalActive[AddrBits-1:12]) begin
+      result.win = TargetCal;
+      result.active = addr[AddrBits-1:12] == WinCalActive[AddrBits-1:12];
+      result.word = {6'b0, addr[11:2]};
+      if (32'(addr[11:2]) < CalWords) result.sel = SelWindow;
+    end else if (addr[AddrBits-1:13] == WinIsoShadow[AddrBits-1:13] ||
+                 addr[AddrBits-1:13] == WinIsoActive[AddrBits-1:13]) begin
+      result.win = TargetIso;
+      result.active = addr[AddrBits-1:13] == WinIsoActive[AddrBits-1:13];
+      result.word = {5'b0, addr[12:2]};
+      if (32'(addr[12:2]) < IsoWords) result.sel = SelWindow;
+    end else if (addr[AddrBits-1:12] == WinPileupShadow[AddrBits-1:12] ||
+                 addr[AddrBits-1:12] == WinPileupActive[AddrBits-1:12]) begin
+      result.win = TargetPileup;
+      result.active = addr[AddrBits-1:12] == WinPileupActive[AddrBits-1:12];
+      result.word = {6'b0, addr[11:2]};
+      if (Cfg.HasPileup && 32'(addr[11:2]) < PileupWords && 32'(addr[6:2]) < PileupIetaBins) begin
+        result.sel = SelWindow;
+      end
+    end else if (addr[AddrBits-1] == WinSpy[AddrBits-1]) begin
+      result.win  = TargetSpy;
+      result.word = {1'b0, addr[16:2]};
+      if (Cfg.HasSpy && (32'(addr[10:2]) < SpyLinkWords || 32'(addr[10:2]) == SpyValidWord ||
+                         32'(addr[10:2]) == SpyValidWord + 1)) begin
+        result.sel = SelWindow;
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI WRITE CHANNEL
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    WriteIdle,
+    WriteAccept,
+    WriteWindow,
+    WriteResponse
+  } write_state_e;
+
+  write_state_e        write_state_q;
+  decode_t             write_decode_q;
+  logic         [31:0] write_data_q;
+  logic                write_strobe_ok_q;
+  logic                write_taken;
+  logic                write_error;
+  logic                write_to_window;
+  logic         [ 1:0] bresp_q;
+  logic                commit_busy;
+  logic                window_write_done;
+  logic                window_error;
+
+  assign commit_busy = commit_valid_o || timing_status_i.commit_pending;
+
+  // AW and W are taken together, with ready raised the cycle after both are
+  // seen, so that ready comes from a flop and decode from registered address.
+  assign write_taken = write_state_q == WriteAccept && axil_req_i.awvalid && axil_req_i.wvalid;
+
+  always_comb begin
+    write_error = !write_strobe_ok_q;
+    unique case (write_decode_q.sel)
+      SelNone, SelId, SelCaps, SelStatus, SelOrbitCount, SelLutStatus: write_error = 1'b1;
+      SelOrbitLen: begin
+        if (write_data_q < OrbitLenMin || write_data_q > 32'((1 << OrbitLenBits) - 1)) begin
+          write_error = 1'b1;
+        end
+      end
+      SelSeedThr, SelNttThr, SelLinkMask0, SelLinkMask1, SelLutCommit: begin
+        if (commit_busy) write_error = 1'b1;
+      end
+      SelWindow: begin
+        if (write_decode_q.active || (write_decode_q.win != TargetSpy && commit_busy)) begin
+          write_error = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign write_to_window = write_decode_q.sel == SelWindow && !write_error;
+
+  logic write_accepted;  // register write without error, in the handshake cycle
+  assign write_accepted = write_taken && !write_error && !write_to_window;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_state_q <= WriteIdle;
+      write_decode_q <= '0;
+      write_data_q <= '0;
+      write_strobe_ok_q <= 1'b0;
+      bresp_q <= AxiOkay;
+    end else begin
+      unique case (write_state_q)
+        WriteIdle: begin
+          if (axil_req_i.awvalid && axil_req_i.wvalid) begin
+            write_state_q <= WriteAccept;
+            write_decode_q <= decode(axil_req_i.awaddr[AddrBits-1:0]);
+            write_data_q <= axil_req_i.wdata;
+            write_strobe_ok_q <= axil_req_i.wstrb == 4'hF;
+          end
+        end
+        WriteAccept: begin
+          if (!write_taken) begin
+            write_state_q <= WriteIdle;
+          end else if (write_to_window) begin
+            write_state_q <= WriteWindow;
+          end else begin
+            write_state_q <= WriteResponse;
+            bresp_q <= write_error ? AxiSlvErr : AxiOkay;
+          end
+        end
+        WriteWindow: begin
+          if (window_write_done) begin
+            write_state_q <= WriteResponse;
+            bresp_q <= window_error ? AxiSlvErr : AxiOkay;
+          end
+        end
+        WriteResponse: begin
+          if (axil_req_i.bready) write_state_q <= WriteIdle;
+        end
+        default: write_state_q <= WriteIdle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI READ CHANNEL
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ReadIdle,
+    ReadAccept,
+    ReadWindow,
+    ReadResponse
+  } read_state_e;
+
+  read_state_e        read_state_q;
+  decode_t            read_decode_q;
+  logic               read_taken;
+  logic               read_to_window;
+  logic        [31:0] read_value;
+  logic        [31:0] rdata_q;
+  logic        [ 1:0] rresp_q;
+  logic               window_read_done;
+  logic        [31:0] window_rdata;
+
+  assign read_taken = read_state_q == ReadAccept && axil_req_i.arvalid;
+  assign read_to_window = read_decode_q.sel == SelWindow;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_state_q <= ReadIdle;
+      read_decode_q <= '0;
+      rdata_q <= '0;
+      rresp_q <= AxiOkay;
+    end else begin
+      unique case (read_state_q)
+        ReadIdle: begin
+          if (axil_req_i.arvalid) begin
+            read_state_q  <= ReadAccept;
+            read_decode_q <= decode(axil_req_i.araddr[AddrBits-1:0]);
+          end
+        end
+        ReadAccept: begin
+          if (!read_taken) begin
+            read_state_q <= ReadIdle;
+          end else if (read_to_window) begin
+            read_state_q <= ReadWindow;
+          end else begin
+            read_state_q <= ReadResponse;
+            rdata_q <= read_value;
+            rresp_q <= read_decode_q.sel == SelNone ? AxiSlvErr : AxiOkay;
+          end
+        end
+        ReadWindow: begin
+          if (window_read_done) begin
+            read_state_q <= ReadResponse;
+            rdata_q <= window_error ? '0 : window_rdata;
+            rresp_q <= window_error ? AxiSlvErr : AxiOkay;
+          end
+        end
+        ReadResponse: begin
+          if (axil_req_i.rready) read_state_q <= ReadIdle;
+        end
+        default: read_state_q <= ReadIdle;
+      endcase
+    end
+  end
+
+  always_comb begin
+    axil_rsp_o = '0;
+    axil_rsp_o.awready = write_state_q == WriteAccept;
+    axil_rsp_o.wready = write_state_q == WriteAccept;
+    axil_rsp_o.bvalid = write_state_q == WriteResponse;
+    axil_rsp_o.bresp = bresp_q;
+    axil_rsp_o.arready = read_state_q == ReadAccept;
+    axil_rsp_o.rvalid = read_state_q == ReadResponse;
+    axil_rsp_o.rdata = rdata_q;
+    axil_rsp_o.rresp = rresp_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // WINDOW FORWARDING
+  // ---------------------------------------------------------------------------
+
+  logic     write_pending;
+  logic     read_pending;
+  logic     write_older_q;  // the write window request came first
+  logic     window_busy_q;
+  logic     window_write_q;
+  win_e     window_target_q;
+  win_req_t window_req_q;
+  win_rsp_t window_rsp;
+  logic     launch_write;
+  logic     launch_read;
+
+  assign write_pending = write_state_q == WriteWindow;
+  assign read_pending  = read_state_q == ReadWindow;
+
+  // Requests run in handshake order, and a read taken in the same cycle as a
+  // write goes first, so that it returns the old value like a register does.
+  assign launch_write  = !window_busy_q && write_pending && (!read_pending || write_older_q);
+  assign launch_read   = !window_busy_q && read_pending && !launch_write;
+
+  always_comb begin
+    unique case (window_target_q)
+      TargetCal: window_rsp = cal_win_rsp_i;
+      TargetIso: window_rsp = iso_win_rsp_i;
+      TargetPileup: window_rsp = pu_win_rsp_i;
+      default: window_rsp = spy_win_rsp_i;
+    endcase
+  end
+
+  assign window_write_done = window_busy_q && window_write_q && window_rsp.done;
+  assign window_read_done = window_busy_q && !window_write_q && window_rsp.done;
+  assign window_error = window_rsp.error;
+  assign window_rdata = window_rsp.rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_older_q <= 1'b0;
+      window_busy_q <= 1'b0;
+      window_write_q <= 1'b0;
+      window_target_q <= TargetCal;
+      window_req_q <= '0;
+    end else begin
+      if (write_taken && write_to_window && read_taken && read_to_window) write_older_q <= 1'b0;
+      else if (write_taken && write_to_window) write_older_q <= !read_pending;
+      else if (read_taken && read_to_window) write_older_q <= write_pending;
+
+      if (window_busy_q) begin
+        if (window_rsp.done) begin
+          window_busy_q <= 1'b0;
+          window_req_q.valid <= 1'b0;
+        end
+      end else if (launch_write) begin
+        window_busy_q <= 1'b1;
+        window_write_q <= 1'b1;
+        window_target_q <= write_decode_q.win;
+        window_req_q.valid <= 1'b1;
+        window_req_q.write <= 1'b1;
+        window_req_q.active <= 1'b0;
+        window_req_q.addr <= write_decode_q.word;
+        window_req_q.wdata <= write_data_q;
+      end else if (launch_read) begin
+        window_busy_q <= 1'b1;
+        window_write_q <= 1'b0;
+        window_target_q <= read_decode_q.win;
+        window_req_q.valid <= 1'b1;
+        window_req_q.write <= 1'b0;
+        window_req_q.active <= read_decode_q.active;
+        window_req_q.addr <= read_decode_q.word;
+        window_req_q.wdata <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    cal_win_req_o = window_req_q;
+    iso_win_req_o = window_req_q;
+    pu_win_req_o = window_req_q;
+    spy_win_req_o = window_req_q;
+    cal_win_req_o.valid = window_req_q.valid && window_target_q == TargetCal;
+    iso_win_req_o.valid = window_req_q.valid && window_target_q == TargetIso;
+    pu_win_req_o.valid = window_req_q.valid && window_target_q == TargetPileup;
+    spy_win_req_o.valid = window_req_q.valid && window_target_q == TargetSpy;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL REGISTERS
+  // ---------------------------------------------------------------------------
+
+  logic [  OrbitLenBits-1:0]               orbit_len_q;
+  logic [ReleaseLatBits-1:0]               release_lat_q;
+  logic                                    relock_q;
+  logic                                    commit_valid_q;
+  logic [     OrbitBits-1:0]               commit_orbit_q;
+  logic [       ErrBits-1:0]               irq_enable_q;
+  logic [               1:0][ ThrBits-1:0] seed_thr_q;
+  logic [               1:0][ ThrBits-1:0] ntt_thr_q;
+  logic [               1:0][MaxLinks-1:0] link_mask_q;
+  logic                                    shadow;  // bank written and read by software
+
+  assign shadow = !timing_status_i.active_bank;
+
+  function automatic logic write_to(sel_e sel);
+    return write_accepted && write_decode_q.sel == sel;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orbit_len_q <= OrbitLenBits'(OrbitLenReset);
+      release_lat_q <= ReleaseLatBits'(ReleaseLatReset);
+      relock_q <= 1'b0;
+      commit_valid_q <= 1'b0;
+      commit_orbit_q <= '0;
+      irq_enable_q <= '0;
+      seed_thr_q <= '0;
+      ntt_thr_q <= '0;
+      link_mask_q <= '0;
+    end else begin
+      relock_q <= write_to(SelCtrl) && write_data_q[0];
+      commit_valid_q <= write_to(SelLutCommit);
+      if (write_to(SelOrbitLen)) orbit_len_q <= write_data_q[OrbitLenBits-1:0];
+      if (write_to(SelReleaseLat)) release_lat_q <= write_data_q[ReleaseLatBits-1:0];
+      if (write_to(SelLutCommit)) commit_orbit_q <= write_data_q;
+      if (write_to(SelIrqEnable)) irq_enable_q <= write_data_q[ErrBits-1:0];
+      if (write_to(SelSeedThr)) seed_thr_q[shadow] <= write_data_q[ThrBits-1:0];
+      if (write_to(SelNttThr)) ntt_thr_q[shadow] <= write_data_q[ThrBits-1:0];
+      if (write_to(SelLinkMask0)) link_mask_q[shadow][31:0] <= write_data_q;
+      if (write_to(SelLinkMask1)) begin
+        link_mask_q[shadow][MaxLinks-1:32] <= write_data_q[MaxLinks-33:0];
+      end
+    end
+  end
+
+  assign orbit_len_o = orbit_len_q;
+  assign release_lat_o = release_lat_q;
+  assign relock_o = relock_q;
+  assign commit_valid_o = commit_valid_q;
+  assign commit_orbit_o = commit_orbit_q;
+  assign seed_thr_o = seed_thr_q;
+  assign ntt_thr_o = ntt_thr_q;
+  assign link_mask_o = link_mask_q;
+
+  // ---------------------------------------------------------------------------
+  // STICKY ERRORS AND INTERRUPT
+  // ---------------------------------------------------------------------------
+
+  logic [ErrBits-1:0] sticky_q;
+  logic [ErrBits-1:0] sticky_set;
+  logic [ErrBits-1:0] sticky_clear;
+  logic               irq_q;
+
+  always_comb begin
+    sticky_set = '0;
+    sticky_set[ErrBc0] = timing_status_i.ev_bc0_error;
+    for (int link = 0; link < Cfg.NumLinks; link++) begin
+      if (!lane_status_i[link].masked) begin
+        sticky_set[ErrCrc] |= lane_status_i[link].ev_crc;
+        sticky_set[ErrFraming] |= lane_status_i[link].ev_framing;
+        sticky_set[ErrLinkId] |= lane_status_i[link].ev_id;
+        sticky_set[ErrBx] |= lane_status_i[link].ev_bx;
+        sticky_set[ErrWindow] |= lane_status_i[link].ev_window;
+        sticky_set[ErrLinkDown] |= lane_status_i[link].ev_down;
+      end
+    end
+    sticky_set[ErrLutDed]   = lut_status_i.ev_ded;
+    sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0);
+  end
+
+  assign sticky_clear = write_to(SelErrSticky) ? write_data_q[ErrBits-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      sticky_q <= (sticky_q & ~sticky_clear) | sticky_set;
+      irq_q <= |(sticky_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // LUT AND DROP COUNTERS
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SumBits = 16;
+
+  logic [SumBits-1:0] sec_count_q;
+  logic [SumBits-1:0] ded_count_q;
+  logic [SumBits-1:0] presort_sum_q;
+  logic [SumBits-1:0] sort_sum_q;
+  logic [       31:0] capture_q;
+  logic               clear_lut_count;
+  logic               clear_capture;
+  logic               clear_drop;
+
+  // Saturating sum, an addition in the cycle of a clear starts from zero
+  function automatic logic [SumBits-1:0] next_sum(logic [SumBits-1:0] sum,
+                                                  logic [SumBits-1:0] increment, logic clear);
+    logic [SumBits:0] total;
+    total = (clear ? '0 : {1'b0, sum}) + {1'b0, increment};
+    return total[SumBits] ? '1 : total[SumBits-1:0];
+  endfunction
+
+  assign clear_lut_count = write_to(SelLutErrCount);
+  assign clear_capture = write_to(SelLutErrCapture);
+  assign clear_drop = write_to(SelDropCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_count_q <= '0;
+      ded_count_q <= '0;
+      presort_sum_q <= '0;
+      sort_sum_q <= '0;
+      capture_q <= '0;
+    end else begin
+      sec_count_q <= next_sum(sec_count_q, SumBits'(lut_status_i.ev_sec), clear_lut_count);
+      ded_count_q <= next_sum(ded_count_q, SumBits'(lut_status_i.ev_ded), clear_lut_count);
+      presort_sum_q <= next_sum(
+          presort_sum_q, drop_i.valid ? SumBits'(drop_i.presort) : '0, clear_drop
+      );
+      sort_sum_q <= next_sum(sort_sum_q, drop_i.valid ? SumBits'(drop_i.sort) : '0, clear_drop);
+      if (lut_status_i.cap_valid && (!capture_q[31] || clear_capture)) begin
+        capture_q <= {
+          1'b1,
+          lut_status_i.cap_lut,
+          lut_status_i.cap_bank,
+          lut_status_i.cap_replica,
+          15'b0,
+          lut_status_i.cap_addr
+        };
+      end else if (clear_capture) begin
+        capture_q <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LINK STATUS
+  // ---------------------------------------------------------------------------
+
+  logic [Cfg.NumLinks-1:0][31:0] link_status;
+
+  for (genvar link = 0; link < Cfg.NumLinks; link++) begin : gen_link
+    dtau_csr_link_count #(
+        .Cfg(Cfg)
+    ) u_count (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .status_i(lane_status_i[link]),
+        .clear_i (write_to(SelLinkStatus) && write_decode_q.link == 6'(link)),
+        .value_o (link_status[link])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ MUX
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    read_value = '0;
+    unique case (read_decode_q.sel)
+      SelId: read_value = IdValue;
+      SelCaps: read_value = CapsValue;
+      SelStatus: read_value = {30'b0, timing_status_i.running, timing_status_i.locked};
+      SelOrbitLen: read_value = 32'(orbit_len_q);
+      SelReleaseLat: read_value = 32'(release_lat_q);
+      SelSeedThr: read_value = 32'(seed_thr_q[shadow]);
+      SelNttThr: read_value = 32'(ntt_thr_q[shadow]);
+      SelLinkMask0: read_value = link_mask_q[shadow][31:0];
+      SelLinkMask1: read_value = 32'(link_mask_q[shadow][MaxLinks-1:32]);
+      SelOrbitCount: read_value = timing_status_i.orbit;
+      SelErrSticky: read_value = 32'(sticky_q);
+      SelIrqEnable: read_value = 32'(irq_enable_q);
+      SelLutStatus: begin
+        read_value = {29'b0, timing_status_i.active_bank, commit_busy, lut_status_i.init_done};
+      end
+      SelLutCommit: read_value = commit_orbit_q;
+      SelLutErrCount: read_value = {ded_count_q, sec_count_q};
+      SelLutErrCapture: read_value = capture_q;
+      SelDropCount: read_value = {sort_sum_q, presort_sum_q};
+      SelLinkStatus: read_value = link_status[read_decode_q.link[$clog2(Cfg.NumLinks)-1:0]];
+      default: read_value = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  // The reset only disables the checks here, it is not sampled by logic.
+  // verilator lint_off SYNCASYNCNET
+
+  aw_held_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_req_i.awvalid && !axil_rsp_o.awready |=>
+      axil_req_i.awvalid && $stable(
+      axil_req_i.awaddr
+  ));
+
+  w_held_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_req_i.wvalid && !axil_rsp_o.wready |=>
+      axil_req_i.wvalid && $stable(
+      axil_req_i.wdata
+  ) && $stable(
+      axil_req_i.wstrb
+  ));
+
+  ar_held_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_req_i.arvalid && !axil_rsp_o.arready |=>
+      axil_req_i.arvalid && $stable(
+      axil_req_i.araddr
+  ));
+
+  aw_and_w_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.awready == axil_rsp_o.wready);
+
+  b_stable_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_rsp_o.bvalid && !axil_req_i.bready |=> axil_rsp_o.bvalid && $stable(
+      axil_rsp_o.bresp
+  ));
+
+  r_stable_until_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_rsp_o.rvalid && !axil_req_i.rready |=>
+      axil_rsp_o.rvalid && $stable(
+      axil_rsp_o.rdata
+  ) && $stable(
+      axil_rsp_o.rresp
+  ));
+
+  one_write_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_rsp_o.awready |-> !axil_rsp_o.bvalid && !write_pending);
+
+  one_read_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axil_rsp_o.arready |-> !axil_rsp_o.rvalid && !read_pending);
+
+  window_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_req_q.valid && !window_rsp.done |=> window_req_q.valid && $stable(
+      window_req_q
+  ));
+
+  window_drops_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_req_q.valid && window_rsp.done |=> !window_req_q.valid);
+
+  one_commit_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o |=> !commit_valid_o);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,298 @@
+// Local timing flywheel, release timeline and configuration bank commit.
+module dtau_timing
+  import dtau_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // Taken only to keep one parameter list across every unit.
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
+    // verilator lint_on UNUSEDPARAM
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     bc0_i,
+    input  logic                [  OrbitLenBits-1:0] orbit_len_i,
+    input  logic                [ReleaseLatBits-1:0] release_lat_i,
+    input  logic                                     relock_i,
+    input  logic                                     commit_valid_i,
+    input  logic                [     OrbitBits-1:0] commit_orbit_i,
+    input  logic                                     lut_init_done_i,
+    output dtau_rel_t                                rel_o,
+    output logic                                     drop_lanes_o,
+    output dtau_timing_status_t                      status_o
+);
+
+  localparam logic [3:0] LastPhase = 4'(CyclesPerBx - 1);
+  localparam int unsigned HoldBits = $clog2(CommitHold);
+
+  // ---------------------------------------------------------------------------
+  // LOCK AND RELOCK
+  // ---------------------------------------------------------------------------
+
+  logic                           locked_q;
+  logic                           relock_pending_q;
+  logic                           lock;
+  logic                           drop;
+  logic                           rel_boundary;
+  logic      [        BxBits-1:0] last_bx_q;  // orbit length minus one, sampled at lock
+  logic      [ReleaseLatBits-1:0] release_lat;
+
+  dtau_rel_t                      rel_q;
+  logic                           active_bank_q;
+  logic                           swap;
+
+  // A relock in the same cycle as bc0_i wins, so the wait for bc0_i restarts.
+  assign lock = !locked_q && bc0_i && !relock_i;
+  assign rel_boundary = rel_q.active && rel_q.phase == LastPhase;
+  assign drop = (relock_i || relock_pending_q) && (!rel_q.active || rel_boundary);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= 1'b0;
+      relock_pending_q <= 1'b0;
+      last_bx_q <= '0;
+    end else if (drop) begin
+      locked_q <= 1'b0;
+      relock_pending_q <= 1'b0;
+    end else if (lock) begin
+      locked_q  <= 1'b1;
+      last_bx_q <= orbit_len_i - 1'b1;
+    end else if (relock_i && locked_q) begin
+      relock_pending_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOCAL TIME
+  // ---------------------------------------------------------------------------
+
+  logic [   BxBits-1:0] bx_q;
+  logic [          3:0] phase_q;
+  logic [OrbitBits-1:0] orbit_q;
+  logic                 checking_q;  // set from the second orbit on
+  logic                 orbit_end;
+  logic                 bc0_expected;
+  logic                 bc0_error_q;
+
+  assign orbit_end = phase_q == LastPhase && bx_q == last_bx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bx_q <= '0;
+      phase_q <= '0;
+      orbit_q <= '0;
+      checking_q <= 1'b0;
+    end else if (drop) begin
+      checking_q <= 1'b0;
+    end else if (lock) begin
+      bx_q <= '0;
+      phase_q <= 4'd1;
+      orbit_q <= '0;
+      checking_q <= 1'b0;
+    end else if (locked_q) begin
+      if (phase_q == LastPhase) begin
+        phase_q <= '0;
+        bx_q <= orbit_end ? '0 : bx_q + 1'b1;
+      end else begin
+        phase_q <= phase_q + 1'b1;
+      end
+      if (orbit_end) begin
+        orbit_q <= orbit_q + 1'b1;
+        checking_q <= 1'b1;
+      end
+    end
+  end
+
+  // Misplaced or missing bc0_i is only reported, the schedule stays put
+  assign bc0_expected = bx_q == '0 && phase_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bc0_error_q <= 1'b0;
+    end else begin
+      bc0_error_q <= locked_q && checking_q && (bc0_i != bc0_expected);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RELEASE TIMELINE
+  // ---------------------------------------------------------------------------
+
+  logic                      waiting_q;  // locked, first release not reached
+  logic [ReleaseLatBits-1:0] lead_q;  // cycles left to the first release
+  logic [     OrbitBits-1:0] zero_orbit_q;  // orbit number of the next BX 0 release
+  logic                      first_start;
+  logic                      next_start;
+  logic                      next_is_zero;
+
+  // A latency of 0 cannot be met by a registered timeline and releases one cycle after lock.
+  assign release_lat = release_lat_i == '0 ? ReleaseLatBits'(1) : release_lat_i;
+
+  assign first_start = (lock && release_lat == ReleaseLatBits'(1)) || (waiting_q && lead_q == ReleaseLatBits'(1));
+  assign next_start = first_start || (rel_boundary && !drop);
+  assign next_is_zero = first_start || rel_q.tag.bx == last_bx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      lead_q <= '0;
+    end else if (drop) begin
+      waiting_q <= 1'b0;
+    end else if (lock) begin
+      waiting_q <= release_lat != ReleaseLatBits'(1);
+      lead_q <= release_lat - 1'b1;
+    end else if (waiting_q) begin
+      waiting_q <= lead_q != ReleaseLatBits'(1);
+      lead_q <= lead_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_q <= '0;
+      zero_orbit_q <= '0;
+    end else if (drop) begin
+      rel_q.active <= 1'b0;
+      rel_q.start  <= 1'b0;
+      rel_q.phase  <= '0;
+      zero_orbit_q <= '0;
+    end else if (next_start) begin
+      rel_q.active <= 1'b1;
+      rel_q.start <= 1'b1;
+      rel_q.phase <= '0;
+      rel_q.tag.bx <= next_is_zero ? '0 : rel_q.tag.bx + 1'b1;
+      rel_q.tag.bc0 <= next_is_zero;
+      rel_q.tag.bank <= swap ? !active_bank_q : active_bank_q;
+      rel_q.tag.lut_ready <= lut_init_done_i;
+      if (next_is_zero) begin
+        rel_q.tag.orbit <= zero_orbit_q;
+        zero_orbit_q <= zero_orbit_q + 1'b1;
+      end
+    end else if (rel_q.active) begin
+      rel_q.start <= 1'b0;
+      rel_q.phase <= rel_q.phase + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COMMIT
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    CommitIdle,
+    CommitWait,
+    CommitHolding
+  } commit_state_e;
+
+  commit_state_e                 commit_state_q;
+  logic          [OrbitBits-1:0] target_q;
+  logic          [OrbitBits-1:0] orbit_distance;
+  logic                          target_reached;
+  logic          [ HoldBits-1:0] hold_q;
+
+  // Orbit of the next BX 0 release against the target, modulo 2^32
+  assign orbit_distance = zero_orbit_q - target_q;
+  assign target_reached = !orbit_distance[OrbitBits-1];
+  assign swap = commit_state_q == CommitWait && next_start && next_is_zero && target_reached;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_state_q <= CommitIdle;
+      target_q <= '0;
+      hold_q <= '0;
+      active_bank_q <= 1'b0;
+    end else begin
+      unique case (commit_state_q)
+        CommitIdle: begin
+          if (commit_valid_i) begin
+            commit_state_q <= CommitWait;
+            target_q <= commit_orbit_i;
+          end
+        end
+        CommitWait: begin
+          if (swap) begin
+            commit_state_q <= CommitHolding;
+            hold_q <= HoldBits'(CommitHold - 1);
+            active_bank_q <= !active_bank_q;
+          end
+        end
+        CommitHolding: begin
+          if (hold_q == '0) begin
+            commit_state_q <= CommitIdle;
+          end else begin
+            hold_q <= hold_q - 1'b1;
+          end
+        end
+        default: commit_state_q <= CommitIdle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+
+  logic drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= drop;
+    end
+  end
+
+  assign rel_o = rel_q;
+  assign drop_lanes_o = drop_q;
+
+  assign status_o.locked = locked_q;
+  assign status_o.running = rel_q.active;
+  assign status_o.ev_bc0_error = bc0_error_q;
+  assign status_o.orbit = orbit_q;
+  assign status_o.commit_pending = commit_state_q != CommitIdle;
+  assign status_o.active_bank = active_bank_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  // The reset only disables the checks here, it is not sampled by logic.
+  // verilator lint_off SYNCASYNCNET
+
+  start_at_phase_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_o.start |-> rel_o.active && rel_o.phase == '0);
+
+  phase_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_o.phase <= LastPhase);
+
+  crossing_every_ten_cycles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_o.start |-> ##(CyclesPerBx) (rel_o.start || !rel_o.active));
+
+  tag_stable_in_crossing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_o.active && !rel_o.start |-> $stable(
+      rel_o.tag
+  ));
+
+  release_only_while_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rel_o.active |-> status_o.locked);
+
+  drop_stops_timeline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_lanes_o |-> !rel_o.active && !status_o.locked);
+
+  bank_flips_at_bx_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+      status_o.active_bank
+  ) |-> rel_o.start && rel_o.tag.bx == '0);
+
+  tag_bank_is_active_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_o.start |-> rel_o.tag.bank == status_o.active_bank);
+
+  no_commit_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_valid_i |-> !status_o.commit_pending);
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,234 @@
+// Top level of the tau trigger processor.
+module dtau_top
+  import dtau_pkg::*;
+#(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    parameter type axil_req_t = dtau_pkg::dtau_axil_req_t,
+    parameter type axil_rsp_t = dtau_pkg::dtau_axil_rsp_t
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       bc0_i,
+    input  dtau_link_t link_rx_i [Cfg.NumLinks],
+    output dtau_link_t link_tx_o [           2],
+    input  axil_req_t  axil_req_i,
+    output axil_rsp_t  axil_rsp_o,
+    output logic       irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // RESET AND TIMING
+  // ---------------------------------------------------------------------------
+
+  logic                                     rst_n;
+  logic                [  OrbitLenBits-1:0] orbit_len;
+  logic                [ReleaseLatBits-1:0] release_lat;
+  logic                                     relock;
+  logic                                     commit_valid;
+  logic                [     OrbitBits-1:0] commit_orbit;
+  dtau_rel_t                                rel;
+  logic                                     drop_lanes;
+  dtau_timing_status_t                      timing_status;
+  dtau_lut_status_t                         lut_status;
+
+  dtau_rst_sync #(
+      .Cfg(Cfg)
+  ) u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  dtau_timing #(
+      .Cfg(Cfg)
+  ) u_timing (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .bc0_i          (bc0_i),
+      .orbit_len_i    (orbit_len),
+      .release_lat_i  (release_lat),
+      .relock_i       (relock),
+      .commit_valid_i (commit_valid),
+      .commit_orbit_i (commit_orbit),
+      .lut_init_done_i(lut_status.init_done),
+      .rel_o          (rel),
+      .drop_lanes_o   (drop_lanes),
+      .status_o       (timing_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LINK LANES
+  // ---------------------------------------------------------------------------
+
+  logic              [             1:0][MaxLinks-1:0] link_mask;
+  logic              [Cfg.NumLinks-1:0][        31:0] lane_word;
+  logic              [Cfg.NumLinks-1:0]               lane_word_valid;
+  logic              [Cfg.NumLinks-1:0][         2:0] lane_word_index;
+  logic              [Cfg.NumLinks-1:0]               lane_col_valid;
+  logic              [Cfg.NumLinks-1:0]               lane_col_valid_strobe;
+  dtau_lane_status_t [Cfg.NumLinks-1:0]               lane_status;
+
+  for (genvar link = 0; link < Cfg.NumLinks; link++) begin : gen_lane
+    dtau_link_lane #(
+        .Cfg      (Cfg),
+        .LaneIndex(link)
+    ) u_lane (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .link_i            (link_rx_i[link]),
+        .rel_i             (rel),
+        .drop_i            (drop_lanes),
+        .mask_i            ({link_mask[1][link], link_mask[0][link]}),
+        .word_o            (lane_word[link]),
+        .word_valid_o      (lane_word_valid[link]),
+        .word_index_o      (lane_word_index[link]),
+        .col_valid_o       (lane_col_valid[link]),
+        .col_valid_strobe_o(lane_col_valid_strobe[link]),
+        .status_o          (lane_status[link])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // GRID AND ROW PIPELINE
+  // ---------------------------------------------------------------------------
+
+  logic          [             1:0][     ThrBits-1:0]                 seed_thr;
+  logic          [             1:0][     ThrBits-1:0]                 ntt_thr;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] grid_et;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 grid_valid;
+  logic                                                               grid_xing_valid;
+  dtau_xing_t                                                         grid_xing;
+  logic                                                               row_valid;
+  logic          [             2:0]                                   row_index;
+  dtau_cluster_t [ Cfg.RowKeep-1:0]                                   row_clus;
+  dtau_xing_t                                                         row_xing;
+
+  // Every lane releases in lockstep, so lane 0 gives the word strobes
+  dtau_grid #(
+      .Cfg(Cfg)
+  ) u_grid (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .rel_i             (rel),
+      .word_i            (lane_word),
+      .word_valid_i      (lane_word_valid[0]),
+      .word_index_i      (lane_word_index[0]),
+      .col_valid_i       (lane_col_valid),
+      .col_valid_strobe_i(lane_col_valid_strobe[0]),
+      .ntt_thr_i         (ntt_thr),
+      .et_o              (grid_et),
+      .valid_o           (grid_valid),
+      .xing_valid_o      (grid_xing_valid),
+      .xing_o            (grid_xing)
+  );
+
+  dtau_row_pipe #(
+      .Cfg(Cfg)
+  ) u_row_pipe (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .et_i        (grid_et),
+      .valid_i     (grid_valid),
+      .xing_valid_i(grid_xing_valid),
+      .xing_i      (grid_xing),
+      .seed_thr_i  (seed_thr),
+      .row_valid_o (row_valid),
+      .row_index_o (row_index),
+      .clus_o      (row_clus),
+      .xing_o      (row_xing)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CANDIDATE PATH
+  // ---------------------------------------------------------------------------
+
+  dtau_win_req_t cal_win_req;
+  dtau_win_rsp_t cal_win_rsp;
+  dtau_win_req_t iso_win_req;
+  dtau_win_rsp_t iso_win_rsp;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tie-offs below look only at valid.
+  dtau_win_req_t pu_win_req;
+  dtau_win_rsp_t pu_win_rsp;
+  dtau_win_req_t spy_win_req;
+  dtau_win_rsp_t spy_win_rsp;
+  // verilator lint_on UNUSEDSIGNAL
+  dtau_drop_t    drop;
+
+  dtau_cand_path #(
+      .Cfg(Cfg)
+  ) u_cand_path (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .active_bank_i(timing_status.active_bank),
+      .row_valid_i  (row_valid),
+      .row_index_i  (row_index),
+      .clus_i       (row_clus),
+      .xing_i       (row_xing),
+      .cal_win_req_i(cal_win_req),
+      .cal_win_rsp_o(cal_win_rsp),
+      .iso_win_req_i(iso_win_req),
+      .iso_win_rsp_o(iso_win_rsp),
+      .link_tx_o    (link_tx_o),
+      .lut_status_o (lut_status),
+      .drop_o       (drop)
+  );
+
+  // Pile-up and spy windows answer with an error until those units are built
+  assign pu_win_rsp  = '{done: pu_win_req.valid, error: 1'b1, rdata: '0};
+  assign spy_win_rsp = '{done: spy_win_req.valid, error: 1'b1, rdata: '0};
+
+  // ---------------------------------------------------------------------------
+  // REGISTERS
+  // ---------------------------------------------------------------------------
+
+  dtau_csr #(
+      .Cfg       (Cfg),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_csr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .axil_req_i     (axil_req_i),
+      .axil_rsp_o     (axil_rsp_o),
+      .orbit_len_o    (orbit_len),
+      .release_lat_o  (release_lat),
+      .relock_o       (relock),
+      .commit_valid_o (commit_valid),
+      .commit_orbit_o (commit_orbit),
+      .timing_status_i(timing_status),
+      .seed_thr_o     (seed_thr),
+      .ntt_thr_o      (ntt_thr),
+      .link_mask_o    (link_mask),
+      .lane_status_i  (lane_status),
+      .cal_win_req_o  (cal_win_req),
+      .cal_win_rsp_i  (cal_win_rsp),
+      .iso_win_req_o  (iso_win_req),
+      .iso_win_rsp_i  (iso_win_rsp),
+      .pu_win_req_o   (pu_win_req),
+      .pu_win_rsp_i   (pu_win_rsp),
+      .spy_win_req_o  (spy_win_req),
+      .spy_win_rsp_i  (spy_win_rsp),
+      .lut_status_i   (lut_status),
+      .drop_i         (drop),
+      .irq_o          (irq_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  // The reset only disables the checks here, it is not sampled by logic.
+  // verilator lint_off SYNCASYNCNET
+
+  for (genvar link = 1; link < Cfg.NumLinks; link++) begin : gen_lockstep
+    lanes_in_lockstep :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      lane_word_valid[link] == lane_word_valid[0] &&
+      lane_word_index[link] == lane_word_index[0] &&
+      lane_col_valid_strobe[link] == lane_col_valid_strobe[0]);
+  end
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
