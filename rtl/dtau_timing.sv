@@ -102,14 +102,15 @@ module dtau_timing
     end
   end
 
-  // Misplaced or missing bc0_i is only reported, the schedule stays put
+  // Misplaced or missing bc0_i is only reported, the schedule stays put. A
+  // missing one can only be seen from the second orbit on.
   assign bc0_expected = bx_q == '0 && phase_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bc0_error_q <= 1'b0;
     end else begin
-      bc0_error_q <= locked_q && checking_q && (bc0_i != bc0_expected);
+      bc0_error_q <= locked_q && (bc0_i ? !bc0_expected : checking_q && bc0_expected);
     end
   end
 

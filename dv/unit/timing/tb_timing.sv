@@ -168,7 +168,8 @@ module tb_timing;
       if (m_locked) begin
         longint local_k;
         local_k = cycle - m_t0;
-        if (local_k / (CyclesPerBx * m_ol) >= 1 && bc0 != (local_k % (CyclesPerBx * m_ol) == 0))
+        if (bc0 && local_k % (CyclesPerBx * m_ol) != 0) m_err_next = 1;
+        if (!bc0 && local_k / (CyclesPerBx * m_ol) >= 1 && local_k % (CyclesPerBx * m_ol) == 0)
           m_err_next = 1;
       end
       if (relock && m_drop_at < 0) begin
@@ -294,10 +295,11 @@ module tb_timing;
     wait_cycles(160 * 2);
     expect_count("bc0 errors", n_bc0_errors, 2);
 
-    // Misplaced bc0 in the first orbit after lock is not reported
+    // Misplaced bc0 in the first orbit after lock is reported
     relock_with(17, 3);
     gen_extra = gen_next + 50;
     wait_cycles(17 * 10 * 3);
+    expect_count("bc0 errors", n_bc0_errors, 3);
 
     // Relock in the middle of a release, then release at L = 1 and OL = 100
     wait_release_phase(4);
