@@ -115,12 +115,18 @@ module dtau_deskew #(
   end
 
   a_write_advances :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 wr_ptr_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> wr_ptr_q == $past(
       wr_ptr_q
   ) + AddrBits'(1));
 
   a_read_advances :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !load_i |=> rd_ptr_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !$past(
+      load_i
+  ) |-> rd_ptr_q == $past(
       rd_ptr_q
   ) + AddrBits'(1));
 
