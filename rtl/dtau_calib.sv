@@ -13,6 +13,8 @@ module dtau_calib #(
     output logic [Keep-1:0] lookup_valid_o,
     output logic [Keep-1:0] lookup_bank_o,
     output logic [Keep-1:0][AddrBits-1:0] lookup_addr_o,
+    output logic [Keep-1:0] lookup_cand_o,
+    output logic [1:0] lookup_next_o,  // banks looked up in the next cycle
     input logic [Keep-1:0][dtau_pkg::CalFactorBits-1:0] lookup_data_i,
     input logic [Keep-1:0] lookup_sec_i,
     input logic [Keep-1:0] lookup_ded_i,
@@ -53,10 +55,13 @@ module dtau_calib #(
   // LOOKUP REQUEST
   // Every port looks up in every row cycle, empty slots included, so the
   // free slots of the LUT depend on the schedule only.
+  assign lookup_next_o = row_valid_i ? (2'b01 << xing_i.tag.bank) : 2'b00;
+
   always_comb begin
     for (int slot = 0; slot < Keep; slot++) begin
       lookup_valid_o[slot] = valid_q1;
       lookup_bank_o[slot] = xing_q1.tag.bank;
+      lookup_cand_o[slot] = clus_q1[slot].valid;
       lookup_addr_o[slot] = {
         clus_q1[slot].ieta_bin[Cfg.IetaBinBits-1:0],
         compress_et(clus_q1[slot].raw_et),

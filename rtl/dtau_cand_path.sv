@@ -6,6 +6,7 @@ module dtau_cand_path #(
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         active_bank_i,
     input  logic                                         row_valid_i,
     input  logic                       [            2:0] row_index_i,
     input  dtau_pkg::dtau_cluster_t    [Cfg.RowKeep-1:0] clus_i,
@@ -28,6 +29,10 @@ module dtau_cand_path #(
   localparam int unsigned CalAddrBits = cal_addr_bits(Cfg);
   localparam int unsigned IsoAddrBits = iso_addr_bits(Cfg);
   localparam int unsigned IsoDataBits = 2 * IsoThrBits;
+  localparam int unsigned CalEventBits = $clog2(3 * Keep + 1);
+  localparam int unsigned IsoEventBits = $clog2(3 * 2 + 1);
+  localparam int unsigned CalReplicaBits = (Keep > 1) ? $clog2(Keep) : 1;
+  localparam int unsigned BacklogBits = 16;
 
   // Sorted list to frame start. Row 0 reaches the sorted list ten cycles
   // after the input and word 0 leaves eight cycles after that.
@@ -35,21 +40,29 @@ module dtau_cand_path #(
   localparam int unsigned RowToWord0 = OutputOffset - RowOut;
 
   // CALIBRATION
-  logic       [Keep-1:0]                    cal_lookup_valid;
-  logic       [Keep-1:0]                    cal_lookup_bank;
-  logic       [Keep-1:0][  CalAddrBits-1:0] cal_lookup_addr;
-  logic       [Keep-1:0]                    cal_result_valid;
-  logic       [Keep-1:0][CalFactorBits-1:0] cal_lookup_data;
-  logic       [Keep-1:0]                    cal_lookup_sec;
-  logic       [Keep-1:0]                    cal_lookup_ded;
-  logic                                     cal_init_done;
+  logic       [          Keep-1:0]                    cal_lookup_valid;
+  logic       [          Keep-1:0]                    cal_lookup_bank;
+  logic       [          Keep-1:0][  CalAddrBits-1:0] cal_lookup_addr;
+  logic       [          Keep-1:0]                    cal_lookup_cand;
+  logic       [               1:0]                    cal_lookup_next;
+  logic       [          Keep-1:0]                    cal_result_valid;
+  logic       [          Keep-1:0][CalFactorBits-1:0] cal_lookup_data;
+  logic       [          Keep-1:0]                    cal_lookup_sec;
+  logic       [          Keep-1:0]                    cal_lookup_ded;
+  logic                                               cal_init_done;
+  logic       [  CalEventBits-1:0]                    cal_sec_count;
+  logic       [  CalEventBits-1:0]                    cal_ded_count;
+  logic                                               cal_cap_valid;
+  logic                                               cal_cap_bank;
+  logic       [CalReplicaBits-1:0]                    cal_cap_replica;
+  logic       [   CalAddrBits-1:0]                    cal_cap_addr;
 
-  logic                                     calib_valid;
-  logic       [     2:0]                    calib_index;
-  dtau_cand_t [Keep-1:0]                    calib_cand;
-  dtau_xing_t                               calib_xing;
-  logic                                     calib_sec;
-  logic                                     calib_ded;
+  logic                                               calib_valid;
+  logic       [               2:0]                    calib_index;
+  dtau_cand_t [          Keep-1:0]                    calib_cand;
+  dtau_xing_t                                         calib_xing;
+  logic                                               calib_sec;
+  logic                                               calib_ded;
 
   dtau_calib #(
       .Cfg(Cfg)
@@ -63,6 +76,8 @@ module dtau_cand_path #(
       .lookup_valid_o(cal_lookup_valid),
       .lookup_bank_o (cal_lookup_bank),
       .lookup_addr_o (cal_lookup_addr),
+      .lookup_cand_o (cal_lookup_cand),
+      .lookup_next_o (cal_lookup_next),
       .lookup_data_i (cal_lookup_data),
       .lookup_sec_i  (cal_lookup_sec),
       .lookup_ded_i  (cal_lookup_ded),
@@ -85,16 +100,25 @@ module dtau_cand_path #(
   ) u_cal_lut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .active_bank_i (active_bank_i),
       .lookup_valid_i(cal_lookup_valid),
       .lookup_bank_i (cal_lookup_bank),
       .lookup_addr_i (cal_lookup_addr),
+      .lookup_cand_i (cal_lookup_cand),
+      .lookup_next_i (cal_lookup_next),
       .lookup_valid_o(cal_result_valid),
       .lookup_data_o (cal_lookup_data),
       .lookup_sec_o  (cal_lookup_sec),
       .lookup_ded_o  (cal_lookup_ded),
       .win_req_i     (cal_win_req_i),
       .win_rsp_o     (cal_win_rsp_o),
-      .init_done_o   (cal_init_done)
+      .init_done_o   (cal_init_done),
+      .sec_count_o   (cal_sec_count),
+      .ded_count_o   (cal_ded_count),
+      .cap_valid_o   (cal_cap_valid),
+      .cap_bank_o    (cal_cap_bank),
+      .cap_replica_o (cal_cap_replica),
+      .cap_addr_o    (cal_cap_addr)
   );
 
   // SORT
@@ -131,20 +155,28 @@ module dtau_cand_path #(
       };
 
   // ISOLATION DECISION
-  logic [         1:0]                  iso_lookup_valid;
-  logic [         1:0]                  iso_lookup_bank;
-  logic [         1:0][IsoAddrBits-1:0] iso_lookup_addr;
-  logic [         1:0]                  iso_result_valid;
-  logic [         1:0][IsoDataBits-1:0] iso_lookup_data;
-  logic [         1:0]                  iso_lookup_sec;
-  logic [         1:0]                  iso_lookup_ded;
-  logic                                 iso_init_done;
+  logic [             1:0]                  iso_lookup_valid;
+  logic [             1:0]                  iso_lookup_bank;
+  logic [             1:0][IsoAddrBits-1:0] iso_lookup_addr;
+  logic [             1:0]                  iso_lookup_cand;
+  logic [             1:0]                  iso_lookup_next;
+  logic [             1:0]                  iso_result_valid;
+  logic [             1:0][IsoDataBits-1:0] iso_lookup_data;
+  logic [             1:0]                  iso_lookup_sec;
+  logic [             1:0]                  iso_lookup_ded;
+  logic                                     iso_init_done;
+  logic [IsoEventBits-1:0]                  iso_sec_count;
+  logic [IsoEventBits-1:0]                  iso_ded_count;
+  logic                                     iso_cap_valid;
+  logic                                     iso_cap_bank;
+  logic                                     iso_cap_replica;
+  logic [ IsoAddrBits-1:0]                  iso_cap_addr;
 
-  logic                                 cand_valid;
-  logic [PairBits-1:0]                  cand_index;
-  logic [         1:0][           31:0] cand_word;
-  logic                                 iso_sec;
-  logic                                 iso_ded;
+  logic                                     cand_valid;
+  logic [    PairBits-1:0]                  cand_index;
+  logic [             1:0][           31:0] cand_word;
+  logic                                     iso_sec;
+  logic                                     iso_ded;
 
   dtau_iso_decision #(
       .Cfg(Cfg)
@@ -157,6 +189,8 @@ module dtau_cand_path #(
       .lookup_valid_o(iso_lookup_valid),
       .lookup_bank_o (iso_lookup_bank),
       .lookup_addr_o (iso_lookup_addr),
+      .lookup_cand_o (iso_lookup_cand),
+      .lookup_next_o (iso_lookup_next),
       .lookup_data_i (iso_lookup_data),
       .lookup_sec_i  (iso_lookup_sec),
       .lookup_ded_i  (iso_lookup_ded),
@@ -178,16 +212,25 @@ module dtau_cand_path #(
   ) u_iso_lut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .active_bank_i (active_bank_i),
       .lookup_valid_i(iso_lookup_valid),
       .lookup_bank_i (iso_lookup_bank),
       .lookup_addr_i (iso_lookup_addr),
+      .lookup_cand_i (iso_lookup_cand),
+      .lookup_next_i (iso_lookup_next),
       .lookup_valid_o(iso_result_valid),
       .lookup_data_o (iso_lookup_data),
       .lookup_sec_o  (iso_lookup_sec),
       .lookup_ded_o  (iso_lookup_ded),
       .win_req_i     (iso_win_req_i),
       .win_rsp_o     (iso_win_rsp_o),
-      .init_done_o   (iso_init_done)
+      .init_done_o   (iso_init_done),
+      .sec_count_o   (iso_sec_count),
+      .ded_count_o   (iso_ded_count),
+      .cap_valid_o   (iso_cap_valid),
+      .cap_bank_o    (iso_cap_bank),
+      .cap_replica_o (iso_cap_replica),
+      .cap_addr_o    (iso_cap_addr)
   );
 
   // OUTPUT FRAMES
@@ -229,9 +272,73 @@ module dtau_cand_path #(
   );
 
   // LUT STATUS
+  // The event bits carry one count per cycle. Events found together wait in
+  // a saturating backlog and leave as one pulse per cycle, so the counters
+  // in the register block see every one of them.
+  logic [BacklogBits-1:0] sec_backlog_q;
+  logic [BacklogBits-1:0] ded_backlog_q;
+  logic [  BacklogBits:0] sec_pending;
+  logic [  BacklogBits:0] ded_pending;
+  logic                   ev_sec_q;
+  logic                   ev_ded_q;
+  logic                   cap_valid_q;
+  logic [            1:0] cap_lut_q;
+  logic                   cap_bank_q;
+  logic [            1:0] cap_replica_q;
+  logic [           10:0] cap_addr_q;
+
+  assign sec_pending = (BacklogBits + 1)'(sec_backlog_q) + (BacklogBits + 1)'(cal_sec_count) +
+      (BacklogBits + 1)'(iso_sec_count);
+  assign ded_pending = (BacklogBits + 1)'(ded_backlog_q) + (BacklogBits + 1)'(cal_ded_count) +
+      (BacklogBits + 1)'(iso_ded_count);
+
+  function automatic logic [BacklogBits-1:0] drain(logic [BacklogBits:0] pending);
+    logic [BacklogBits:0] left;
+    left = (pending == '0) ? '0 : pending - 1'b1;
+    return left[BacklogBits] ? '1 : left[BacklogBits-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_backlog_q <= '0;
+      ded_backlog_q <= '0;
+      ev_sec_q      <= 1'b0;
+      ev_ded_q      <= 1'b0;
+      cap_valid_q   <= 1'b0;
+    end else begin
+      sec_backlog_q <= drain(sec_pending);
+      ded_backlog_q <= drain(ded_pending);
+      ev_sec_q      <= sec_pending != '0;
+      ev_ded_q      <= ded_pending != '0;
+      cap_valid_q   <= cal_cap_valid || iso_cap_valid;
+    end
+  end
+
+  // Calibration wins when both LUTs capture in one cycle.
+  always_ff @(posedge clk_i) begin
+    if (cal_cap_valid) begin
+      cap_lut_q     <= 2'd0;
+      cap_bank_q    <= cal_cap_bank;
+      cap_replica_q <= 2'(cal_cap_replica);
+      cap_addr_q    <= 11'(cal_cap_addr);
+    end else begin
+      cap_lut_q     <= 2'd1;
+      cap_bank_q    <= iso_cap_bank;
+      cap_replica_q <= 2'(iso_cap_replica);
+      cap_addr_q    <= 11'(iso_cap_addr);
+    end
+  end
+
   always_comb begin
-    lut_status_o           = '0;
-    lut_status_o.init_done = cal_init_done && iso_init_done;
+    lut_status_o             = '0;
+    lut_status_o.init_done   = cal_init_done && iso_init_done;
+    lut_status_o.ev_sec      = ev_sec_q;
+    lut_status_o.ev_ded      = ev_ded_q;
+    lut_status_o.cap_valid   = cap_valid_q;
+    lut_status_o.cap_lut     = cap_lut_q;
+    lut_status_o.cap_bank    = cap_bank_q;
+    lut_status_o.cap_replica = cap_replica_q;
+    lut_status_o.cap_addr    = cap_addr_q;
   end
 
   // ASSERTIONS
@@ -247,5 +354,8 @@ module dtau_cand_path #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) |iso_result_valid |=> cand_valid)
   else $error("dtau_cand_path: isolation lookup out of its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cap_valid_q |-> ev_ded_q)
+  else $error("dtau_cand_path: capture without an uncorrectable event");
 
 endmodule

@@ -15,6 +15,8 @@ module dtau_iso_decision #(
     output logic [1:0] lookup_valid_o,
     output logic [1:0] lookup_bank_o,
     output logic [1:0][AddrBits-1:0] lookup_addr_o,
+    output logic [1:0] lookup_cand_o,
+    output logic [1:0] lookup_next_o,  // banks looked up in the next cycle
     input logic [1:0][DataBits-1:0] lookup_data_i,
     input logic [1:0] lookup_sec_i,
     input logic [1:0] lookup_ded_i,
@@ -93,6 +95,8 @@ module dtau_iso_decision #(
   assign lookup_valid_o = {2{look_valid_q}};
   assign lookup_bank_o  = {2{look_bank_q}};
   assign lookup_addr_o  = look_addr_q;
+  assign lookup_cand_o  = {look_pair_q[1].valid, look_pair_q[0].valid};
+  assign lookup_next_o  = pick_valid ? (2'b01 << xing_i.tag.bank) : 2'b00;
 
   // WAIT FOR THE LUT
   logic       [1:0]               wait_valid_q;

@@ -1,6 +1,4 @@
-// Configuration LUT with one RAM replica per lookup port and a register window.
-// The sizes come from the instance, Cfg is kept for the common interface.
-/* verilator lint_off UNUSEDPARAM */
+// Two-bank SECDED-protected LUT with a replica per lookup port, scrubber and register window.
 module dtau_lut #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
@@ -9,23 +7,36 @@ module dtau_lut #(
     parameter int unsigned Width = 10,
     parameter int unsigned Ports = 1,
     parameter logic [Width-1:0] Default = '0,
-    localparam int unsigned AddrBits = $clog2(Words)
+    localparam int unsigned AddrBits = $clog2(Words),
+    localparam int unsigned ReplicaBits = (Ports > 1) ? $clog2(Ports) : 1,
+    localparam int unsigned EventBits = $clog2(3 * Ports + 1)
 ) (
-    /* verilator lint_on UNUSEDPARAM */
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic     [Ports-1:0]               lookup_valid_i,
-    input  logic     [Ports-1:0]               lookup_bank_i,
-    input  logic     [Ports-1:0][AddrBits-1:0] lookup_addr_i,
-    output logic     [Ports-1:0]               lookup_valid_o,  // two cycles after the request
-    output logic     [Ports-1:0][   Width-1:0] lookup_data_o,
-    output logic     [Ports-1:0]               lookup_sec_o,
-    output logic     [Ports-1:0]               lookup_ded_o,
-    input  win_req_t                           win_req_i,
-    output win_rsp_t                           win_rsp_o,
-    output logic                               init_done_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic active_bank_i,
+    input logic [Ports-1:0] lookup_valid_i,
+    input logic [Ports-1:0] lookup_bank_i,
+    input logic [Ports-1:0][AddrBits-1:0] lookup_addr_i,
+    input logic [Ports-1:0] lookup_cand_i,  // errors of this lookup count
+    input logic [1:0] lookup_next_i,  // banks looked up next cycle
+    output logic [Ports-1:0] lookup_valid_o,  // two cycles after the request
+    output logic [Ports-1:0][Width-1:0] lookup_data_o,
+    output logic [Ports-1:0] lookup_sec_o,
+    output logic [Ports-1:0] lookup_ded_o,
+    input win_req_t win_req_i,
+    output win_rsp_t win_rsp_o,
+    output logic init_done_o,
+    output logic [EventBits-1:0] sec_count_o,  // corrected words found
+    output logic [EventBits-1:0] ded_count_o,  // uncorrectable words found
+    output logic cap_valid_o,
+    output logic cap_bank_o,
+    output logic [ReplicaBits-1:0] cap_replica_o,
+    output logic [AddrBits-1:0] cap_addr_o
 );
 
+  localparam int unsigned CheckBits = $clog2(Width + $clog2(Width + 1) + 1);
+  localparam int unsigned CodeBits = Width + CheckBits + 1;
+  localparam int unsigned Banks = 2;
   localparam int unsigned WinAddrBits = $bits(win_req_i.addr);
 
   typedef enum logic [1:0] {
@@ -34,12 +45,16 @@ module dtau_lut #(
     WinAck
   } win_state_e;
 
-  // The one bank of this landing serves every lookup, so the bank bit is
-  // only carried for now.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Ports-1:0] lookup_bank_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign lookup_bank_unused = lookup_bank_i;
+  // DEFAULT CODEWORD
+  logic [CodeBits-1:0] default_code;
+
+  dtau_secded_enc #(
+      .Cfg     (Cfg),
+      .DataBits(Width)
+  ) u_default_enc (
+      .data_i(Default),
+      .code_o(default_code)
+  );
 
   // INIT PASS
   logic                init_active_q;
@@ -62,68 +77,143 @@ module dtau_lut #(
 
   assign init_done_o = init_done_q;
 
-  // WINDOW REQUEST DECODE
-  win_state_e win_state_q;
-  logic       slot_free;
-  logic       win_bad;
-  logic       win_take;
-  logic       win_issue;
-
-  assign slot_free = ~|lookup_valid_i;
-  assign win_bad   = (32'(win_req_i.addr) >= Words) || (win_req_i.write && win_req_i.active);
-  assign win_take  = (win_state_q == WinIdle) && win_req_i.valid && init_done_q;
-  assign win_issue = win_take && !win_bad && slot_free;
-
-  // PORT ARBITRATION
-  // The init pass takes every slot. Lookups made meanwhile belong to
-  // crossings released before init was done, which use the default anyway.
-  logic [Ports-1:0]               ram_req;
-  logic [Ports-1:0]               ram_we;
-  logic [Ports-1:0][AddrBits-1:0] ram_addr;
-  logic [Ports-1:0][   Width-1:0] ram_wdata;
-  logic [Ports-1:0][   Width-1:0] ram_rdata;
+  // BANK USE BY LOOKUPS
+  logic [Banks-1:0] bank_busy;
 
   always_comb begin
+    bank_busy = '0;
     for (int port = 0; port < Ports; port++) begin
-      ram_req[port]   = 1'b0;
-      ram_we[port]    = 1'b0;
-      ram_addr[port]  = lookup_addr_i[port];
-      ram_wdata[port] = win_req_i.wdata[Width-1:0];
-      if (init_active_q) begin
-        ram_req[port]   = 1'b1;
-        ram_we[port]    = 1'b1;
-        ram_addr[port]  = init_addr_q;
-        ram_wdata[port] = Default;
-      end else if (lookup_valid_i[port]) begin
-        ram_req[port] = 1'b1;
-      end else if (win_issue) begin
-        ram_req[port]  = win_req_i.write || (port == 0);
-        ram_we[port]   = win_req_i.write;
-        ram_addr[port] = win_req_i.addr[AddrBits-1:0];
+      if (lookup_valid_i[port]) bank_busy[lookup_bank_i[port]] = 1'b1;
+    end
+  end
+
+  // WINDOW REQUEST DECODE
+  // Writes always go to the shadow bank. Reads pick the shadow or the active
+  // bank with the request's active bit.
+  win_state_e                win_state_q;
+  logic                      win_bad;
+  logic                      win_take;
+  logic                      win_bank;
+  logic                      win_issue;
+  logic                      win_bank_q;
+  logic       [   Banks-1:0] scrub_check_q;
+  logic       [CodeBits-1:0] win_code;
+
+  assign win_bad   = (32'(win_req_i.addr) >= Words) || (win_req_i.write && win_req_i.active);
+  assign win_take  = (win_state_q == WinIdle) && win_req_i.valid && init_done_q;
+  assign win_bank  = win_req_i.active ? active_bank_i : !active_bank_i;
+  assign win_issue = win_take && !win_bad && !bank_busy[win_bank] && !scrub_check_q[win_bank];
+
+  dtau_secded_enc #(
+      .Cfg     (Cfg),
+      .DataBits(Width)
+  ) u_win_enc (
+      .data_i(win_req_i.wdata[Width-1:0]),
+      .code_o(win_code)
+  );
+
+  // SCRUB SCHEDULE
+  // A pair is a read and, one cycle later, the write-back of the corrected
+  // word. It starts only when the bank has no lookup in either cycle, which
+  // the lookahead guarantees, and never beside a window access to its bank.
+  logic [Banks-1:0]               scrub_start;
+  logic [Banks-1:0][AddrBits-1:0] scrub_addr_q;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      scrub_start[bank] = init_done_q && !bank_busy[bank] && !lookup_next_i[bank] &&
+          !scrub_check_q[bank] && !(win_issue && win_bank == 1'(bank));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_check_q <= '0;
+      scrub_addr_q  <= '0;
+    end else begin
+      scrub_check_q <= scrub_start;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (scrub_check_q[bank]) begin
+          scrub_addr_q[bank] <= (32'(scrub_addr_q[bank]) == Words - 1) ? '0 :
+              scrub_addr_q[bank] + 1'b1;
+        end
       end
     end
   end
 
-  // REPLICAS
-  for (genvar port = 0; port < Ports; port++) begin : gen_replica
-    dtau_ram_1p #(
-        .Words(Words),
-        .Width(Width)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[port]),
-        .we_i   (ram_we[port]),
-        .addr_i (ram_addr[port]),
-        .wdata_i(ram_wdata[port]),
-        .rdata_o(ram_rdata[port])
-    );
+  // REPLICAS AND DECODERS
+  logic [Banks-1:0][Ports-1:0][CodeBits-1:0] ram_rdata;
+  logic [Banks-1:0][Ports-1:0][CodeBits-1:0] fixed_code;
+  logic [Banks-1:0][Ports-1:0][   Width-1:0] fixed_data;
+  logic [Banks-1:0][Ports-1:0]               word_sec;
+  logic [Banks-1:0][Ports-1:0]               word_ded;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
+    for (genvar replica = 0; replica < Ports; replica++) begin : gen_replica
+      logic                ram_req;
+      logic                ram_we;
+      logic [AddrBits-1:0] ram_addr;
+      logic [CodeBits-1:0] ram_wdata;
+
+      // Port priority: init, lookup, scrub write-back, window, scrub read.
+      always_comb begin
+        ram_req   = 1'b0;
+        ram_we    = 1'b0;
+        ram_addr  = scrub_addr_q[bank];
+        ram_wdata = fixed_code[bank][replica];
+        if (init_active_q) begin
+          ram_req   = 1'b1;
+          ram_we    = 1'b1;
+          ram_addr  = init_addr_q;
+          ram_wdata = default_code;
+        end else if (lookup_valid_i[replica] && lookup_bank_i[replica] == 1'(bank)) begin
+          ram_req  = 1'b1;
+          ram_addr = lookup_addr_i[replica];
+        end else if (scrub_check_q[bank]) begin
+          ram_req = word_sec[bank][replica];
+          ram_we  = 1'b1;
+        end else if (win_issue && win_bank == 1'(bank)) begin
+          ram_req   = win_req_i.write || (replica == 0);
+          ram_we    = win_req_i.write;
+          ram_addr  = win_req_i.addr[AddrBits-1:0];
+          ram_wdata = win_code;
+        end else if (scrub_start[bank]) begin
+          ram_req = 1'b1;
+        end
+      end
+
+      dtau_ram_1p #(
+          .Words(Words),
+          .Width(CodeBits)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (ram_req),
+          .we_i   (ram_we),
+          .addr_i (ram_addr),
+          .wdata_i(ram_wdata),
+          .rdata_o(ram_rdata[bank][replica])
+      );
+
+      dtau_secded_dec #(
+          .Cfg     (Cfg),
+          .DataBits(Width)
+      ) u_dec (
+          .code_i(ram_rdata[bank][replica]),
+          .code_o(fixed_code[bank][replica]),
+          .data_o(fixed_data[bank][replica]),
+          .sec_o (word_sec[bank][replica]),
+          .ded_o (word_ded[bank][replica])
+      );
+    end
   end
 
   // LOOKUP PIPELINE
-  // Stage 1 is the RAM output, stage 2 the registered result. The decode
-  // between them is a plain copy until the entries carry SECDED.
-  logic [Ports-1:0] read_valid_q;
-  logic [Ports-1:0] read_init_q;
+  // Stage 1 is the RAM output and its decoder, stage 2 the registered result.
+  logic [Ports-1:0]               read_valid_q;
+  logic [Ports-1:0]               read_init_q;
+  logic [Ports-1:0]               read_bank_q;
+  logic [Ports-1:0]               read_cand_q;
+  logic [Ports-1:0][AddrBits-1:0] read_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,17 +228,95 @@ module dtau_lut #(
   end
 
   always_ff @(posedge clk_i) begin
+    read_bank_q <= lookup_bank_i;
+    read_cand_q <= lookup_cand_i;
+    read_addr_q <= lookup_addr_i;
+  end
+
+  // An uncorrectable word and a lookup during init both give the default.
+  always_ff @(posedge clk_i) begin
     for (int port = 0; port < Ports; port++) begin
       if (read_valid_q[port]) begin
-        lookup_data_o[port] <= read_init_q[port] ? Default : ram_rdata[port];
+        lookup_sec_o[port] <= !read_init_q[port] && word_sec[read_bank_q[port]][port];
+        lookup_ded_o[port] <= !read_init_q[port] && word_ded[read_bank_q[port]][port];
+        lookup_data_o[port] <= (read_init_q[port] || word_ded[read_bank_q[port]][port]) ?
+            Default : fixed_data[read_bank_q[port]][port];
       end
     end
   end
 
-  assign lookup_sec_o = '0;
-  assign lookup_ded_o = '0;
+  // ERROR EVENTS AND CAPTURE
+  // Lookups of candidates and scrub reads count. The capture takes the first
+  // uncorrectable word of the cycle, lookups ahead of the scrubber.
+  logic [  EventBits-1:0] sec_count_d;
+  logic [  EventBits-1:0] ded_count_d;
+  logic                   cap_valid_d;
+  logic                   cap_bank_d;
+  logic [ReplicaBits-1:0] cap_replica_d;
+  logic [   AddrBits-1:0] cap_addr_d;
+
+  always_comb begin
+    sec_count_d   = '0;
+    ded_count_d   = '0;
+    cap_valid_d   = 1'b0;
+    cap_bank_d    = 1'b0;
+    cap_replica_d = '0;
+    cap_addr_d    = '0;
+
+    for (int port = 0; port < Ports; port++) begin
+      if (read_valid_q[port] && read_cand_q[port] && !read_init_q[port]) begin
+        if (word_sec[read_bank_q[port]][port]) sec_count_d += 1'b1;
+        if (word_ded[read_bank_q[port]][port]) begin
+          ded_count_d += 1'b1;
+          if (!cap_valid_d) begin
+            cap_valid_d   = 1'b1;
+            cap_bank_d    = read_bank_q[port];
+            cap_replica_d = ReplicaBits'(port);
+            cap_addr_d    = read_addr_q[port];
+          end
+        end
+      end
+    end
+
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int replica = 0; replica < Ports; replica++) begin
+        if (scrub_check_q[bank]) begin
+          if (word_sec[bank][replica]) sec_count_d += 1'b1;
+          if (word_ded[bank][replica]) begin
+            ded_count_d += 1'b1;
+            if (!cap_valid_d) begin
+              cap_valid_d   = 1'b1;
+              cap_bank_d    = 1'(bank);
+              cap_replica_d = ReplicaBits'(replica);
+              cap_addr_d    = scrub_addr_q[bank];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_count_o <= '0;
+      ded_count_o <= '0;
+      cap_valid_o <= 1'b0;
+    end else begin
+      sec_count_o <= sec_count_d;
+      ded_count_o <= ded_count_d;
+      cap_valid_o <= cap_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cap_bank_o    <= cap_bank_d;
+    cap_replica_o <= cap_replica_d;
+    cap_addr_o    <= cap_addr_d;
+  end
 
   // WINDOW ACCESS
+  // A read returns the corrected word of replica 0, or an error with data 0
+  // when the word is uncorrectable.
   win_state_e        win_state_d;
   logic              rsp_done_q;
   logic              rsp_error_q;
@@ -173,6 +341,7 @@ module dtau_lut #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_state_q <= WinIdle;
+      win_bank_q  <= 1'b0;
       rsp_done_q  <= 1'b0;
       rsp_error_q <= 1'b0;
       rsp_rdata_q <= '0;
@@ -183,10 +352,12 @@ module dtau_lut #(
         rsp_error_q <= 1'b1;
         rsp_rdata_q <= '0;
       end else if (win_state_q == WinIdle && win_issue) begin
+        win_bank_q  <= win_bank;
         rsp_error_q <= 1'b0;
         rsp_rdata_q <= '0;
       end else if (win_state_q == WinRead) begin
-        rsp_rdata_q <= 32'(ram_rdata[0]);
+        rsp_error_q <= word_ded[win_bank_q][0];
+        rsp_rdata_q <= word_ded[win_bank_q][0] ? '0 : 32'(fixed_data[win_bank_q][0]);
       end
     end
   end
@@ -220,6 +391,19 @@ module dtau_lut #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_issue |-> !init_active_q)
   else $error("dtau_lut: window access during init");
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !lookup_next_i[bank] |=> !bank_busy[bank])
+    else $error("dtau_lut: lookup in bank %0d without lookahead", bank);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_check_q[bank] |-> !bank_busy[bank])
+    else $error("dtau_lut: lookup met a scrub write-back in bank %0d", bank);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     scrub_check_q[bank] && win_issue |-> win_bank != 1'(bank))
+    else $error("dtau_lut: window access split a scrub pair in bank %0d", bank);
+  end
 
   if (WinAddrBits < AddrBits) begin : gen_addr_check
     $error("dtau_lut: window address narrower than the LUT");

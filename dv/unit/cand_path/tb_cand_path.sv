@@ -13,6 +13,9 @@ module tb_cand_path;
   localparam int unsigned RowToWord0 = 18;
   localparam int unsigned RowToDrop = 14;
   localparam int unsigned WinWaitMax = 64;
+  localparam int unsigned CalCodeBits = 15;
+  localparam int unsigned IsoCodeBits = 24;
+  localparam int unsigned ScrubDistance = 64;  // words ahead of the scrubber
 
   // Compressed ET thresholds
   localparam int CompTable[15] = '{8, 16, 24, 30, 36, 44, 52, 64, 80, 100, 130, 180, 260, 360, 520};
@@ -29,6 +32,8 @@ module tb_cand_path;
     bit q_core;
     bit q_window;
     bit q_lut;
+    int cal_upset;  // bits flipped in its calibration word
+    int iso_upset;  // and in its isolation word
   } ref_cand_t;
 
   typedef struct {
@@ -45,6 +50,7 @@ module tb_cand_path;
   // DUT
   logic                        clk;
   logic                        rst_n;
+  logic                        active_bank;
   logic                        row_valid;
   logic             [     2:0] row_index;
   dtau_cluster_t    [Keep-1:0] clus;
@@ -53,7 +59,7 @@ module tb_cand_path;
   dtau_win_rsp_t               cal_rsp;
   dtau_win_req_t               iso_req;
   dtau_win_rsp_t               iso_rsp;
-  dtau_link_t                  link_tx    [2];
+  dtau_link_t                  link_tx     [2];
   dtau_lut_status_t            lut_status;
   dtau_drop_t                  drop;
 
@@ -62,6 +68,7 @@ module tb_cand_path;
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .active_bank_i(active_bank),
       .row_valid_i  (row_valid),
       .row_index_i  (row_index),
       .clus_i       (clus),
@@ -84,9 +91,9 @@ module tb_cand_path;
   int        win_accesses;
   out_word_t expected       [int];
   drop_t     expected_drop  [int];
-  int        cal_ref        [CalWords];
-  int        iso_ref        [IsoWords];
-  ref_cand_t clusters       [CoreRows] [Keep];  // crossing being driven
+  int        cal_ref        [       2][CalWords];  // per bank
+  int        iso_ref        [       2][IsoWords];
+  ref_cand_t clusters       [CoreRows][    Keep];  // crossing being driven
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -146,23 +153,23 @@ module tb_cand_path;
     return ~crc;
   endfunction
 
-  function automatic logic [31:0] cand_word(ref_cand_t cand, int ntt_comp, bit lut_ready);
+  function automatic logic [31:0] cand_word(ref_cand_t cand, int ntt_comp, bit lut_ready, bit bank);
     logic [31:0] word;
     int          data;
     int          tight;
     int          loose;
     word = '0;
     if (!cand.valid) return word;
-    data = lut_ready ? iso_ref[iso_addr(cand.bin, cand.et, ntt_comp)] : 0;
+    data = lut_ready ? iso_ref[bank][iso_addr(cand.bin, cand.et, ntt_comp)] : 0;
     tight = (data >> 9) & 511;
     loose = data & 511;
     word[31] = 1'b1;
     word[30:19] = 12'(cand.et);
     word[18:14] = 5'(cand.eta);
     word[13:11] = 3'(cand.phi);
-    word[10] = lut_ready && (cand.iso <= tight);
-    word[9] = lut_ready && (cand.iso <= loose);
-    word[8] = !lut_ready;
+    word[10] = lut_ready && cand.iso_upset != 2 && (cand.iso <= tight);
+    word[9] = lut_ready && cand.iso_upset != 2 && (cand.iso <= loose);
+    word[8] = !lut_ready || cand.q_lut || cand.iso_upset == 2;
     word[7] = cand.shape[1];
     word[6] = cand.q_window;
     word[5] = cand.q_core;
@@ -176,7 +183,8 @@ module tb_cand_path;
     int               sort_over;
     int               invalid;
     logic      [35:0] link_valid;
-    logic      [31:0] words      [2] [10];
+    logic      [31:0] words      [2]                                                [10];
+    bit               flags      [4];  // SEC and DED of calibration, then isolation
 
     foreach (clusters[row, slot]) begin
       ref_cand_t cand;
@@ -184,7 +192,12 @@ module tb_cand_path;
       if (cand.valid) begin
         int factor;
         int place;
-        factor  = info.tag.lut_ready ? cal_ref[cal_addr(cand.bin, cand.raw, cand.shape)] : 256;
+        factor = info.tag.lut_ready ?
+            cal_ref[info.tag.bank][cal_addr(cand.bin, cand.raw, cand.shape)] : 256;
+        if (cand.cal_upset == 2) factor = 256;
+        cand.q_lut = (cand.cal_upset == 2);
+        if (cand.cal_upset == 1) flags[0] = 1'b1;
+        if (cand.cal_upset == 2) flags[1] = 1'b1;
         cand.et = (cand.raw * factor) >> 8;
         if (cand.et > 4095) cand.et = 4095;
         place = 0;
@@ -194,6 +207,10 @@ module tb_cand_path;
     end
     kept = list.size();
     sort_over = (kept > NumOut) ? kept - NumOut : 0;
+    for (int rank = 0; rank < kept && rank < NumOut; rank++) begin
+      if (list[rank].iso_upset == 1) flags[2] = 1'b1;
+      if (list[rank].iso_upset == 2) flags[3] = 1'b1;
+    end
     link_valid = info.link_valid & ((36'd1 << Cfg.NumLinks) - 1);
     invalid = Cfg.NumLinks - $countones(link_valid);
 
@@ -212,7 +229,7 @@ module tb_cand_path;
         int rank;
         rank = link * Pairs + pair;
         words[link][2+pair] = (pair < Pairs && rank < kept) ?
-            cand_word(list[rank], info.ntt_comp, info.tag.lut_ready) : '0;
+            cand_word(list[rank], info.ntt_comp, info.tag.lut_ready, info.tag.bank) : '0;
       end
     end
     words[0][8] = '0;
@@ -222,6 +239,7 @@ module tb_cand_path;
     words[0][8][26:19] = info.ntt;
     words[0][8][29:27] = info.ntt_comp;
     words[1][8] = '0;
+    foreach (flags[index]) words[1][8][index] = flags[index];
     words[1][8][6] = info.tag.bank;
     words[1][8][12:7] = 6'(invalid);
     words[1][8][19:13] = info.unmerged;
@@ -349,11 +367,11 @@ module tb_cand_path;
   endtask
 
   // WINDOW ACCESS
-  task automatic win_access(input bit iso, input bit write, input int addr, input int wdata,
-                            output int rdata, output bit error);
+  task automatic win_access(input bit iso, input bit write, input bit active, input int addr,
+                            input int wdata, output int rdata, output bit error);
     dtau_win_req_t request;
     int waited;
-    request = '{valid: 1'b1, write: write, active: 1'b0, addr: 16'(addr), wdata: wdata};
+    request = '{valid: 1'b1, write: write, active: active, addr: 16'(addr), wdata: wdata};
     @(negedge clk);
     if (iso) iso_req = request;
     else cal_req = request;
@@ -375,21 +393,31 @@ module tb_cand_path;
   task automatic win_write(bit iso, int addr, int data);
     int rdata;
     bit error;
-    win_access(iso, 1'b1, addr, data, rdata, error);
+    win_access(iso, 1'b1, 1'b0, addr, data, rdata, error);
     if (error) fail($sformatf("window write %0d/%0d refused", iso, addr));
-    if (iso) iso_ref[addr] = data & 32'h3FFFF;
-    else cal_ref[addr] = data & 32'h3FF;
+    if (iso) iso_ref[!active_bank][addr] = data & 32'h3FFFF;
+    else cal_ref[!active_bank][addr] = data & 32'h3FF;
   endtask
 
-  task automatic win_check(bit iso, int addr);
+  // Reads the shadow bank, or the active bank with active set.
+  task automatic win_check(bit iso, int addr, bit active = 1'b0);
     int rdata;
     bit error;
     int want;
-    win_access(iso, 1'b0, addr, 0, rdata, error);
-    want = iso ? iso_ref[addr] : cal_ref[addr];
+    bit bank;
+    bank = active ? active_bank : !active_bank;
+    win_access(iso, 1'b0, active, addr, 0, rdata, error);
+    want = iso ? iso_ref[bank][addr] : cal_ref[bank][addr];
     if (error || rdata != want) begin
       fail($sformatf(
-           "window read %0d/%0d expected %h seen %h error %0d", iso, addr, want, rdata, error));
+           "window read %0d/%0d bank %0d expected %h seen %h error %0d",
+           iso,
+           addr,
+           bank,
+           want,
+           rdata,
+           error
+           ));
     end
   endtask
 
@@ -449,8 +477,180 @@ module tb_cand_path;
       end
     end
     info = random_xing(lut_ready);
+    info.tag.bank = !active_bank;
     drive_crossing(info);
   endtask
+
+  // RAM BACKDOOR
+  // Upsets are flipped straight into one replica of a LUT bank.
+  int          poke_lut;
+  int          poke_bank;
+  int          poke_replica;
+  int          poke_addr;
+  logic [31:0] poke_mask;
+  event        poke_event;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : gen_door_bank
+    for (genvar replica = 0; replica < Keep; replica++) begin : gen_cal_door
+      always @(poke_event) begin
+        if (poke_lut == 0 && poke_bank == bank && poke_replica == replica) begin
+          u_dut.u_cal_lut.gen_bank[bank].gen_replica[replica].u_ram.mem[poke_addr] ^=
+              poke_mask[CalCodeBits-1:0];
+        end
+      end
+    end
+    for (genvar replica = 0; replica < 2; replica++) begin : gen_iso_door
+      always @(poke_event) begin
+        if (poke_lut == 1 && poke_bank == bank && poke_replica == replica) begin
+          u_dut.u_iso_lut.gen_bank[bank].gen_replica[replica].u_ram.mem[poke_addr] ^=
+              poke_mask[IsoCodeBits-1:0];
+        end
+      end
+    end
+  end
+
+  // Capture keys of the uncorrectable words in place, and lookup counts
+  bit ded_places   [int];
+  int sec_lookups;
+  int ded_lookups;
+  int ev_sec_count;
+  int ev_ded_count;
+
+  function automatic int place_key(int lut, int bank, int replica, int addr);
+    return ((lut * 2 + bank) * 4 + replica) * 4096 + addr;
+  endfunction
+
+  task automatic upset(int lut, int bank, int replica, int addr, int flips);
+    logic [31:0] mask;
+    mask = '0;
+    while ($countones(
+        mask
+    ) < flips) begin
+      mask[$urandom_range((lut==0)?CalCodeBits-1 : IsoCodeBits-1)] = 1'b1;
+    end
+    poke_lut     = lut;
+    poke_bank    = bank;
+    poke_replica = replica;
+    poke_addr    = addr;
+    poke_mask    = mask;
+    ->poke_event;
+    #0;
+    if (flips == 2) ded_places[place_key(lut, bank, replica, addr)] = 1'b1;
+  endtask
+
+  function automatic bit near_scrubber(int lut, int bank, int addr);
+    int scrub;
+    int words;
+    words = (lut == 0) ? CalWords : IsoWords;
+    scrub = (lut == 0) ? int'(u_dut.u_cal_lut.scrub_addr_q[bank]) :
+        int'(u_dut.u_iso_lut.scrub_addr_q[bank]);
+    return ((addr - scrub + words) % words) < ScrubDistance;
+  endfunction
+
+  // One candidate per row on the shadow bank, factors of 1.0 so the ranks
+  // follow the rows, and random single and double upsets in the words each
+  // candidate looks up. Single upsets wait until the scrubber is far from
+  // them, so the lookups still see them. The words are rewritten afterwards,
+  // which clears every upset.
+  task automatic upset_crossing();
+    dtau_xing_t info;
+    bit         bank;
+    int         count;
+    int         cal_words[$];
+    int         iso_words[$];
+    int         iso_data [$];
+    ref_cand_t  cands    [$];
+
+    bank  = !active_bank;
+    count = (CoreRows < 8) ? CoreRows : 8;
+    if (count > CoreCols / 2) count = CoreCols / 2;
+    foreach (clusters[row, slot]) clusters[row][slot] = empty_cand();
+    for (int index = 0; index < count; index++) begin
+      ref_cand_t cand;
+      cand = empty_cand();
+      cand.valid = 1'b1;
+      cand.phi = index;
+      cand.eta = index;
+      cand.bin = ieta_bin(index);
+      cand.raw = 3000 - 300 * index;
+      cand.shape = index % 4;
+      cand.iso = $urandom_range(600);
+      cand.cal_upset = $urandom_range(2);
+      cand.iso_upset = $urandom_range(2);
+      clusters[index][index%Keep] = cand;
+      cands.push_back(cand);
+    end
+    info = random_xing(1'b1);
+    info.tag.bank = bank;
+
+    foreach (cands[index]) begin
+      int data;
+      cal_words.push_back(cal_addr(cands[index].bin, cands[index].raw, cands[index].shape));
+      iso_words.push_back(iso_addr(cands[index].bin, cands[index].raw, info.ntt_comp));
+      data = ($urandom_range(511) << 9) | $urandom_range(511);
+      iso_data.push_back(data);
+      win_write(1'b0, cal_words[index], 256);
+      win_write(1'b1, iso_words[index], data);
+    end
+
+    for (int waited = 0; waited < 5000; waited++) begin
+      bit near;
+      near = 1'b0;
+      foreach (cands[index]) begin
+        if (cands[index].cal_upset == 1 && near_scrubber(0, bank, cal_words[index])) near = 1'b1;
+        if (cands[index].iso_upset == 1 && near_scrubber(1, bank, iso_words[index])) near = 1'b1;
+      end
+      if (!near) break;
+      @(negedge clk);
+    end
+
+    foreach (cands[index]) begin
+      int rank;
+      rank = index;
+      if (cands[index].cal_upset != 0) begin
+        upset(0, bank, index % Keep, cal_words[index], cands[index].cal_upset);
+        if (cands[index].cal_upset == 1) sec_lookups++;
+        else ded_lookups++;
+      end
+      if (rank < NumOut && cands[index].iso_upset != 0) begin
+        upset(1, bank, (rank < Pairs) ? 0 : 1, iso_words[index], cands[index].iso_upset);
+        if (cands[index].iso_upset == 1) sec_lookups++;
+        else ded_lookups++;
+      end else begin
+        clusters[index][index%Keep].iso_upset = 0;
+      end
+    end
+    drive_crossing(info);
+
+    repeat (RowToWord0 + 10) @(negedge clk);
+    foreach (cands[index]) begin
+      win_write(1'b0, cal_words[index], 256);
+      win_write(1'b1, iso_words[index], iso_data[index]);
+    end
+    ded_places.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ev_sec_count += int'(lut_status.ev_sec);
+      ev_ded_count += int'(lut_status.ev_ded);
+      if (lut_status.cap_valid && !ded_places.exists(
+              place_key(
+                  lut_status.cap_lut,
+                  lut_status.cap_bank,
+                  lut_status.cap_replica,
+                  lut_status.cap_addr)
+          )) begin
+        fail($sformatf(
+             "capture of LUT %0d bank %0d replica %0d address %0d, no double upset there",
+             lut_status.cap_lut,
+             lut_status.cap_bank,
+             lut_status.cap_replica,
+             lut_status.cap_addr
+             ));
+      end
+    end
+  end
 
   // OUTPUT MONITOR
   always @(posedge clk) begin
@@ -512,16 +712,21 @@ module tb_cand_path;
     words_checked = 0;
     crossings_sent = 0;
     win_accesses = 0;
+    sec_lookups = 0;
+    ded_lookups = 0;
+    ev_sec_count = 0;
+    ev_ded_count = 0;
     cycle = 0;
     rst_n = 1'b0;
+    active_bank = 1'b0;
     row_valid = 1'b0;
     row_index = '0;
     clus = '0;
     xing = '0;
     cal_req = '0;
     iso_req = '0;
-    foreach (cal_ref[addr]) cal_ref[addr] = CalDefault;
-    foreach (iso_ref[addr]) iso_ref[addr] = 0;
+    foreach (cal_ref[bank, addr]) cal_ref[bank][addr] = CalDefault;
+    foreach (iso_ref[bank, addr]) iso_ref[bank][addr] = 0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
 
@@ -540,28 +745,58 @@ module tb_cand_path;
     // defaults seen through the lookups
     random_crossings(20, 1'b1);
 
-    // Program both LUTs while crossings flow, with results that do not
-    // depend on the LUT contents, then check them through the lookups.
-    fork
-      random_crossings(CalWords + IsoWords, 1'b0);
-      program_luts();
-    join_any
-    wait fork;
+    // Program both banks of both LUTs while crossings flow, with results
+    // that do not depend on the LUT contents, then check them through the
+    // lookups. The bank swaps between the two passes, as after a commit.
+    for (int pass = 0; pass < 2; pass++) begin
+      fork
+        random_crossings(CalWords + IsoWords, 1'b0);
+        program_luts();
+      join_any
+      wait fork;
+      @(negedge clk);
+      active_bank = !active_bank;
+    end
     for (int sample = 0; sample < 64; sample ++) begin
-      win_check(1'b0, $urandom_range(CalWords - 1));
-      win_check(1'b1, $urandom_range(IsoWords - 1));
+      win_check(1'b0, $urandom_range(CalWords - 1), 1'(sample % 2));
+      win_check(1'b1, $urandom_range(IsoWords - 1), 1'(sample % 2));
     end
 
     // out-of-range addresses are refused and alias nothing
-    win_access(1'b0, 1'b1, CalWords, 77, rdata, error);
+    win_access(1'b0, 1'b1, 1'b0, CalWords, 77, rdata, error);
     if (!error) fail("calibration window accepted an address beyond the LUT");
-    win_access(1'b1, 1'b0, IsoWords, 0, rdata, error);
+    win_access(1'b0, 1'b1, 1'b1, 3, 77, rdata, error);
+    if (!error) fail("calibration window accepted a write to the active bank");
+    win_access(1'b1, 1'b0, 1'b0, IsoWords, 0, rdata, error);
     if (!error || rdata != 0) fail("isolation window read beyond the LUT");
     win_check(1'b0, 0);
 
     random_crossings(200, 1'b1);
     edge_crossing(1'b1);
     edge_crossing(1'b0);
+    if (ev_sec_count != 0 || ev_ded_count != 0) begin
+      fail($sformatf(
+           "%0d corrected and %0d uncorrectable events without upsets", ev_sec_count, ev_ded_count
+           ));
+    end
+
+    // Upsets seen by lookups: corrected, or the defaults with the quality
+    // bit, and the per-crossing flags of the summary word
+    for (int crossing = 0; crossing < 12; crossing++) begin
+      upset_crossing();
+      random_crossings(2, 1'b1);
+    end
+    if (ev_sec_count < sec_lookups || ev_ded_count < ded_lookups) begin
+      fail($sformatf(
+           "%0d corrected and %0d uncorrectable events, lookups alone saw %0d and %0d",
+           ev_sec_count,
+           ev_ded_count,
+           sec_lookups,
+           ded_lookups
+           ));
+    end
+    $display("cand_path: upsets seen by %0d lookups, %0d corrected and %0d uncorrectable events",
+             sec_lookups + ded_lookups, ev_sec_count, ev_ded_count);
     random_crossings(50, 1'b1);
     random_crossings(10, 1'b0);
 
