@@ -93,6 +93,15 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 RAMs and wrappers
 -----------------
 
+Each LUT bank has one replica per read port (calibration 4, isolation 2),
+each a ``dtau_ram_1p`` that holds SECDED codewords. The port of a replica
+serves, in priority order, the init pass, lookups, a scrub write-back, window
+accesses and scrub reads. Calibration and isolation tell the LUT one cycle
+ahead which bank they will read, so a scrub pair never meets a lookup. A
+testbench reaches a stored word at
+``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``)
+below the candidate path, for bank B, replica R and address A.
+
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and maps arrays over 4,096 bits to the PDK's RAM macros.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second

@@ -582,8 +582,15 @@ by SECDED (Hamming code plus overall parity).
   less than 2,048 cycles after reset always uses the defaults. Crossings
   released before then use the defaults, with the LUT quality bit set. Window
   accesses wait until the pass is done.
-- Scrub. In the two spare cycles of each crossing, the scrubber reads one
-  address of every replica of the active bank and writes back the corrected
+- Code. Codeword bit 0 is the overall even parity. Bit p >= 1 is Hamming
+  position p, check bit k sits at position 2^k and covers every position with
+  bit k set, and the data bits fill the other positions in ascending order.
+  So 10 data bits give 15 code bits, 18 give 24 and 8 give 13, and the
+  default calibration codeword (factor 256) is 0x2112. Odd parity with a
+  syndrome inside the word flips that bit. Even parity with a nonzero
+  syndrome, or a syndrome beyond the word, is uncorrectable.
+- Scrub. At least once per crossing, in the two spare cycles, the scrubber
+  reads one address of every replica of the active bank and writes back the corrected
   word when it finds a single-bit error. The shadow bank is scrubbed in free
   cycles, also while a commit is pending, and pauses only around the swap. A
   read and its write-back are one atomic pair, and window accesses to that
