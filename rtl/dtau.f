@@ -1,0 +1,26 @@
+rtl/dtau_pkg.sv
+rtl/dtau_cand_pkg.sv
+rtl/dtau_rst_sync.sv
+rtl/dtau_timing.sv
+rtl/dtau_crc32.sv
+rtl/dtau_link_rx.sv
+rtl/dtau_deskew.sv
+rtl/dtau_link_fsm.sv
+rtl/dtau_link_lane.sv
+rtl/dtau_grid.sv
+rtl/dtau_seed_finder.sv
+rtl/dtau_clusterer.sv
+rtl/dtau_isolation.sv
+rtl/dtau_row_pipe.sv
+rtl/dtau_ram_1p.sv
+rtl/dtau_secded_enc.sv
+rtl/dtau_secded_dec.sv
+rtl/dtau_lut.sv
+rtl/dtau_calib.sv
+rtl/dtau_sorter.sv
+rtl/dtau_iso_decision.sv
+rtl/dtau_out_framer.sv
+rtl/dtau_cand_path.sv
+rtl/dtau_csr_link_count.sv
+rtl/dtau_csr.sv
+rtl/dtau_top.sv
