@@ -1,0 +1,200 @@
+package row_ref_pkg;
+
+  import dtau_pkg::*;
+
+  localparam dtau_cfg_t Cfg = CfgBuild;
+  localparam int Rows = Cfg.GridRows;
+  localparam int Cols = Cfg.GridCols;
+  localparam int HaloRows = Cfg.HaloRows;
+  localparam int HaloCols = Cfg.HaloCols;
+  localparam int CoreRows = Rows - 2 * HaloRows;
+  localparam int CoreCols = Cols - 2 * HaloCols;
+  localparam int RowKeep = Cfg.RowKeep;
+  localparam int EtMax = (1 << Cfg.EtBits) - 1;
+  localparam int IsoLimit = (1 << IsoBits) - 1;
+
+  typedef dtau_cluster_t [RowKeep-1:0] slots_t;
+
+  typedef struct packed {
+    slots_t slots;
+    int     seeds;
+    int     overflow;
+  } row_t;
+
+  // Grid under test, ET already gated by validity
+  int et[Rows][Cols];
+  bit valid[Rows][Cols];
+
+  // ---------------------------------------------------------------------------
+  // GRID SET-UP
+  // ---------------------------------------------------------------------------
+
+  function automatic void clear_grid();
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        et[r][c] = 0;
+        valid[r][c] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Columns are invalidated per link, as the grid does.
+  function automatic void invalidate_column(int col);
+    for (int r = 0; r < Rows; r++) begin
+      et[r][col] = 0;
+      valid[r][col] = 1'b0;
+    end
+  endfunction
+
+  // Fill with ET drawn from 0..max_et, zero with the given percentage.
+  function automatic void random_grid(int max_et, int zero_pct);
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        valid[r][c] = 1'b1;
+        if ($urandom_range(99) < zero_pct) et[r][c] = 0;
+        else et[r][c] = $urandom_range(max_et);
+      end
+    end
+  endfunction
+
+  function automatic bit is_core(int r, int c);
+    return r >= HaloRows && r < Rows - HaloRows && c >= HaloCols && c < Cols - HaloCols;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // LOCAL MAXIMA
+  // ---------------------------------------------------------------------------
+
+  function automatic bit is_max(int r, int c);
+    int e;
+    if (r < 1 || r > Rows - 2 || c < 1 || c > Cols - 2) return 1'b0;
+    e = et[r][c];
+    if (e <= 0) return 1'b0;
+    for (int dr = -1; dr <= 1; dr++) begin
+      for (int dc = -1; dc <= 1; dc++) begin
+        int n;
+        if (dr == 0 && dc == 0) continue;
+        n = et[r+dr][c+dc];
+        if (dr == -1 || (dr == 0 && dc == -1)) begin
+          if (!(e > n)) return 1'b0;
+        end else begin
+          if (!(e >= n)) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CLUSTER OF A SEED
+  // ---------------------------------------------------------------------------
+
+  function automatic int window_sum(int r, int c);
+    int sum = 0;
+    for (int dr = -Cfg.IsoHalfRows; dr <= int'(Cfg.IsoHalfRows); dr++) begin
+      for (int dc = -Cfg.IsoHalfCols; dc <= int'(Cfg.IsoHalfCols); dc++) begin
+        sum += et[r+dr][c+dc];
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic bit window_invalid(int r, int c);
+    for (int dr = -Cfg.IsoHalfRows; dr <= int'(Cfg.IsoHalfRows); dr++) begin
+      for (int dc = -Cfg.IsoHalfCols; dc <= int'(Cfg.IsoHalfCols); dc++) begin
+        if (!valid[r+dr][c+dc]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Neighbour in the order above, below, left, right; the first wins ties.
+  function automatic int neighbour(int r, int c, output int nr, output int nc);
+    int rows[4] = '{r - 1, r + 1, r, r};
+    int cols[4] = '{c, c, c - 1, c + 1};
+    int best = 0;
+    for (int k = 1; k < 4; k++) begin
+      if (et[rows[k]][cols[k]] > et[rows[best]][cols[best]]) best = k;
+    end
+    nr = rows[best];
+    nc = cols[best];
+    return best;
+  endfunction
+
+  function automatic int core_sum(int r, int c);
+    int nr, nc;
+    void'(neighbour(r, c, nr, nc));
+    return et[r][c] + et[nr][nc];
+  endfunction
+
+  function automatic int iso_sum(int r, int c);
+    int w = window_sum(r, c);
+    return (w > IsoLimit) ? IsoLimit : w - core_sum(r, c);
+  endfunction
+
+  function automatic int ieta_bin(int c);
+    int ieta = (c < Cols / 2) ? c - Cols / 2 : c - Cols / 2 + 1;
+    return ((ieta < 0) ? -ieta : ieta) - 1;
+  endfunction
+
+  function automatic dtau_cluster_t cluster(int r, int c);
+    dtau_cluster_t cl = '0;
+    int nr, nc, dir;
+    dir = neighbour(r, c, nr, nc);
+    cl.valid = 1'b1;
+    cl.raw_et = RawEtBits'(et[r][c] + et[nr][nc]);
+    cl.seed_et = 9'(et[r][c]);
+    cl.eta = EtaIdxBits'(c - HaloCols);
+    cl.phi = PhiIdxBits'(r - HaloRows);
+    cl.ieta_bin = 4'(ieta_bin(c));
+    cl.shape = {1'b0, dir >= 2};
+    cl.iso = IsoBits'(iso_sum(r, c));
+    cl.q_core = !valid[r][c] || !valid[nr][nc];
+    cl.q_window = window_invalid(r, c);
+    return cl;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ROW RESULT
+  // ---------------------------------------------------------------------------
+
+  // Seeds of grid row r, greatest seed ET first, ties to the lower column.
+  function automatic row_t row_result(int thr, int r);
+    row_t res = '0;
+    int cols[$];
+    for (int c = HaloCols; c < Cols - HaloCols; c++) begin
+      if (is_core(r, c) && is_max(r, c) && et[r][c] > thr) cols.push_back(c);
+    end
+    for (int i = 0; i < cols.size(); i++) begin
+      for (int j = i + 1; j < cols.size(); j++) begin
+        if (et[r][cols[j]] > et[r][cols[i]] ||
+            (et[r][cols[j]] == et[r][cols[i]] && cols[j] < cols[i])) begin
+          int t = cols[i];
+          cols[i] = cols[j];
+          cols[j] = t;
+        end
+      end
+    end
+    res.seeds = cols.size();
+    res.overflow = (cols.size() > RowKeep) ? cols.size() - RowKeep : 0;
+    for (int k = 0; k < RowKeep && k < cols.size(); k++) res.slots[k] = cluster(r, cols[k]);
+    return res;
+  endfunction
+
+  function automatic string cluster_str(dtau_cluster_t cl);
+    return $sformatf(
+        "v%0d raw %0d seed %0d eta %0d phi %0d bin %0d shape %0d iso %0d qc %0d qw %0d",
+        cl.valid,
+        cl.raw_et,
+        cl.seed_et,
+        cl.eta,
+        cl.phi,
+        cl.ieta_bin,
+        cl.shape,
+        cl.iso,
+        cl.q_core,
+        cl.q_window
+    );
+  endfunction
+
+endpackage

@@ -1,0 +1,291 @@
+module tb_row_pipe;
+
+  import dtau_pkg::*;
+  import row_ref_pkg::*;
+
+  localparam int RowPairHold = 6;  // rows 2k and 2k+1 are held until GridPresent + RowPairHold + k
+  localparam int Slots = 4;  // crossings in flight, ring size
+  localparam int RowPairs = Rows / 2;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  logic [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] et_i;
+  logic [Rows-1:0][Cols-1:0] valid_i;
+  logic xing_valid_i;
+  dtau_xing_t xing_i;
+  logic [1:0][8:0] seed_thr_i;
+  logic row_valid_o;
+  logic [2:0] row_index_o;
+  dtau_cluster_t [RowKeep-1:0] clus_o;
+  dtau_xing_t xing_o;
+
+  dtau_row_pipe #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .et_i        (et_i),
+      .valid_i     (valid_i),
+      .xing_valid_i(xing_valid_i),
+      .xing_i      (xing_i),
+      .seed_thr_i  (seed_thr_i),
+      .row_valid_o (row_valid_o),
+      .row_index_o (row_index_o),
+      .clus_o      (clus_o),
+      .xing_o      (xing_o)
+  );
+
+  always #5 clk_i = ~clk_i;
+
+  // ---------------------------------------------------------------------------
+  // CROSSINGS IN FLIGHT
+  // ---------------------------------------------------------------------------
+
+  int release_cycle[Slots];
+  bit in_use[Slots];
+  int grid_et[Slots][Rows][Cols];
+  bit grid_valid[Slots][Rows][Cols];
+  dtau_xing_t xing_sent[Slots];
+  row_t expected[Slots][CoreRows];
+  int threshold[Slots];
+
+  int cycle_count = 0;
+  int errors = 0;
+  int rows_checked = 0;
+  int crossings_checked = 0;
+  int seeds_seen = 0;
+  int overflow_seen = 0;
+  int q_core_seen = 0;
+  int q_window_seen = 0;
+  int saturated_seen = 0;
+
+  // Invalid links as the grid sees them, one or two columns per link
+  function automatic void invalidate_link(int link);
+    int per_link = Cols * Rows / Cfg.NumLinks / Rows;
+    for (int k = 0; k < per_link; k++) invalidate_column(link * per_link + k);
+  endfunction
+
+  function automatic void make_grid(int mode);
+    case (mode)
+      0: random_grid(EtMax, 50);
+      1: random_grid(3, 30);
+      2: random_grid(EtMax, 0);
+      3: begin
+        for (int r = 0; r < Rows; r++) begin
+          for (int c = 0; c < Cols; c++) begin
+            et[r][c] = EtMax;
+            valid[r][c] = 1'b1;
+          end
+        end
+      end
+      4: random_grid(EtMax, 85);
+      5: begin
+        random_grid(EtMax / 2, 40);
+        repeat ($urandom_range(1, 3)) invalidate_link($urandom_range(Cfg.NumLinks - 1));
+      end
+      // Single towers flagged invalid with their ET kept, which the grid never
+      // produces, so that the core quality bit is exercised.
+      default: begin
+        random_grid(EtMax, 60);
+        for (int r = 0; r < Rows; r++) begin
+          for (int c = 0; c < Cols; c++) begin
+            if ($urandom_range(9) == 0) valid[r][c] = 1'b0;
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  task automatic new_crossing(int slot, int release_at, int mode);
+    int thr;
+    make_grid(mode);
+    thr = (mode == 1) ? $urandom_range(1) : $urandom_range(EtMax / 3);
+    if ($urandom_range(19) == 0) thr = EtMax;
+    in_use[slot] = 1'b1;
+    release_cycle[slot] = release_at;
+    xing_sent[slot] = '0;
+    xing_sent[slot].tag = {$urandom(), $urandom(), $urandom()};
+    xing_sent[slot].ntt = NttBits'($urandom());
+    xing_sent[slot].ntt_comp = CompNttBits'($urandom());
+    xing_sent[slot].link_valid = {$urandom(), $urandom()};
+    xing_sent[slot].tag.lut_ready = 1'b1;
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        grid_et[slot][r][c] = et[r][c];
+        grid_valid[slot][r][c] = valid[r][c];
+      end
+    end
+    for (int i = 0; i < CoreRows; i++) expected[slot][i] = row_result(thr, HaloRows + i);
+    threshold[slot] = thr;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // GRID DRIVER
+  // ---------------------------------------------------------------------------
+
+  // Row pair k of a crossing is shown from GridPresent to GridPresent +
+  // RowPairHold + k and replaced by the next crossing or random data outside.
+  task automatic drive_inputs(int t);
+    xing_valid_i = 1'b0;
+    xing_i = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    seed_thr_i = {$urandom(), $urandom()};
+    for (int k = 0; k < RowPairs; k++) begin
+      int shown = -1;
+      for (int s = 0; s < Slots; s++) begin
+        if (in_use[s] && t >= release_cycle[s] + GridPresent &&
+            t <= release_cycle[s] + GridPresent + RowPairHold + k &&
+            (shown < 0 || release_cycle[s] < release_cycle[shown])) begin
+          shown = s;
+        end
+      end
+      for (int r = 2 * k; r < 2 * k + 2; r++) begin
+        for (int c = 0; c < Cols; c++) begin
+          if (shown >= 0) begin
+            et_i[r][c] = Cfg.EtBits'(grid_et[shown][r][c]);
+            valid_i[r][c] = grid_valid[shown][r][c];
+          end else begin
+            et_i[r][c] = Cfg.EtBits'($urandom());
+            valid_i[r][c] = 1'($urandom());
+          end
+        end
+      end
+    end
+    // The threshold of the crossing's bank is only correct with the strobe.
+    for (int s = 0; s < Slots; s++) begin
+      if (in_use[s] && t == release_cycle[s] + GridPresent) begin
+        xing_valid_i = 1'b1;
+        xing_i = xing_sent[s];
+        seed_thr_i[xing_sent[s].tag.bank] = 9'(threshold[s]);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT CHECK
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SeedCountBits-1:0] saturate(int value);
+    return (value > (1 << SeedCountBits) - 1) ? '1 : SeedCountBits'(value);
+  endfunction
+
+  task automatic check_outputs(int t);
+    int slot = -1;
+    int row = 0;
+    for (int s = 0; s < Slots; s++) begin
+      if (in_use[s] && t >= release_cycle[s] + RowOut && t < release_cycle[s] + RowOut + CoreRows) begin
+        slot = s;
+        row  = t - release_cycle[s] - RowOut;
+      end
+    end
+
+    if (slot < 0) begin
+      if (row_valid_o !== 1'b0) begin
+        errors++;
+        $display("MISMATCH cycle %0d: row_valid_o expected 0 seen %b", t, row_valid_o);
+      end
+      return;
+    end
+
+    begin
+      int seeds = 0;
+      int overflow = 0;
+      dtau_xing_t want = xing_sent[slot];
+      row_t exp = expected[slot][row];
+      for (int i = 0; i <= row; i++) begin
+        seeds += expected[slot][i].seeds;
+        overflow += expected[slot][i].overflow;
+      end
+      want.seeds = saturate(seeds);
+      want.presort_overflow = saturate(overflow);
+      want.unmerged = '0;
+      rows_checked++;
+      if (row_valid_o !== 1'b1 || row_index_o !== 3'(row)) begin
+        errors++;
+        $display("MISMATCH cycle %0d: row expected %0d seen valid %b index %0d", t, row,
+                 row_valid_o, row_index_o);
+      end
+      for (int k = 0; k < RowKeep; k++) begin
+        if (clus_o[k] !== exp.slots[k]) begin
+          errors++;
+          $display("MISMATCH cycle %0d row %0d slot %0d:\n  expected %s\n  seen     %s", t, row, k,
+                   cluster_str(exp.slots[k]), cluster_str(clus_o[k]));
+        end
+        if (exp.slots[k].valid) begin
+          q_core_seen += exp.slots[k].q_core;
+          q_window_seen += exp.slots[k].q_window;
+          saturated_seen += (exp.slots[k].iso == IsoLimit);
+        end
+      end
+      if (xing_o !== want) begin
+        errors++;
+        $display("MISMATCH cycle %0d row %0d xing: expected seeds %0d overflow %0d seen %0d %0d%s",
+                 t, row, want.seeds, want.presort_overflow, xing_o.seeds, xing_o.presort_overflow,
+                 (xing_o.tag !== want.tag) ? ", tag differs" : "");
+      end
+      if (row == CoreRows - 1) begin
+        crossings_checked++;
+        seeds_seen += seeds;
+        overflow_seen += overflow;
+        in_use[slot] = 1'b0;
+      end
+    end
+    if (errors > 20) $fatal(1, "too many mismatches");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    int crossings;
+    int next_release;
+    int created;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    crossings = (Rows > 8) ? 150 : 400;
+    created = 0;
+
+    et_i = '0;
+    valid_i = '0;
+    xing_valid_i = 1'b0;
+    xing_i = '0;
+    seed_thr_i = '0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    // Back to back every ten cycles, with an occasional gap
+    next_release = 5;
+    while (crossings_checked < crossings) begin
+      @(negedge clk_i);
+      cycle_count++;
+      check_outputs(cycle_count);
+      if (created < crossings && cycle_count == next_release) begin
+        new_crossing(created % Slots, next_release, created % 7);
+        created++;
+        next_release += CyclesPerBx * (($urandom_range(11) == 0) ? $urandom_range(2, 4) : 1);
+      end
+      drive_inputs(cycle_count);
+      if (cycle_count > 100 + crossings * 60) $fatal(1, "watchdog");
+    end
+    repeat (RowOut) begin
+      @(negedge clk_i);
+      cycle_count++;
+      check_outputs(cycle_count);
+      drive_inputs(cycle_count);
+    end
+
+    $display(
+        "crossings %0d, rows %0d, seeds %0d, overflow %0d, q_core %0d, q_window %0d, saturated %0d",
+        crossings_checked, rows_checked, seeds_seen, overflow_seen, q_core_seen, q_window_seen,
+        saturated_seen);
+    if (errors == 0 && seeds_seen > 0 && overflow_seen > 0 && q_window_seen > 0 && q_core_seen > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule

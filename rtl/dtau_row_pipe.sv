@@ -1,0 +1,376 @@
+// Row pipeline from the tower grid to pre-sorted clusters, one core row per cycle.
+module dtau_row_pipe #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
+) (
+    input logic clk_i,
+    // Assertions use the reset in their disable clause, which lint takes for a
+    // synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_i,
+    input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] valid_i,
+    input logic xing_valid_i,
+    input dtau_pkg::dtau_xing_t xing_i,
+    input logic [1:0][8:0] seed_thr_i,  // per bank
+    output logic row_valid_o,
+    output logic [2:0] row_index_o,
+    output dtau_pkg::dtau_cluster_t [Cfg.RowKeep-1:0] clus_o,  // slot 0 has the highest seed ET
+    output dtau_pkg::dtau_xing_t xing_o
+);
+
+  import dtau_pkg::*;
+
+  localparam int unsigned GridRows = Cfg.GridRows;
+  localparam int unsigned GridCols = Cfg.GridCols;
+  localparam int unsigned EtBits = Cfg.EtBits;
+  localparam int unsigned CoreRows = core_rows(Cfg);
+  localparam int unsigned CoreCols = core_cols(Cfg);
+  localparam int unsigned RowKeep = Cfg.RowKeep;
+  localparam int unsigned IsoRows = 2 * Cfg.IsoHalfRows + 1;
+  localparam int unsigned WinRows = IsoRows + 1;
+  localparam int unsigned SumCols = CoreCols + 2 * Cfg.IsoHalfCols;
+  localparam int unsigned SumLo = Cfg.HaloCols - Cfg.IsoHalfCols;  // first column of the column sums
+  localparam int unsigned RowIdxBits = 3;
+  localparam int unsigned CountBits = $clog2(CoreCols + 1);
+
+  // The row shift register holds grid rows -1 to GridRows-1 at load and moves
+  // up one row per step, so the row being processed always sits at Centre.
+  localparam int unsigned ShiftRows = GridRows + 1;
+  localparam int unsigned Centre = Cfg.HaloRows + 1;
+  localparam int unsigned WinTop = Centre - Cfg.IsoHalfRows - 1;
+
+  // Stage latencies after the step cycle
+  localparam int unsigned SeedLatency = 3;
+  localparam int unsigned ClusLatency = 2;
+  localparam int unsigned IsoLatency = 5;
+  localparam int unsigned OutStage = IsoLatency + 1;
+
+  // The grid is sampled as late as its row guarantee allows, so that row i
+  // leaves exactly at RowOut + i without a delay line at the output.
+  localparam int unsigned LoadDelay = RowOut - GridPresent - 1 - OutStage;
+  localparam int unsigned FirstRowsHold = 6;  // rows 0 and 1 stay on the grid this long
+
+  // ---------------------------------------------------------------------------
+  // CROSSING CAPTURE
+  // ---------------------------------------------------------------------------
+
+  logic [LoadDelay-1:0] xing_delay_q;
+  logic load;
+  dtau_xing_t xing_in_q;
+  logic [ThrBits-1:0] thr_in_q;
+  dtau_xing_t xing_run_q;
+  logic [ThrBits-1:0] thr_run_q;
+
+  assign load = xing_delay_q[LoadDelay-1];
+
+  // The crossing summary is held twice because the next crossing arrives
+  // before the last row of this one leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xing_delay_q <= '0;
+      xing_in_q    <= '0;
+      thr_in_q     <= '0;
+      xing_run_q   <= '0;
+      thr_run_q    <= '0;
+    end else begin
+      xing_delay_q <= {xing_delay_q[LoadDelay-2:0], xing_valid_i};
+      if (xing_valid_i) begin
+        xing_in_q <= xing_i;
+        thr_in_q  <= seed_thr_i[xing_i.tag.bank];
+      end
+      if (load) begin
+        xing_run_q <= xing_in_q;
+        thr_run_q  <= thr_in_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW SHIFT REGISTER AND STEP CONTROL
+  // ---------------------------------------------------------------------------
+
+  logic [ShiftRows-1:0][GridCols-1:0][EtBits-1:0] shift_et_q;
+  logic [GridRows-1:0][SumCols-1:0] shift_valid_q;
+  logic [GridRows-1:0][SumCols-1:0] grid_valid;
+  logic stream_q;
+  logic [RowIdxBits-1:0] step_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < GridRows; r++) begin
+      grid_valid[r] = valid_i[r][SumLo+:SumCols];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_et_q    <= '0;
+      shift_valid_q <= '0;
+      stream_q      <= 1'b0;
+      step_q        <= '0;
+    end else if (load) begin
+      shift_et_q    <= {et_i, {(GridCols * EtBits) {1'b0}}};
+      shift_valid_q <= grid_valid;
+      stream_q      <= 1'b1;
+      step_q        <= '0;
+    end else if (stream_q) begin
+      shift_et_q    <= {{(GridCols * EtBits) {1'b0}}, shift_et_q[ShiftRows-1:1]};
+      shift_valid_q <= {{SumCols{1'b1}}, shift_valid_q[GridRows-1:1]};
+      if (step_q == RowIdxBits'(CoreRows - 1)) begin
+        stream_q <= 1'b0;
+      end else begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WINDOW TAPS
+  // ---------------------------------------------------------------------------
+
+  logic [WinRows-1:0][SumCols-1:0][EtBits-1:0] iso_et;
+  logic [IsoRows-1:0][SumCols-1:0] iso_valid;
+
+  always_comb begin
+    for (int unsigned p = 0; p < WinRows; p++) begin
+      iso_et[p] = shift_et_q[WinTop+p][SumLo+:SumCols];
+    end
+    for (int unsigned p = 0; p < IsoRows; p++) begin
+      iso_valid[p] = shift_valid_q[Cfg.HaloRows-Cfg.IsoHalfRows+p];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE CONTROL
+  // ---------------------------------------------------------------------------
+
+  logic [OutStage-1:1] stage_valid_q;
+  logic [OutStage-1:1][RowIdxBits-1:0] stage_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_row_q   <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[OutStage-2:1], stream_q};
+      stage_row_q   <= {stage_row_q[OutStage-2:1], step_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEEDS, CLUSTERS AND ISOLATION
+  // ---------------------------------------------------------------------------
+
+  logic [GridCols-1:0] row_max;
+  logic [RowKeep-1:0][CoreCols-1:0] sel;
+  logic [CountBits-1:0] seed_count;
+  logic [CountBits-1:0] overflow;
+
+  dtau_seed_finder #(
+      .Cfg(Cfg)
+  ) u_seed_finder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_i      (stream_q),
+      .thr_i       (thr_run_q),
+      .et_above_i  (shift_et_q[Centre-1]),
+      .et_centre_i (shift_et_q[Centre]),
+      .et_below_i  (shift_et_q[Centre+1]),
+      .max_o       (row_max),
+      .sel_o       (sel),
+      .seed_count_o(seed_count),
+      .overflow_o  (overflow)
+  );
+
+  dtau_cluster_t [CoreCols-1:0] col_clus;
+  logic [CoreCols-1:0][EtBits:0] core_et;
+
+  dtau_clusterer #(
+      .Cfg(Cfg)
+  ) u_clusterer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .phi_i         (step_q),
+      .et_above_i    (shift_et_q[Centre-1][Cfg.HaloCols+:CoreCols]),
+      .et_centre_i   (shift_et_q[Centre][Cfg.HaloCols-1+:CoreCols+2]),
+      .et_below_i    (shift_et_q[Centre+1][Cfg.HaloCols+:CoreCols]),
+      .valid_above_i (shift_valid_q[Cfg.HaloRows-1][Cfg.IsoHalfCols+:CoreCols]),
+      .valid_centre_i(shift_valid_q[Cfg.HaloRows][Cfg.IsoHalfCols-1+:CoreCols+2]),
+      .valid_below_i (shift_valid_q[Cfg.HaloRows+1][Cfg.IsoHalfCols+:CoreCols]),
+      .clus_o        (col_clus),
+      .core_et_o     (core_et)
+  );
+
+  logic [CoreCols-1:0][IsoBits-1:0] iso;
+  logic [CoreCols-1:0] q_window;
+
+  dtau_isolation #(
+      .Cfg(Cfg)
+  ) u_isolation (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .prime_i   (stream_q && (step_q == '0)),
+      .step_i    (stream_q),
+      .et_i      (iso_et),
+      .valid_i   (iso_valid),
+      .core_et_i (core_et),
+      .iso_o     (iso),
+      .q_window_o(q_window)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SLOT SELECT
+  // ---------------------------------------------------------------------------
+
+  dtau_cluster_t [CoreCols-1:0] col_clus_q;
+  dtau_cluster_t [ RowKeep-1:0] slot_clus;
+
+  always_comb begin
+    for (int unsigned k = 0; k < RowKeep; k++) begin
+      slot_clus[k] = '0;
+      for (int unsigned i = 0; i < CoreCols; i++) begin
+        slot_clus[k] = slot_clus[k] | (sel[k][i] ? col_clus_q[i] : '0);
+      end
+      slot_clus[k].valid = |sel[k];
+    end
+  end
+
+  dtau_cluster_t [RowKeep-1:0] slot4_q;
+  dtau_cluster_t [RowKeep-1:0] slot5_q;
+  logic [RowKeep-1:0][CoreCols-1:0] sel4_q;
+  logic [RowKeep-1:0][CoreCols-1:0] sel5_q;
+  logic [CountBits-1:0] seed_count4_q;
+  logic [CountBits-1:0] seed_count5_q;
+  logic [CountBits-1:0] overflow4_q;
+  logic [CountBits-1:0] overflow5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_clus_q    <= '0;
+      slot4_q       <= '0;
+      slot5_q       <= '0;
+      sel4_q        <= '0;
+      sel5_q        <= '0;
+      seed_count4_q <= '0;
+      seed_count5_q <= '0;
+      overflow4_q   <= '0;
+      overflow5_q   <= '0;
+    end else begin
+      col_clus_q    <= col_clus;
+      slot4_q       <= slot_clus;
+      slot5_q       <= slot4_q;
+      sel4_q        <= sel;
+      sel5_q        <= sel4_q;
+      seed_count4_q <= seed_count;
+      seed_count5_q <= seed_count4_q;
+      overflow4_q   <= overflow;
+      overflow5_q   <= overflow4_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SeedCountBits-1:0] add_sat(logic [SeedCountBits-1:0] total,
+                                                       logic [CountBits-1:0] step);
+    logic [SeedCountBits:0] sum;
+    sum = {1'b0, total} + (SeedCountBits + 1)'(step);
+    return sum[SeedCountBits] ? '1 : sum[SeedCountBits-1:0];
+  endfunction
+
+  dtau_cluster_t [RowKeep-1:0] out_clus;
+
+  always_comb begin
+    for (int unsigned k = 0; k < RowKeep; k++) begin
+      out_clus[k] = slot5_q[k];
+      for (int unsigned i = 0; i < CoreCols; i++) begin
+        if (sel5_q[k][i]) begin
+          out_clus[k].iso      = iso[i];
+          out_clus[k].q_window = q_window[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_o <= 1'b0;
+      row_index_o <= '0;
+      clus_o      <= '0;
+      xing_o      <= '0;
+    end else begin
+      row_valid_o <= stage_valid_q[OutStage-1];
+      row_index_o <= stage_row_q[OutStage-1];
+      clus_o      <= out_clus;
+      if (stage_valid_q[OutStage-1]) begin
+        if (stage_row_q[OutStage-1] == '0) begin
+          xing_o                  <= xing_run_q;
+          xing_o.seeds            <= SeedCountBits'(seed_count5_q);
+          xing_o.presort_overflow <= SeedCountBits'(overflow5_q);
+          xing_o.unmerged         <= '0;
+        end else begin
+          xing_o.seeds            <= add_sat(xing_o.seeds, seed_count5_q);
+          xing_o.presort_overflow <= add_sat(xing_o.presort_overflow, overflow5_q);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    assert (Cfg.HaloRows >= Cfg.IsoHalfRows && Cfg.HaloCols >= Cfg.IsoHalfCols)
+    else $fatal(1, "halo narrower than the isolation window");
+    assert (LoadDelay >= 2 && LoadDelay <= FirstRowsHold)
+    else $fatal(1, "grid sampled outside its guaranteed rows");
+    assert (SeedLatency + 1 < OutStage && ClusLatency + 1 < OutStage && CoreRows <= 8)
+    else $fatal(1, "stage plan does not fit");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xing_valid_i |-> ##(RowOut - GridPresent) row_valid_o && row_index_o == '0)
+  else $error("core row 0 not at RowOut");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !stream_q)
+  else $error("grid loaded while the previous crossing is still streaming");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_o && row_index_o != RowIdxBits'(CoreRows - 1)
+      |=> row_valid_o && row_index_o == $past(
+      row_index_o
+  ) + 1'b1)
+  else $error("core rows not consecutive");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_o && row_index_o == RowIdxBits'(CoreRows - 1) |=> !row_valid_o)
+  else $error("row stream longer than the core");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row_valid_o |-> xing_o.presort_overflow <= xing_o.seeds)
+  else $error("pre-sort overflow exceeds the seed count");
+
+  for (genvar k = 0; k < RowKeep; k++) begin : g_assert_slot
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !clus_o[k].valid |-> clus_o[k] == '0)
+    else $error("empty slot %0d not cleared", k);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) clus_o[k].valid |-> row_valid_o)
+    else $error("slot %0d valid outside a row", k);
+    for (genvar i = 0; i < CoreCols; i++) begin : g_col
+      assert property (@(posedge clk_i) disable iff (!rst_ni) sel[k][i] |-> $past(
+          row_max[Cfg.HaloCols+i], SeedLatency - 1
+      ))
+      else $error("slot %0d keeps column %0d, which is no maximum", k, i);
+    end
+  end
+
+  for (genvar k = 0; k + 1 < RowKeep; k++) begin : g_assert_order
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clus_o[k+1].valid |-> clus_o[k].valid &&
+        (clus_o[k].seed_et > clus_o[k+1].seed_et ||
+         (clus_o[k].seed_et == clus_o[k+1].seed_et && clus_o[k].eta < clus_o[k+1].eta)))
+    else $error("slots %0d and %0d out of order", k, k + 1);
+  end
+
+endmodule
