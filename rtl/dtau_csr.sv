@@ -441,6 +441,7 @@ module dtau_csr
 
   assign shadow = !timing_status_i.active_bank;
 
+  // Only called from clocked processes, where the signals it reads are current
   function automatic logic write_to(sel_e sel);
     return write_accepted && write_decode_q.sel == sel;
   endfunction
@@ -507,7 +508,7 @@ module dtau_csr
     sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0);
   end
 
-  assign sticky_clear = write_to(SelErrSticky) ? write_data_q[ErrBits-1:0] : '0;
+  assign sticky_clear = write_accepted && write_decode_q.sel == SelErrSticky ? write_data_q[ErrBits-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -544,9 +545,9 @@ module dtau_csr
     return total[SumBits] ? '1 : total[SumBits-1:0];
   endfunction
 
-  assign clear_lut_count = write_to(SelLutErrCount);
-  assign clear_capture = write_to(SelLutErrCapture);
-  assign clear_drop = write_to(SelDropCount);
+  assign clear_lut_count = write_accepted && write_decode_q.sel == SelLutErrCount;
+  assign clear_capture = write_accepted && write_decode_q.sel == SelLutErrCapture;
+  assign clear_drop = write_accepted && write_decode_q.sel == SelDropCount;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -587,11 +588,11 @@ module dtau_csr
     dtau_csr_link_count #(
         .Cfg(Cfg)
     ) u_count (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
         .status_i(lane_status_i[link]),
-        .clear_i (write_to(SelLinkStatus) && write_decode_q.link == 6'(link)),
-        .value_o (link_status[link])
+        .clear_i (write_accepted && write_decode_q.sel == SelLinkStatus && write_decode_q.link == 6'(link)),
+        .value_o(link_status[link])
     );
   end
 
