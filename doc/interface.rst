@@ -377,11 +377,19 @@ Veto and merge
 The merge window of a maximum at (r, c) holds the positions (r +- 2, c - 1),
 (r +- 2, c) and (r +- 2, c + 1). Closer maxima cannot exist.
 
-Maxima are resolved from the highest rank down. A maximum survives when no
-surviving maximum of higher rank lies in its window. Otherwise it is
-suppressed, and its owner is the highest-ranked surviving maximum in its
+Maxima are resolved in six parallel passes. Every maximum starts undecided.
+In each pass, using the states at the start of the pass, an undecided maximum
+becomes suppressed when a maximum of higher rank in its window has survived,
+and becomes a survivor when every maximum of higher rank in its window is
+suppressed (or there is none). A maximum still undecided after the sixth pass
+survives. A suppressed maximum's owner is the highest-ranked survivor in its
 window. Only survivors suppress, so a maximum suppressed by a suppressed
 maximum is not lost.
+
+This equals resolving the maxima one at a time from the highest rank down
+whenever no chain of maxima, each of higher rank and in the window of the
+next, is longer than six. A longer chain can only keep an extra seed, and no
+energy is lost or counted twice.
 
 A seed is a surviving maximum in the core with E greater than the seed
 threshold of the crossing's bank. Each seed merges every suppressed maximum
