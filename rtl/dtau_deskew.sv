@@ -25,7 +25,7 @@ module dtau_deskew #(
 
   import dtau_pkg::*;
 
-  localparam int unsigned AddrBits = ElasticAddrBits;
+  localparam int unsigned BufAddrBits = ElasticAddrBits;
   localparam int unsigned AgeBits = 6;
   localparam logic [AgeBits-1:0] AgeNone = '1;  // no anchor, or older than the window
   // A header is written three cycles after it was on the pins: input
@@ -40,7 +40,7 @@ module dtau_deskew #(
   logic           [ElasticDepth-1:0]               sof_q;
   logic           [ElasticDepth-1:0]               trailer_q;
   dtau_rx_class_e [ElasticDepth-1:0]               class_q;
-  logic           [    AddrBits-1:0]               wr_ptr_q;
+  logic           [ BufAddrBits-1:0]               wr_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,7 +50,7 @@ module dtau_deskew #(
       trailer_q <= '0;
       class_q   <= {ElasticDepth{RxGood}};
     end else begin
-      wr_ptr_q            <= wr_ptr_q + AddrBits'(1);
+      wr_ptr_q            <= wr_ptr_q + BufAddrBits'(1);
       valid_q[wr_ptr_q]   <= wr_valid_i;
       sof_q[wr_ptr_q]     <= wr_sof_i;
       trailer_q[wr_ptr_q] <= wr_trailer_i;
@@ -63,9 +63,9 @@ module dtau_deskew #(
   end
 
   // ANCHOR
-  logic                wr_bc0;
-  logic [AddrBits-1:0] anchor_q;
-  logic [ AgeBits-1:0] age_q;
+  logic                   wr_bc0;
+  logic [BufAddrBits-1:0] anchor_q;
+  logic [    AgeBits-1:0] age_q;
 
   assign wr_bc0 = wr_valid_i && wr_sof_i && wr_data_i[HdrBc0Bit];
 
@@ -86,8 +86,8 @@ module dtau_deskew #(
   assign in_window_o = !in_bc0_i && !wr_bc0 && (age_q >= WindowMin) && (age_q <= WindowMax);
 
   // READ PORT
-  logic [AddrBits-1:0] rd_ptr_q;
-  logic [AddrBits-1:0] rd_addr;
+  logic [BufAddrBits-1:0] rd_ptr_q;
+  logic [BufAddrBits-1:0] rd_addr;
 
   assign rd_addr = load_i ? anchor_q : rd_ptr_q;
   assign at_anchor_o = rd_ptr_q == anchor_q;
@@ -96,7 +96,7 @@ module dtau_deskew #(
     if (!rst_ni) begin
       rd_ptr_q <= '0;
     end else begin
-      rd_ptr_q <= rd_addr + AddrBits'(1);
+      rd_ptr_q <= rd_addr + BufAddrBits'(1);
     end
   end
 
@@ -119,7 +119,7 @@ module dtau_deskew #(
       rst_ni
   ) |-> wr_ptr_q == $past(
       wr_ptr_q
-  ) + AddrBits'(1));
+  ) + BufAddrBits'(1));
 
   a_read_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
@@ -128,7 +128,7 @@ module dtau_deskew #(
       load_i
   ) |-> rd_ptr_q == $past(
       rd_ptr_q
-  ) + AddrBits'(1));
+  ) + BufAddrBits'(1));
 
   a_load_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> in_window_o);
