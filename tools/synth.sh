@@ -1,0 +1,135 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 TOP BUILD OUT_DIR" >&2
+  echo "  BUILD is full, min or reduced; run from the repository root" >&2
+  echo "  environment: SYNTH_RAMS=box|flops SYNTH_EFFORT=0..4 SYNTH_PATHS=N SYNTH_THREADS=N" >&2
+  echo "               SYNTH_FILE_LIST=FILE SYNTH_SDC=FILE" >&2
+  exit 2
+}
+
+[ $# -eq 3 ] || usage
+top=$1
+build=$2
+out_dir=$3
+
+rams=${SYNTH_RAMS:-box}
+effort=${SYNTH_EFFORT:-2}
+path_count=${SYNTH_PATHS:-10}
+threads=${SYNTH_THREADS:-$(nproc)}
+file_list=${SYNTH_FILE_LIST:-rtl/dtau.f}
+sdc=${SYNTH_SDC:-syn/dtau.sdc}
+
+case "$build" in
+  full) define="" ;;
+  min) define=DTAU_BUILD_MIN ;;
+  reduced) define=DTAU_BUILD_REDUCED ;;
+  *) echo "unknown build '$build'" >&2; exit 2 ;;
+esac
+case "$rams" in
+  box | flops) ;;
+  *) echo "SYNTH_RAMS must be box or flops" >&2; exit 2 ;;
+esac
+
+# PDK FILES
+# ASAP7 slow corner (SS, 0.63 V, 100 C), RVT cells only
+platform=${PLATFORM_DIR:-${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7}
+lib_dir=$platform/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
+lefs=(
+  "$platform/lef/asap7_tech_1x_201209.lef"
+  "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+)
+for file in "${libs[@]}" "${lefs[@]}" "$file_list" "$sdc"; do
+  if [ ! -f "$file" ]; then
+    echo "$file not found" >&2
+    exit 2
+  fi
+done
+if ! command -v gatesyn >/dev/null; then
+  echo "gatesyn not found" >&2
+  exit 2
+fi
+
+mkdir -p "$out_dir"
+script=$out_dir/synth.tcl
+log=$out_dir/synth.log
+record=$out_dir/synth.run.json
+rm -f "$record"
+
+# RUN SCRIPT
+# read_rtl has no -f, so the script expands the file list itself.
+cat >"$script" <<'EOF'
+lassign $argv top define rams effort path_count threads file_list sdc out_dir libs lefs
+
+set sources {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  regsub {//.*$} $line {} line
+  regsub {#.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne ""} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+foreach lib $libs {
+  read_liberty $lib
+}
+read_lef $lefs
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $threads
+
+set rtl_options [list -top $top -ignore_assertions]
+if {$define ne ""} {
+  lappend rtl_options -define $define
+}
+# A box without a timing model has its outputs valid at 0.4 of the cycle and
+# its inputs due at 0.6, which is slower than any PDK RAM macro.
+if {$rams eq "box"} {
+  lappend rtl_options -blackbox dtau_ram_1p
+} else {
+  set_memory_limit 1000000
+}
+read_rtl {*}$rtl_options $sources
+
+# Registers keep the polarity of the RTL, so an equivalence check can pair them.
+set_reset_inputs rst_ni
+set_design_rules -same_polarity
+read_sdc $sdc
+synthesize -effort $effort
+
+report_results > $out_dir/results.txt
+report_checks -path_count $path_count > $out_dir/paths.txt
+report_checks -path_count 200 -format end > $out_dir/ends.txt
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -path_count $path_count > $out_dir/internal.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -to [all_registers -async_pins] -path_count 5 > $out_dir/recovery.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+write_netlist $out_dir/$top.v
+EOF
+
+# SYNTHESIS
+start=$(date +%s)
+status=0
+gatesyn --run-record "$record" "$script" \
+  "$top" "$define" "$rams" "$effort" "$path_count" "$threads" \
+  "$file_list" "$sdc" "$out_dir" "${libs[*]}" "${lefs[*]}" \
+  >"$log" 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
+
+# SUMMARY
+grep -E '^(ERROR|Warning)' "$log" | sort | uniq -c | sort -rn | head -20 || true
+grep -E '\[FLOW-04[0-2]\]' "$log" || true
+echo "synth $top ($build, RAMs $rams): exit $status after ${seconds} s, log $log"
+exit $status

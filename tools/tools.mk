@@ -1,0 +1,9 @@
+# SIMULATION
+
+SIM ?= poppy
+SIM_HOOK_poppy = python3 tools/poppy_sim.py
+SIM_HOOK = $(SIM_HOOK_$(SIM))
+
+# ELABORATION IN SYNTHESIS
+
+ELAB_CHECK = tools/elab_check.sh
