@@ -1,0 +1,56 @@
+include tools/tools.mk
+
+BUILD ?= full
+SEED ?= 1
+TESTS ?=
+JOBS ?= $(shell nproc)
+
+TOP = dtau_top
+RTL_LIST = rtl/dtau.f
+BUILD_DIR = build
+LINT_BUILDS = full min reduced
+
+define_full =
+define_min = DTAU_BUILD_MIN
+define_reduced = DTAU_BUILD_REDUCED
+
+LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+ELAB_TARGETS = $(addprefix elab-,$(LINT_BUILDS))
+
+.PHONY: all lint test elab clean $(LINT_TARGETS) $(ELAB_TARGETS)
+
+all: lint test elab
+
+# LINT
+
+lint: $(LINT_TARGETS)
+
+$(filter lint-verilator-%,$(LINT_TARGETS)): lint-verilator-%: $(RTL_LIST)
+	verilator --lint-only -Wall --quiet --top-module $(TOP) \
+	  $(addprefix +define+,$(define_$*)) lint/verilator.vlt -f $(RTL_LIST)
+	@echo "verilator lint $*: clean"
+
+$(filter lint-slang-%,$(LINT_TARGETS)): lint-slang-%: $(RTL_LIST)
+	slang -q -Werror --top $(TOP) \
+	  $(addprefix -D ,$(define_$*)) -f $(RTL_LIST)
+	@echo "slang lint $*: clean"
+
+# TEST
+
+test:
+	python3 dv/run_tests.py --tests "$(TESTS)" --seed $(SEED) --build $(BUILD) \
+	  --sim $(SIM) --hook "$(SIM_HOOK)" --jobs $(JOBS) --out $(BUILD_DIR)/tests
+
+# ELABORATION IN SYNTHESIS
+
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%: $(RTL_LIST)
+	$(ELAB_CHECK) $(TOP) $(RTL_LIST) $(BUILD_DIR)/elab/$* $*
+
+$(RTL_LIST):
+	@echo "$(RTL_LIST) is missing" >&2
+	@false
+
+clean:
+	rm -rf $(BUILD_DIR)/tests $(BUILD_DIR)/elab
