@@ -7,3 +7,7 @@ SIM_HOOK = $(SIM_HOOK_$(SIM))
 # ELABORATION IN SYNTHESIS
 
 ELAB_CHECK = tools/elab_check.sh
+
+# SYNTHESIS
+
+SYNTH = tools/synth.sh
