@@ -17,7 +17,7 @@ define_reduced = DTAU_BUILD_REDUCED
 LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 ELAB_TARGETS = $(addprefix elab-,$(LINT_BUILDS))
 
-.PHONY: all lint test elab clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab mutants synth synth-units clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -47,6 +47,29 @@ elab: $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 	$(ELAB_CHECK) $(TOP) $(RTL_LIST) $(BUILD_DIR)/elab/$* $*
+
+# MUTANTS
+
+mutants:
+	python3 dv/mutants/run.py --sim $(SIM) --hook "$(SIM_HOOK)" --seed $(SEED) --jobs $(JOBS) \
+	  --out $(BUILD_DIR)/mutants
+
+# SYNTHESIS AND TIMING
+
+SYNTH_UNITS = timing link_lane grid row_pipe cand_path csr
+SYNTH_TARGETS = $(addprefix synth-,$(LINT_BUILDS))
+SYNTH_UNIT_TARGETS = $(addprefix synth-unit-,$(SYNTH_UNITS))
+.PHONY: $(SYNTH_TARGETS) $(SYNTH_UNIT_TARGETS)
+
+synth: synth-$(BUILD)
+
+synth-units: $(SYNTH_UNIT_TARGETS)
+
+$(SYNTH_TARGETS): synth-%: $(RTL_LIST)
+	$(SYNTH) $(TOP) $* $(BUILD_DIR)/synth/$*
+
+$(SYNTH_UNIT_TARGETS): synth-unit-%: $(RTL_LIST)
+	$(SYNTH) dtau_$* $(BUILD) $(BUILD_DIR)/synth/unit/$*
 
 $(RTL_LIST):
 	@echo "$(RTL_LIST) is missing" >&2
