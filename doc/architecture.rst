@@ -28,19 +28,43 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - Cycle
      - Event
    * - R - 3
-     - earliest header arrival on the pins (window edge, A = 3)
-   * - R to R + 9
-     - the ten entries are read from every elastic buffer
+     - earliest header arrival on the pins (window edge, A = 3): input
+       register, CRC and class stage, buffer write
+   * - R + p
+     - entry p of the frame is read from every elastic buffer (combinational
+       read at the pointer)
+   * - R + 2 + i
+     - payload word i reaches the grid and is written into the buffer of the
+       crossing's parity
+   * - R + 10
+     - frame class, tower validity and link state update
+   * - R + 11 to R + 13
+     - nTT column groups, total and compressed value
+   * - R + 12
+     - the read side selects the buffer, then four register stages (one
+       read stage and the three-stage slot kept for pile-up subtraction)
    * - R + 16 (GridPresent)
-     - the grid shows the crossing, gated, with nTT and the valid mask
+     - the grid shows every row of the crossing, gated, with nTT and the
+       valid mask, until R + 25
+   * - R + 21
+     - the row pipeline loads the whole grid into a row shift register
+   * - R + 22 + i to R + 27 + i
+     - row step i: maxima and neighbour choice, pre-sort ranks, column sums,
+       window sum, saturation
    * - R + 28 + i (RowOut)
      - the row pipeline gives core row i, up to four clusters
+   * - R + 29 + i to R + 32 + i
+     - four calibration lookups per row (LUT read latency 2), calibrated
+       row into the sorter
+   * - R + 42
+     - sorted list of the crossing and the dropped-candidate counts
+   * - R + 43 + k
+     - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k
    * - R + 46 (OutputOffset)
-     - word 0 of both output frames
+     - word 0 of both output frames, words 1 to 9 on the next nine cycles
 
-The grid output shows one crossing for ten cycles from R + 16, and every row
-must be read by R + 25. The next crossing of the same parity overwrites row
-pair k from R + 23 + k, after the read side has moved to the other buffer at
+The next crossing of the same parity overwrites row pair k of a grid buffer
+from R + 23 + k, after the read side has moved to the other buffer at
 R + 22, and an assertion in the grid checks that margin.
 
 Unit boundaries
