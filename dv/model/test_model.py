@@ -98,15 +98,115 @@ def test_no_adjacent_maxima_in_random_grids():
                         assert (row + dr, col + dc) not in spots
 
 
+def one_at_a_time(cfg, maxima):
+    survivors = []
+    outcome = {}
+    for maximum in sorted(maxima, key=algorithm.Maximum.rank_key):
+        owner = next((h for h in survivors if algorithm.in_merge_window(cfg, maximum, h)), None)
+        outcome[(maximum.row, maximum.col)] = None if owner is None else (owner.row, owner.col)
+        if owner is None:
+            survivors.append(maximum)
+    return outcome
+
+
+def bounded(maxima):
+    return {(m.row, m.col): None if m.survives else (m.owner.row, m.owner.col) for m in maxima}
+
+
+def longest_chain(cfg, maxima):
+    ordered = sorted(maxima, key=algorithm.Maximum.rank_key)
+    depth = []
+    for index, maximum in enumerate(ordered):
+        depth.append(1 + max((depth[higher] for higher in range(index)
+                              if algorithm.in_merge_window(cfg, maximum, ordered[higher])), default=0))
+    return max(depth, default=0)
+
+
+def zigzag(length, top=200, step=10, col=10):
+    return [(4 + 2 * (index % 2), col + index, top - step * index) for index in range(length)]
+
+
 def test_merge_chain_keeps_last_seed():
     et = grid(FULL, [(4, 10, 200), (6, 10, 180), (8, 10, 160), (5, 10, 20)])
     result = run(FULL, et)
     by_row = {m.row: m for m in result.maxima}
     assert by_row[6].owner is by_row[4]
     assert by_row[8].survives and by_row[4].survives
+    assert [by_row[row].decided_pass for row in (4, 6, 8)] == [1, 2, 3]
     sent = [(c.row, c.raw_et, c.merged, c.shape) for c in result.sent]
     assert sent == [(4, 200 + 20 + 180, True, 2), (8, 160, False, 0)]
     assert result.unmerged == 0
+    assert bounded(result.maxima) == one_at_a_time(FULL, result.maxima)
+
+
+def test_chain_of_six_matches_one_at_a_time():
+    result = run(FULL, grid(FULL, zigzag(6)))
+    assert longest_chain(FULL, result.maxima) == 6
+    assert [m.decided_pass for m in result.maxima] == [1, 2, 3, 4, 5, 6]
+    assert bounded(result.maxima) == one_at_a_time(FULL, result.maxima)
+    assert [c.raw_et for c in result.sent] == [200 + 190, 180 + 170, 160 + 150]
+
+
+def test_long_chain_keeps_extra_seed():
+    # 200 down to 130 alternating between rows 4 and 6; one at a time would veto the 130
+    result = run(FULL, grid(FULL, zigzag(8)))
+    assert longest_chain(FULL, result.maxima) == 8
+    reference = one_at_a_time(FULL, result.maxima)
+    assert reference[(6, 17)] == (4, 16)
+    outcome = bounded(result.maxima)
+    assert outcome[(6, 17)] is None
+    assert {k: v for k, v in outcome.items() if k != (6, 17)} == {
+        k: v for k, v in reference.items() if k != (6, 17)}
+    sent = [(c.row, c.col, c.raw_et, c.merged) for c in result.sent]
+    assert sent == [(4, 10, 390, True), (4, 12, 350, True), (4, 14, 310, True),
+                    (4, 16, 140, False), (6, 17, 130, False)]
+    assert result.seeds == 5 and result.unmerged == 0
+    assert sum(c.raw_et for c in result.sent) == sum(et for _, _, et in zigzag(8))
+
+
+def test_undecided_after_six_survive():
+    result = run(FULL, grid(FULL, zigzag(9)))
+    passes = {(m.row, m.col): m.decided_pass for m in result.maxima}
+    assert [passes[(row, col)] for row, col, _ in zigzag(9)] == [1, 2, 3, 4, 5, 6, None, None, None]
+    assert all(m.survives for m in result.maxima if m.decided_pass is None)
+    assert result.seeds == 6
+
+    # The 100 is vetoed in pass 2 by the 135 but owned by the 140, which ranks higher and only
+    # becomes a survivor after the last pass.
+    towers = zigzag(7) + [(8, 17, 135), (6, 17, 100)]
+    result = run(FULL, grid(FULL, towers))
+    by_spot = {(m.row, m.col): m for m in result.maxima}
+    assert by_spot[(6, 17)].decided_pass == 2 and by_spot[(4, 16)].decided_pass is None
+    assert by_spot[(6, 17)].owner is by_spot[(4, 16)]
+    assert bounded(result.maxima) == one_at_a_time(FULL, result.maxima)
+    sent = {(c.row, c.col): (c.raw_et, c.merged) for c in result.sent}
+    assert sent[(4, 16)] == (240, True) and sent[(8, 17)] == (135, False)
+
+
+def test_bounded_passes_against_one_at_a_time():
+    rng = np.random.default_rng(3)
+    long_chains = differing = 0
+    for _ in range(200):
+        et = grid(FULL)
+        for row in range(1, 15, 2):
+            for col in range(1 + int(rng.integers(0, 2)), 35, 2):
+                if rng.random() < 0.9:
+                    et[min(row + int(rng.integers(0, 2)), 14), col] = max(1, 500 - 12 * col
+                                                                        + int(rng.integers(0, 20)))
+        result = run(FULL, et)
+        reference = one_at_a_time(FULL, result.maxima)
+        outcome = bounded(result.maxima)
+        if longest_chain(FULL, result.maxima) <= 6:
+            assert outcome == reference
+            continue
+        long_chains += 1
+        differing += outcome != reference
+        assert all(outcome[spot] is None for spot, owner in reference.items() if owner is None)
+        for maximum in result.maxima:
+            if not maximum.survives:
+                assert maximum.owner.survives
+                assert algorithm.in_merge_window(FULL, maximum, maximum.owner)
+    assert long_chains > 0 and differing > 0
 
 
 def test_merge_owner_is_highest_survivor():

@@ -3,8 +3,13 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .config import (CAL_DEFAULT, CAL_MAX, COMP_ET_BITS, COMP_ET_TABLE, COMP_NTT_BITS,
-                     ISO_MAX, SHAPE_BITS)
+                     ISO_MAX, MERGE_PASSES, SHAPE_BITS)
 from .frames import ieta_bin
+
+
+UNDECIDED = "undecided"
+SURVIVED = "survived"
+SUPPRESSED = "suppressed"
 
 
 @dataclass
@@ -14,6 +19,8 @@ class Maximum:
     et: int
     survives: bool = True
     owner: "Maximum" = None
+    state: str = UNDECIDED
+    decided_pass: int = None  # None when still undecided after the last pass
 
     def rank_key(self):
         return (-self.et, self.row, self.col)
@@ -111,17 +118,39 @@ def in_merge_window(cfg, a, b):
 
 
 def resolve_merge(cfg, maxima):
-    survivors = []
+    maxima.sort(key=Maximum.rank_key)
+    above = [[higher for higher in range(index) if in_merge_window(cfg, maximum, maxima[higher])]
+             for index, maximum in enumerate(maxima)]
     for maximum in maxima:
-        owner = None
-        for higher in survivors:
-            if in_merge_window(cfg, maximum, higher):
-                owner = higher
-                break
-        maximum.survives = owner is None
-        maximum.owner = owner
-        if owner is None:
-            survivors.append(maximum)
+        maximum.state = UNDECIDED
+        maximum.decided_pass = None
+
+    # parallel passes on the states at the start of each pass
+    for pass_number in range(1, MERGE_PASSES + 1):
+        start = [maximum.state for maximum in maxima]
+        for index, maximum in enumerate(maxima):
+            if start[index] != UNDECIDED:
+                continue
+            states = [start[higher] for higher in above[index]]
+            if SURVIVED in states:
+                maximum.state = SUPPRESSED
+            elif all(state == SUPPRESSED for state in states):
+                maximum.state = SURVIVED
+            else:
+                continue
+            maximum.decided_pass = pass_number
+
+    for maximum in maxima:
+        if maximum.state == UNDECIDED:
+            maximum.state = SURVIVED
+
+    # owner from the final survivors
+    for maximum in maxima:
+        maximum.survives = maximum.state == SURVIVED
+        maximum.owner = None
+        if not maximum.survives:
+            maximum.owner = next(other for other in maxima
+                                 if other.state == SURVIVED and in_merge_window(cfg, maximum, other))
     return maxima
 
 
