@@ -383,7 +383,7 @@ becomes suppressed when a maximum of higher rank in its window has survived,
 and becomes a survivor when every maximum of higher rank in its window is
 suppressed (or there is none). A maximum still undecided after the sixth pass
 survives. A suppressed maximum's owner is the highest-ranked survivor in its
-window. Only survivors suppress, so a maximum suppressed by a suppressed
+window after the sixth pass. Only survivors suppress, so a maximum suppressed by a suppressed
 maximum is not lost.
 
 This equals resolving the maxima one at a time from the highest rank down
