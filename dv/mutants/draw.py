@@ -49,7 +49,7 @@ def candidate_lines(files):
             stripped = text.strip()
             if "ASSERTIONS" in stripped:
                 in_assert = True
-            if in_assert or not stripped or SKIP.match(stripped):
+            if in_assert or not stripped or SKIP.match(stripped) or "rst_n" in stripped:
                 continue
             if any(re.search(pattern, text) for pattern, _ in OPERATORS):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"

@@ -77,7 +77,7 @@ def run_one(row, args):
         return row["id"], "error", "no verdict from the runner"
     if verdict.group(1) == "PASS":
         return row["id"], "survived", ""
-    reason = verdict.group(2)
+    reason = verdict.group(2).split(" (")[0]
     if "build" in reason or "timed out" in reason:
         return row["id"], "error", reason.strip(": ")
     return row["id"], "killed", reason.strip(": ")
