@@ -129,7 +129,7 @@ module dtau_timing
   assign release_lat = release_lat_i == '0 ? ReleaseLatBits'(1) : release_lat_i;
 
   assign first_start = (lock && release_lat == ReleaseLatBits'(1)) || (waiting_q && lead_q == ReleaseLatBits'(1));
-  assign next_start = first_start || (rel_boundary && !drop);
+  assign next_start = (first_start || rel_boundary) && !drop;
   assign next_is_zero = first_start || rel_q.tag.bx == last_bx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
