@@ -1,0 +1,21 @@
+# Bounded to 28 cycles: one crossing whose first row leaves in cycle 1,
+# the earliest cycle after reset, up to the summary word of its frame.
+[options]
+mode bmc
+depth 28
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_cand_count_env.sv dtau_seed_count_props.sv --top dtau_formal_reset --top dtau_cand_count_env --top dtau_seed_count_props
+read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_lut_stub.sv dtau_cand_count.sv --top dtau_cand_count
+prep -top dtau_cand_count
+
+[files]
+rtl
+formal/dtau_lut_stub.sv
+formal/dtau_formal_reset.sv
+formal/dtau_cand_count_env.sv
+formal/dtau_seed_count_props.sv
+formal/dtau_cand_count.sv

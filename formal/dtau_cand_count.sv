@@ -1,0 +1,58 @@
+module dtau_cand_count #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
+) (
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       start_i,
+    input dtau_pkg::dtau_cluster_t [Cfg.RowKeep-1:0] clus_i,
+    input dtau_pkg::dtau_xing_t                       xing_i
+);
+
+  import dtau_pkg::*;
+
+  logic       row_valid;
+  logic [2:0] row_index;
+  dtau_link_t link_tx   [2];
+
+  dtau_cand_path #(
+      .Cfg(Cfg)
+  ) u_cand_path (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_bank_i(xing_i.tag.bank),
+      .row_valid_i  (row_valid),
+      .row_index_i  (row_index),
+      .clus_i       (clus_i),
+      .xing_i       (xing_i),
+      .cal_win_req_i('0),
+      .cal_win_rsp_o(),
+      .iso_win_req_i('0),
+      .iso_win_rsp_o(),
+      .link_tx_o    (link_tx),
+      .lut_status_o (),
+      .drop_o       ()
+  );
+
+  // ENVIRONMENT AND PROPERTIES
+  dtau_cand_count_env u_env (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_i),
+      .clus_i     (clus_i),
+      .xing_i     (xing_i),
+      .row_valid_o(row_valid),
+      .row_index_o(row_index)
+  );
+
+  dtau_seed_count_props u_props (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .link_tx({link_tx[1], link_tx[0]})
+  );
+
+  dtau_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+endmodule

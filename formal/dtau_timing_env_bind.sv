@@ -1,0 +1,1 @@
+bind dtau_timing dtau_timing_env u_env (.*);

@@ -1,0 +1,31 @@
+module dtau_top_latency_props #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
+) (
+    input logic                 clk_i,
+    input logic                 rst_n,
+    input dtau_pkg::dtau_rel_t  rel,
+    input dtau_pkg::dtau_link_t [1:0] link_tx
+);
+
+  localparam int unsigned Offset = dtau_pkg::OutputOffset;
+
+  // RELEASE HISTORY
+  logic [Offset-1:0] start_q;  // bit i: rel.start i + 1 cycles ago
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+    end else begin
+      start_q <= {start_q[Offset-2:0], rel.start};
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_n) begin
+      link0_word0_at_offset : assert (link_tx[0].sof == start_q[Offset-1]);
+      link1_word0_at_offset : assert (link_tx[1].sof == start_q[Offset-1]);
+    end
+  end
+
+endmodule

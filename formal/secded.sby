@@ -1,0 +1,20 @@
+[tasks]
+width8
+width10
+width18
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+width8: read_slang -D DTAU_BUILD_REDUCED -G DataBits=8 -y rtl -Y .sv rtl/dtau_pkg.sv dtau_secded_check.sv --top dtau_secded_check
+width10: read_slang -D DTAU_BUILD_REDUCED -G DataBits=10 -y rtl -Y .sv rtl/dtau_pkg.sv dtau_secded_check.sv --top dtau_secded_check
+width18: read_slang -D DTAU_BUILD_REDUCED -G DataBits=18 -y rtl -Y .sv rtl/dtau_pkg.sv dtau_secded_check.sv --top dtau_secded_check
+prep -top dtau_secded_check
+
+[files]
+rtl
+formal/dtau_secded_check.sv

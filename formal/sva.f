@@ -1,0 +1,8 @@
+formal/dtau_secded_sva.sv
+formal/dtau_seed_finder_sva.sv
+formal/dtau_row_max_sva.sv
+formal/dtau_timing_sva.sv
+formal/dtau_link_fsm_sva.sv
+formal/dtau_top_latency_sva.sv
+formal/dtau_seed_count_sva.sv
+formal/dtau_sva_bind.sv

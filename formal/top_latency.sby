@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 150
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_top_latency_props.sv --top dtau_formal_reset --top dtau_top_latency_props
+read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv rtl/dtau_top.sv dtau_top_latency_bind.sv --top dtau_top
+prep -top dtau_top
+
+[files]
+rtl
+formal/dtau_formal_reset.sv
+formal/dtau_top_latency_props.sv
+formal/dtau_top_latency_bind.sv
