@@ -17,7 +17,7 @@ define_reduced = DTAU_BUILD_REDUCED
 LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 ELAB_TARGETS = $(addprefix elab-,$(LINT_BUILDS))
 
-.PHONY: all lint test elab mutants synth synth-units clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab formal mutants synth synth-units clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -47,6 +47,17 @@ elab: $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 	$(ELAB_CHECK) $(TOP) $(RTL_LIST) $(BUILD_DIR)/elab/$* $*
+
+# FORMAL
+
+PROOFS = secded seed_grid timing lane_recovery top_latency cand_count
+PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
+.PHONY: $(PROOF_TARGETS)
+
+formal: $(PROOF_TARGETS)
+
+$(PROOF_TARGETS): formal-%:
+	sby -f formal/$*.sby --prefix $(BUILD_DIR)/formal/$*
 
 # MUTANTS
 
