@@ -11,6 +11,7 @@ rtl/dtau_grid.sv
 rtl/dtau_seed_finder.sv
 rtl/dtau_clusterer.sv
 rtl/dtau_isolation.sv
+rtl/dtau_veto.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_ram_1p.sv
 rtl/dtau_secded_enc.sv

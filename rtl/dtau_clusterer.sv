@@ -1,4 +1,4 @@
-// Two-tower cluster core for every core column of one row.
+// Two-tower cluster core plus merged maxima for every core column of one row.
 module dtau_clusterer #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     localparam int unsigned CoreCols = dtau_pkg::core_cols(Cfg)
@@ -16,6 +16,8 @@ module dtau_clusterer #(
     input logic [CoreCols-1:0] valid_above_i,
     input logic [CoreCols+1:0] valid_centre_i,
     input logic [CoreCols-1:0] valid_below_i,
+    input logic [CoreCols-1:0][dtau_pkg::RawEtBits-1:0] merge_et_i,  // ET of the maxima merged in
+    input logic [CoreCols-1:0] merged_i,
     output dtau_pkg::dtau_cluster_t [CoreCols-1:0] clus_o,  // stage 2
     output logic [CoreCols-1:0][Cfg.EtBits:0] core_et_o  // stage 2
 );
@@ -85,14 +87,18 @@ module dtau_clusterer #(
   neighbour_e [CoreCols-1:0] nb_dir_q;
   logic [CoreCols-1:0] q_core_q;
   logic [dtau_pkg::PhiIdxBits-1:0] phi_q;
+  logic [CoreCols-1:0][dtau_pkg::RawEtBits-1:0] merge_et_q;
+  logic [CoreCols-1:0] merged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seed_et_q <= '0;
-      q_core_q  <= '0;
-      nb_et_q   <= '0;
-      nb_dir_q  <= {CoreCols{NbAbove}};
-      phi_q     <= '0;
+      seed_et_q  <= '0;
+      q_core_q   <= '0;
+      nb_et_q    <= '0;
+      nb_dir_q   <= {CoreCols{NbAbove}};
+      phi_q      <= '0;
+      merge_et_q <= '0;
+      merged_q   <= '0;
     end else begin
       for (int unsigned i = 0; i < CoreCols; i++) begin
         seed_et_q[i] <= et_centre_i[i+1];
@@ -101,6 +107,8 @@ module dtau_clusterer #(
       nb_et_q  <= nb_et;
       nb_dir_q <= nb_dir;
       phi_q    <= phi_i;
+      merge_et_q <= merge_et_i;
+      merged_q <= merged_i;
     end
   end
 
@@ -120,11 +128,12 @@ module dtau_clusterer #(
     for (int unsigned i = 0; i < CoreCols; i++) begin
       core_et[i]       = (EtBits + 1)'(seed_et_q[i]) + (EtBits + 1)'(nb_et_q[i]);
       clus[i]          = '0;
-      clus[i].raw_et   = dtau_pkg::RawEtBits'(core_et[i]);
+      clus[i].raw_et   = dtau_pkg::RawEtBits'(core_et[i]) + merge_et_q[i];
       clus[i].seed_et  = 9'(seed_et_q[i]);
       clus[i].eta      = dtau_pkg::EtaIdxBits'(i);
       clus[i].phi      = phi_q;
       clus[i].ieta_bin = ieta_bin(Cfg.HaloCols + i);
+      clus[i].shape[1] = merged_q[i];
       clus[i].shape[0] = (nb_dir_q[i] == NbLeft) || (nb_dir_q[i] == NbRight);
       clus[i].q_core   = q_core_q[i];
     end
@@ -145,9 +154,13 @@ module dtau_clusterer #(
   // ---------------------------------------------------------------------------
 
   for (genvar i = 0; i < CoreCols; i++) begin : g_assert
+    // Every maximum has ET above zero, so a merge always raises the raw ET.
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        clus_o[i].raw_et == dtau_pkg::RawEtBits'(core_et_o[i]) && !clus_o[i].shape[1])
-    else $error("column %0d has a raw ET other than its core sum", i);
+        clus_o[i].shape[1] == (clus_o[i].raw_et != dtau_pkg::RawEtBits'(core_et_o[i])))
+    else $error("column %0d has a merged flag that does not match its raw ET", i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clus_o[i].raw_et >= dtau_pkg::RawEtBits'(core_et_o[i]))
+    else $error("column %0d has a raw ET below its core sum", i);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         clus_o[i].ieta_bin < 4'(HalfCols - Cfg.HaloCols))
     else $error("column %0d has an |ieta| bin outside the core", i);

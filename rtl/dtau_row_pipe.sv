@@ -33,6 +33,9 @@ module dtau_row_pipe #(
   localparam int unsigned SumLo = Cfg.HaloCols - Cfg.IsoHalfCols;  // first column of the column sums
   localparam int unsigned RowIdxBits = 3;
   localparam int unsigned CountBits = $clog2(CoreCols + 1);
+  localparam int unsigned MergeRows = Cfg.MergeRows;
+  localparam int unsigned WinSlots = 6;
+  localparam int unsigned OwnerRows = CoreRows + 2 * MergeRows;
 
   // The row shift register holds grid rows -1 to GridRows-1 at load and moves
   // up one row per step, so the row being processed always sits at Centre.
@@ -125,6 +128,137 @@ module dtau_row_pipe #(
   end
 
   // ---------------------------------------------------------------------------
+  // VETO AND MERGE
+  // ---------------------------------------------------------------------------
+
+  // Rows beyond the merge reach of the core are never streamed, and the
+  // survivors are only read in the core.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GridRows-1:0][GridCols-1:0] veto_survivor;
+  logic [GridRows-1:0][GridCols-1:0][WinSlots-1:0] veto_owner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic veto_ready;
+
+  // The veto starts on the first grid cycle and is done before the load.
+  dtau_veto #(
+      .Cfg(Cfg)
+  ) u_veto (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (xing_valid_i),
+      .et_i      (et_i),
+      .ready_o   (veto_ready),
+      .survivor_o(veto_survivor),
+      .owner_o   (veto_owner)
+  );
+
+  // Owner rows are loaded from MergeRows above the first core row down, and
+  // rows outside the grid stay empty.
+  logic [OwnerRows-1:0][GridCols-1:0][WinSlots-1:0] owner_load;
+
+  for (genvar j = 0; j < OwnerRows; j++) begin : g_owner_load
+    localparam int GridRow = int'(Cfg.HaloRows) - int'(MergeRows) + j;
+    if (GridRow >= 0 && GridRow < int'(GridRows)) begin : g_in
+      assign owner_load[j] = veto_owner[GridRow];
+    end else begin : g_out
+      assign owner_load[j] = '0;
+    end
+  end
+
+  logic [CoreRows-1:0][CoreCols-1:0] shift_survivor_q;
+  logic [OwnerRows-1:0][GridCols-1:0][WinSlots-1:0] shift_owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_survivor_q <= '0;
+      shift_owner_q    <= '0;
+    end else if (load) begin
+      for (int unsigned j = 0; j < CoreRows; j++) begin
+        shift_survivor_q[j] <= veto_survivor[Cfg.HaloRows+j][Cfg.HaloCols+:CoreCols];
+      end
+      shift_owner_q <= owner_load;
+    end else if (stream_q) begin
+      shift_survivor_q <= {{CoreCols{1'b0}}, shift_survivor_q[CoreRows-1:1]};
+      shift_owner_q    <= {{(GridCols * WinSlots) {1'b0}}, shift_owner_q[OwnerRows-1:1]};
+    end
+  end
+
+  localparam int unsigned OwnerAbove = 0;  // owner map row MergeRows above the centre
+  localparam int unsigned OwnerBelow = 2 * MergeRows;
+
+  logic [CoreCols-1:0][RawEtBits-1:0] merge_et;
+  logic [CoreCols-1:0] merged;
+  logic [CoreCols-1:0] unmerged;
+  logic above_core;
+  logic below_core;
+
+  assign above_core = step_q >= RowIdxBits'(MergeRows);
+  assign below_core = step_q < RowIdxBits'(CoreRows - MergeRows);
+
+  // Merged ET and unmerged maxima per core column
+  for (genvar i = 0; i < CoreCols; i++) begin : g_merge
+    localparam int unsigned Col = Cfg.HaloCols + i;
+    logic [WinSlots-1:0] owned;
+    logic [WinSlots-1:0][RawEtBits-1:0] owned_et;
+    logic [WinSlots-1:0] owner_seed;
+    logic [WinSlots-1:0] slot_owner;
+
+    // A maximum above the seed names it in a lower slot and one below names
+    // it in an upper slot, with the column offset mirrored.
+    for (genvar d = 0; d < 3; d++) begin : g_side
+      assign owned[d] = shift_owner_q[OwnerAbove][Col+d-1][5-d];
+      assign owned[3+d] = shift_owner_q[OwnerBelow][Col+d-1][2-d];
+      assign owned_et[d] = owned[d] ? RawEtBits'(shift_et_q[Centre-MergeRows][Col+d-1]) : '0;
+      assign owned_et[3+d] = owned[3+d] ? RawEtBits'(shift_et_q[Centre+MergeRows][Col+d-1]) : '0;
+    end
+
+    assign merge_et[i] = owned_et[0] + owned_et[1] + owned_et[2]
+        + owned_et[3] + owned_et[4] + owned_et[5];
+    assign merged[i] = |owned;
+
+    // The owner of a suppressed maximum is a survivor, so it is a seed when it
+    // lies in the core and passes the threshold.
+    for (genvar k = 0; k < WinSlots; k++) begin : g_owner
+      localparam int OwnerCol = int'(Col) + k % 3 - 1;
+      localparam bit CoreCol = OwnerCol >= int'(Cfg.HaloCols)
+          && OwnerCol < int'(GridCols - Cfg.HaloCols);
+      if (k < 3) begin : g_above
+        assign owner_seed[k] = CoreCol && above_core
+            && (ThrBits'(shift_et_q[Centre-MergeRows][OwnerCol]) > thr_run_q);
+      end else begin : g_below
+        assign owner_seed[k] = CoreCol && below_core
+            && (ThrBits'(shift_et_q[Centre+MergeRows][OwnerCol]) > thr_run_q);
+      end
+    end
+
+    assign slot_owner = shift_owner_q[MergeRows][Col];
+    assign unmerged[i] = (|slot_owner) && !(|(slot_owner & owner_seed))
+        && (ThrBits'(shift_et_q[Centre][Col]) > thr_run_q);
+  end
+
+  // Unmerged count, aligned with the seed count at the output
+  logic [CoreCols-1:0] unmerged_q;
+  logic [OutStage-1:2][CountBits-1:0] unmerged_count_q;
+  logic [CountBits-1:0] unmerged_count;
+
+  always_comb begin
+    unmerged_count = '0;
+    for (int unsigned i = 0; i < CoreCols; i++) begin
+      unmerged_count = unmerged_count + CountBits'(unmerged_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmerged_q       <= '0;
+      unmerged_count_q <= '0;
+    end else begin
+      unmerged_q       <= unmerged & {CoreCols{stream_q}};
+      unmerged_count_q <= {unmerged_count_q[OutStage-2:2], unmerged_count};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // WINDOW TAPS
   // ---------------------------------------------------------------------------
 
@@ -173,6 +307,7 @@ module dtau_row_pipe #(
       .rst_ni      (rst_ni),
       .core_i      (stream_q),
       .thr_i       (thr_run_q),
+      .survivor_i  (shift_survivor_q[0]),
       .et_above_i  (shift_et_q[Centre-1]),
       .et_centre_i (shift_et_q[Centre]),
       .et_below_i  (shift_et_q[Centre+1]),
@@ -197,6 +332,8 @@ module dtau_row_pipe #(
       .valid_above_i (shift_valid_q[Cfg.HaloRows-1][Cfg.IsoHalfCols+:CoreCols]),
       .valid_centre_i(shift_valid_q[Cfg.HaloRows][Cfg.IsoHalfCols-1+:CoreCols+2]),
       .valid_below_i (shift_valid_q[Cfg.HaloRows+1][Cfg.IsoHalfCols+:CoreCols]),
+      .merge_et_i    (merge_et),
+      .merged_i      (merged),
       .clus_o        (col_clus),
       .core_et_o     (core_et)
   );
@@ -308,10 +445,11 @@ module dtau_row_pipe #(
           xing_o                  <= xing_run_q;
           xing_o.seeds            <= SeedCountBits'(seed_count5_q);
           xing_o.presort_overflow <= SeedCountBits'(overflow5_q);
-          xing_o.unmerged         <= '0;
+          xing_o.unmerged         <= SeedCountBits'(unmerged_count_q[OutStage-1]);
         end else begin
           xing_o.seeds            <= add_sat(xing_o.seeds, seed_count5_q);
           xing_o.presort_overflow <= add_sat(xing_o.presort_overflow, overflow5_q);
+          xing_o.unmerged         <= add_sat(xing_o.unmerged, unmerged_count_q[OutStage-1]);
         end
       end
     end
@@ -336,6 +474,15 @@ module dtau_row_pipe #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !stream_q)
   else $error("grid loaded while the previous crossing is still streaming");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> veto_ready)
+  else $error("grid loaded before the veto has resolved it");
+
+  for (genvar i = 0; i < CoreCols; i++) begin : g_assert_survivor
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stream_q && shift_survivor_q[0][i] |=> row_max[Cfg.HaloCols+i])
+    else $error("survivor in core column %0d is no maximum", i);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_valid_o && row_index_o != RowIdxBits'(CoreRows - 1)

@@ -1,4 +1,4 @@
-// Local maxima of one grid row, seed threshold and row pre-sort.
+// Local maxima of one grid row, seeds among the survivors and row pre-sort.
 module dtau_seed_finder #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     localparam int unsigned CoreCols = dtau_pkg::core_cols(Cfg),
@@ -12,6 +12,7 @@ module dtau_seed_finder #(
     /* verilator lint_on SYNCASYNCNET */
     input logic core_i,  // centre row is a core row
     input logic [dtau_pkg::ThrBits-1:0] thr_i,
+    input logic [CoreCols-1:0] survivor_i,  // core columns that survived the veto
     input logic [Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_above_i,
     input logic [Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_centre_i,
     input logic [Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_below_i,
@@ -39,7 +40,7 @@ module dtau_seed_finder #(
   assign is_max[GridCols-1] = 1'b0;
 
   // Earlier neighbours must be strictly lower, later ones lower or equal, so
-  // a plateau gives its maximum at the last tower in row-major order.
+  // a plateau gives its maximum at the first tower in row-major order.
   for (genvar c = 1; c < GridCols - 1; c++) begin : g_max
     logic [EtBits-1:0] centre;
     assign centre = et_centre_i[c];
@@ -51,7 +52,8 @@ module dtau_seed_finder #(
 
   for (genvar i = 0; i < CoreCols; i++) begin : g_seed
     localparam int unsigned Col = Cfg.HaloCols + i;
-    assign is_seed[i] = core_i && is_max[Col] && (dtau_pkg::ThrBits'(et_centre_i[Col]) > thr_i);
+    assign is_seed[i] = core_i && is_max[Col] && survivor_i[i]
+        && (dtau_pkg::ThrBits'(et_centre_i[Col]) > thr_i);
   end
 
   logic [GridCols-1:0] max_q;

@@ -19,11 +19,26 @@ package row_ref_pkg;
     slots_t slots;
     int     seeds;
     int     overflow;
+    int     unmerged;
   } row_t;
+
+  typedef enum int {
+    Undecided,
+    Survivor,
+    Suppressed
+  } veto_e;
+
+  localparam int VetoPasses = 6;
 
   // Grid under test, ET already gated by validity
   int et[Rows][Cols];
   bit valid[Rows][Cols];
+
+  // Veto result of the grid, filled by resolve()
+  bit maximum[Rows][Cols];
+  veto_e veto[Rows][Cols];
+  int owner_row[Rows][Cols];
+  int owner_col[Rows][Cols];
 
   // ---------------------------------------------------------------------------
   // GRID SET-UP
@@ -86,6 +101,125 @@ package row_ref_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // VETO AND MERGE
+  // ---------------------------------------------------------------------------
+
+  function automatic bit outranks(int r1, int c1, int r2, int c2);
+    if (et[r1][c1] != et[r2][c2]) return et[r1][c1] > et[r2][c2];
+    if (r1 != r2) return r1 < r2;
+    return c1 < c2;
+  endfunction
+
+  function automatic bit in_grid(int r, int c);
+    return r >= 0 && r < Rows && c >= 0 && c < Cols;
+  endfunction
+
+  // Positions of the merge window that lie inside the grid
+  function automatic void merge_window(int r, int c, ref int rows[$], ref int cols[$]);
+    rows.delete();
+    cols.delete();
+    for (int dr = -Cfg.MergeRows; dr <= int'(Cfg.MergeRows); dr += 2 * Cfg.MergeRows) begin
+      for (int dc = -1; dc <= 1; dc++) begin
+        if (in_grid(r + dr, c + dc)) begin
+          rows.push_back(r + dr);
+          cols.push_back(c + dc);
+        end
+      end
+    end
+  endfunction
+
+  // Parallel passes on the states at the start of each pass, then the owner
+  // of every suppressed maximum.
+  function automatic void resolve();
+    veto_e next[Rows][Cols];
+    int rows[$];
+    int cols[$];
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        maximum[r][c] = is_max(r, c);
+        veto[r][c] = Undecided;
+        owner_row[r][c] = -1;
+        owner_col[r][c] = -1;
+      end
+    end
+
+    for (int pass = 0; pass < VetoPasses; pass++) begin
+      next = veto;
+      for (int r = 0; r < Rows; r++) begin
+        for (int c = 0; c < Cols; c++) begin
+          bit higher_survived = 1'b0;
+          bit higher_all_suppressed = 1'b1;
+          if (!maximum[r][c] || veto[r][c] != Undecided) continue;
+          merge_window(r, c, rows, cols);
+          foreach (rows[i]) begin
+            if (maximum[rows[i]][cols[i]] && outranks(rows[i], cols[i], r, c)) begin
+              if (veto[rows[i]][cols[i]] == Survivor) higher_survived = 1'b1;
+              if (veto[rows[i]][cols[i]] != Suppressed) higher_all_suppressed = 1'b0;
+            end
+          end
+          if (higher_survived) next[r][c] = Suppressed;
+          else if (higher_all_suppressed) next[r][c] = Survivor;
+        end
+      end
+      veto = next;
+    end
+
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        if (maximum[r][c] && veto[r][c] == Undecided) veto[r][c] = Survivor;
+      end
+    end
+
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        if (veto[r][c] != Suppressed) continue;
+        merge_window(r, c, rows, cols);
+        foreach (rows[i]) begin
+          if (veto[rows[i]][cols[i]] == Survivor && (owner_row[r][c] < 0 || outranks(
+                  rows[i], cols[i], owner_row[r][c], owner_col[r][c]
+              ))) begin
+            owner_row[r][c] = rows[i];
+            owner_col[r][c] = cols[i];
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit is_seed(int thr, int r, int c);
+    return is_core(r, c) && maximum[r][c] && veto[r][c] == Survivor && et[r][c] > thr;
+  endfunction
+
+  // Suppressed maxima owned by (r, c)
+  function automatic int merged_et(int r, int c, output bit merged);
+    int sum = 0;
+    merged = 1'b0;
+    for (int mr = 0; mr < Rows; mr++) begin
+      for (int mc = 0; mc < Cols; mc++) begin
+        if (veto[mr][mc] == Suppressed && owner_row[mr][mc] == r && owner_col[mr][mc] == c) begin
+          sum += et[mr][mc];
+          merged = 1'b1;
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic int row_unmerged(int thr, int r);
+    int count = 0;
+    for (int c = 0; c < Cols; c++) begin
+      if (is_core(
+              r, c
+          ) && veto[r][c] == Suppressed && et[r][c] > thr && !is_seed(
+              thr, owner_row[r][c], owner_col[r][c]
+          )) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // CLUSTER OF A SEED
   // ---------------------------------------------------------------------------
 
@@ -139,15 +273,17 @@ package row_ref_pkg;
 
   function automatic dtau_cluster_t cluster(int r, int c);
     dtau_cluster_t cl = '0;
-    int nr, nc, dir;
+    int nr, nc, dir, merge;
+    bit merged;
     dir = neighbour(r, c, nr, nc);
+    merge = merged_et(r, c, merged);
     cl.valid = 1'b1;
-    cl.raw_et = RawEtBits'(et[r][c] + et[nr][nc]);
+    cl.raw_et = RawEtBits'(et[r][c] + et[nr][nc] + merge);
     cl.seed_et = 9'(et[r][c]);
     cl.eta = EtaIdxBits'(c - HaloCols);
     cl.phi = PhiIdxBits'(r - HaloRows);
     cl.ieta_bin = 4'(ieta_bin(c));
-    cl.shape = {1'b0, dir >= 2};
+    cl.shape = {merged, dir >= 2};
     cl.iso = IsoBits'(iso_sum(r, c));
     cl.q_core = !valid[r][c] || !valid[nr][nc];
     cl.q_window = window_invalid(r, c);
@@ -159,11 +295,12 @@ package row_ref_pkg;
   // ---------------------------------------------------------------------------
 
   // Seeds of grid row r, greatest seed ET first, ties to the lower column.
+  // The grid must have been resolved.
   function automatic row_t row_result(int thr, int r);
     row_t res = '0;
     int cols[$];
     for (int c = HaloCols; c < Cols - HaloCols; c++) begin
-      if (is_core(r, c) && is_max(r, c) && et[r][c] > thr) cols.push_back(c);
+      if (is_seed(thr, r, c)) cols.push_back(c);
     end
     for (int i = 0; i < cols.size(); i++) begin
       for (int j = i + 1; j < cols.size(); j++) begin
@@ -177,6 +314,7 @@ package row_ref_pkg;
     end
     res.seeds = cols.size();
     res.overflow = (cols.size() > RowKeep) ? cols.size() - RowKeep : 0;
+    res.unmerged = row_unmerged(thr, r);
     for (int k = 0; k < RowKeep && k < cols.size(); k++) res.slots[k] = cluster(r, cols[k]);
     return res;
   endfunction

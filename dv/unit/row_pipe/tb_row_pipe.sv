@@ -3,9 +3,12 @@ module tb_row_pipe;
   import dtau_pkg::*;
   import row_ref_pkg::*;
 
-  localparam int RowPairHold = 6;  // rows 2k and 2k+1 are held until GridPresent + RowPairHold + k
+  localparam int GridHold = CyclesPerBx;  // cycles a crossing is shown from GridPresent
+
+  // An unmerged maximum needs an owner outside the core where maxima are
+  // still evaluated, which a one-tower halo does not have.
+  localparam bit HaloOwners = HaloRows > 1 || HaloCols > 1;
   localparam int Slots = 4;  // crossings in flight, ring size
-  localparam int RowPairs = Rows / 2;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -58,6 +61,8 @@ module tb_row_pipe;
   int q_core_seen = 0;
   int q_window_seen = 0;
   int saturated_seen = 0;
+  int merged_seen = 0;
+  int unmerged_seen = 0;
 
   // Invalid links as the grid sees them, one or two columns per link
   function automatic void invalidate_link(int link);
@@ -79,6 +84,24 @@ module tb_row_pipe;
         end
       end
       4: random_grid(EtMax, 85);
+      // Isolated deposits on a low floor, close enough to form chains
+      7: begin
+        random_grid(EtMax / 16, 50);
+        repeat ($urandom_range(
+            Rows * Cols / 8, Rows * Cols / 3
+        )) begin
+          et[$urandom_range(Rows-1)][$urandom_range(Cols-1)] = $urandom_range(EtMax / 4, EtMax);
+        end
+      end
+      // Peaks every second row and column, so most windows hold several maxima
+      8: begin
+        random_grid(EtMax / 16, 30);
+        for (int r = $urandom_range(1); r < Rows; r += 2) begin
+          for (int c = $urandom_range(1); c < Cols; c += 2) begin
+            if ($urandom_range(5) != 0) et[r][c] = $urandom_range(EtMax / 8, EtMax);
+          end
+        end
+      end
       5: begin
         random_grid(EtMax / 2, 40);
         repeat ($urandom_range(1, 3)) invalidate_link($urandom_range(Cfg.NumLinks - 1));
@@ -96,11 +119,134 @@ module tb_row_pipe;
     endcase
   endfunction
 
-  task automatic new_crossing(int slot, int release_at, int mode);
+  // ---------------------------------------------------------------------------
+  // DIRECTED GRIDS
+  // ---------------------------------------------------------------------------
+
+  localparam int DirectedThr = 10;
+  localparam int NumDirected = (Rows > 8) ? 6 : 0;
+
+  // The reference itself is held to hand-computed results on these grids.
+  task automatic expect_seed(string name, int r, int c, int raw, bit merged);
+    dtau_cluster_t cl;
+    if (!is_seed(DirectedThr, r, c)) begin
+      errors++;
+      $display("REFERENCE %s: (%0d,%0d) expected to be a seed", name, r, c);
+      return;
+    end
+    cl = cluster(r, c);
+    if (cl.raw_et != raw || cl.shape[1] != merged) begin
+      errors++;
+      $display("REFERENCE %s: (%0d,%0d) expected raw %0d merged %0d, model has %0d %0d", name, r,
+               c, raw, merged, cl.raw_et, cl.shape[1]);
+    end
+  endtask
+
+  task automatic expect_no_seed(string name, int r, int c);
+    if (is_seed(DirectedThr, r, c)) begin
+      errors++;
+      $display("REFERENCE %s: (%0d,%0d) expected not to be a seed", name, r, c);
+    end
+  endtask
+
+  task automatic expect_unmerged(string name, int count);
+    int total = 0;
+    for (int r = HaloRows; r < Rows - HaloRows; r++) total += row_unmerged(DirectedThr, r);
+    if (total != count) begin
+      errors++;
+      $display("REFERENCE %s: expected %0d unmerged, model has %0d", name, count, total);
+    end
+  endtask
+
+  task automatic directed_grid(int index);
+    clear_grid();
+    case (index)
+      0: begin
+        et[4][10] = 200;
+        et[6][10] = 180;
+        et[8][10] = 160;
+        resolve();
+        expect_seed("chain", 4, 10, 380, 1'b1);
+        expect_no_seed("chain", 6, 10);
+        expect_seed("chain", 8, 10, 160, 1'b0);
+        expect_unmerged("chain", 0);
+      end
+      1: begin
+        et[7][15] = 150;
+        et[7][16] = 20;
+        et[5][14] = 90;
+        resolve();
+        expect_seed("secondary", 7, 15, 260, 1'b1);
+        expect_no_seed("secondary", 5, 14);
+        expect_unmerged("secondary", 0);
+      end
+      2: begin
+        et[9][20]  = 300;
+        et[7][19]  = 100;
+        et[11][21] = 120;
+        resolve();
+        expect_seed("two lesser", 9, 20, 520, 1'b1);
+        expect_no_seed("two lesser", 7, 19);
+        expect_no_seed("two lesser", 11, 21);
+        expect_unmerged("two lesser", 0);
+      end
+      3: begin
+        et[4][25] = 200;
+        et[6][25] = 50;
+        et[8][25] = 220;
+        et[4][28] = 150;
+        et[6][29] = 40;
+        et[8][30] = 150;
+        resolve();
+        expect_seed("equidistant", 8, 25, 270, 1'b1);
+        expect_seed("equidistant", 4, 25, 200, 1'b0);
+        expect_seed("equidistant tie", 4, 28, 190, 1'b1);
+        expect_seed("equidistant tie", 8, 30, 150, 1'b0);
+        expect_unmerged("equidistant", 0);
+      end
+      4: begin
+        et[2][12]  = 250;
+        et[4][12]  = 150;
+        et[9][3]   = 250;
+        et[11][4]  = 150;
+        et[13][20] = 300;
+        et[11][20] = 100;
+        et[2][24]  = 5;
+        et[4][24]  = 60;
+        resolve();
+        expect_no_seed("halo owner", 4, 12);
+        expect_no_seed("halo owner", 11, 4);
+        expect_no_seed("halo owner", 11, 20);
+        expect_seed("halo owner", 4, 24, 65, 1'b1);
+        expect_unmerged("halo owner", 3);
+      end
+      default: begin
+        for (int j = 0; j < 8; j++) et[(j%2==0)?5 : 7][6+j] = 300 - 20 * j;
+        resolve();
+        expect_seed("long chain", 5, 6, 580, 1'b1);
+        expect_no_seed("long chain", 7, 7);
+        expect_seed("long chain", 5, 8, 500, 1'b1);
+        expect_no_seed("long chain", 7, 9);
+        expect_seed("long chain", 5, 10, 420, 1'b1);
+        expect_no_seed("long chain", 7, 11);
+        expect_seed("long chain", 5, 12, 180, 1'b0);
+        expect_seed("long chain", 7, 13, 160, 1'b0);
+        expect_unmerged("long chain", 0);
+      end
+    endcase
+  endtask
+
+  task automatic new_crossing(int slot, int release_at, int mode, int directed);
     int thr;
-    make_grid(mode);
-    thr = (mode == 1) ? $urandom_range(1) : $urandom_range(EtMax / 3);
-    if ($urandom_range(19) == 0) thr = EtMax;
+    if (directed >= 0) begin
+      directed_grid(directed);
+      thr = DirectedThr;
+    end else begin
+      make_grid(mode);
+      resolve();
+      thr = (mode == 1) ? $urandom_range(1) : $urandom_range(EtMax / 3);
+      if ($urandom_range(19) == 0) thr = EtMax;
+    end
     in_use[slot] = 1'b1;
     release_cycle[slot] = release_at;
     xing_sent[slot] = '0;
@@ -123,30 +269,27 @@ module tb_row_pipe;
   // GRID DRIVER
   // ---------------------------------------------------------------------------
 
-  // Row pair k of a crossing is shown from GridPresent to GridPresent +
-  // RowPairHold + k and replaced by the next crossing or random data outside.
+  // The whole grid of a crossing is shown for GridHold cycles from
+  // GridPresent, with random data between crossings.
   task automatic drive_inputs(int t);
+    int shown = -1;
     xing_valid_i = 1'b0;
     xing_i = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     seed_thr_i = {$urandom(), $urandom()};
-    for (int k = 0; k < RowPairs; k++) begin
-      int shown = -1;
-      for (int s = 0; s < Slots; s++) begin
-        if (in_use[s] && t >= release_cycle[s] + GridPresent &&
-            t <= release_cycle[s] + GridPresent + RowPairHold + k &&
-            (shown < 0 || release_cycle[s] < release_cycle[shown])) begin
-          shown = s;
-        end
+    for (int s = 0; s < Slots; s++) begin
+      if (in_use[s] && t >= release_cycle[s] + GridPresent &&
+          t < release_cycle[s] + GridPresent + GridHold) begin
+        shown = s;
       end
-      for (int r = 2 * k; r < 2 * k + 2; r++) begin
-        for (int c = 0; c < Cols; c++) begin
-          if (shown >= 0) begin
-            et_i[r][c] = Cfg.EtBits'(grid_et[shown][r][c]);
-            valid_i[r][c] = grid_valid[shown][r][c];
-          end else begin
-            et_i[r][c] = Cfg.EtBits'($urandom());
-            valid_i[r][c] = 1'($urandom());
-          end
+    end
+    for (int r = 0; r < Rows; r++) begin
+      for (int c = 0; c < Cols; c++) begin
+        if (shown >= 0) begin
+          et_i[r][c] = Cfg.EtBits'(grid_et[shown][r][c]);
+          valid_i[r][c] = grid_valid[shown][r][c];
+        end else begin
+          et_i[r][c] = Cfg.EtBits'($urandom());
+          valid_i[r][c] = 1'($urandom());
         end
       end
     end
@@ -189,15 +332,17 @@ module tb_row_pipe;
     begin
       int seeds = 0;
       int overflow = 0;
+      int unmerged = 0;
       dtau_xing_t want = xing_sent[slot];
       row_t exp = expected[slot][row];
       for (int i = 0; i <= row; i++) begin
         seeds += expected[slot][i].seeds;
         overflow += expected[slot][i].overflow;
+        unmerged += expected[slot][i].unmerged;
       end
       want.seeds = saturate(seeds);
       want.presort_overflow = saturate(overflow);
-      want.unmerged = '0;
+      want.unmerged = saturate(unmerged);
       rows_checked++;
       if (row_valid_o !== 1'b1 || row_index_o !== 3'(row)) begin
         errors++;
@@ -214,18 +359,22 @@ module tb_row_pipe;
           q_core_seen += exp.slots[k].q_core;
           q_window_seen += exp.slots[k].q_window;
           saturated_seen += (exp.slots[k].iso == IsoLimit);
+          merged_seen += exp.slots[k].shape[1];
         end
       end
       if (xing_o !== want) begin
         errors++;
-        $display("MISMATCH cycle %0d row %0d xing: expected seeds %0d overflow %0d seen %0d %0d%s",
-                 t, row, want.seeds, want.presort_overflow, xing_o.seeds, xing_o.presort_overflow,
-                 (xing_o.tag !== want.tag) ? ", tag differs" : "");
+        $display(
+            "MISMATCH cycle %0d row %0d xing: expected seeds %0d overflow %0d unmerged %0d seen %0d %0d %0d%s",
+            t, row, want.seeds, want.presort_overflow, want.unmerged, xing_o.seeds,
+            xing_o.presort_overflow, xing_o.unmerged,
+            (xing_o.tag !== want.tag) ? ", tag differs" : "");
       end
       if (row == CoreRows - 1) begin
         crossings_checked++;
         seeds_seen += seeds;
         overflow_seen += overflow;
+        unmerged_seen += unmerged;
         in_use[slot] = 1'b0;
       end
     end
@@ -261,7 +410,8 @@ module tb_row_pipe;
       cycle_count++;
       check_outputs(cycle_count);
       if (created < crossings && cycle_count == next_release) begin
-        new_crossing(created % Slots, next_release, created % 7);
+        new_crossing(created % Slots, next_release, created % 9,
+                     (created < NumDirected) ? created : -1);
         created++;
         next_release += CyclesPerBx * (($urandom_range(11) == 0) ? $urandom_range(2, 4) : 1);
       end
@@ -276,10 +426,11 @@ module tb_row_pipe;
     end
 
     $display(
-        "crossings %0d, rows %0d, seeds %0d, overflow %0d, q_core %0d, q_window %0d, saturated %0d",
-        crossings_checked, rows_checked, seeds_seen, overflow_seen, q_core_seen, q_window_seen,
-        saturated_seen);
-    if (errors == 0 && seeds_seen > 0 && overflow_seen > 0 && q_window_seen > 0 && q_core_seen > 0) begin
+        "crossings %0d, rows %0d, seeds %0d, overflow %0d, merged %0d, unmerged %0d, q_core %0d, q_window %0d, saturated %0d",
+        crossings_checked, rows_checked, seeds_seen, overflow_seen, merged_seen, unmerged_seen,
+        q_core_seen, q_window_seen, saturated_seen);
+    if (errors == 0 && seeds_seen > 0 && overflow_seen > 0 && q_window_seen > 0 && q_core_seen > 0 &&
+        merged_seen > 0 && (unmerged_seen > 0 || !HaloOwners)) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

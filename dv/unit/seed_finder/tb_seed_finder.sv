@@ -10,6 +10,7 @@ module tb_seed_finder;
   logic rst_ni = 1'b0;
   logic core_i;
   logic [ThrBits-1:0] thr_i;
+  logic [CoreCols-1:0] survivor_i;
   logic [Cols-1:0][Cfg.EtBits-1:0] et_above_i;
   logic [Cols-1:0][Cfg.EtBits-1:0] et_centre_i;
   logic [Cols-1:0][Cfg.EtBits-1:0] et_below_i;
@@ -25,6 +26,7 @@ module tb_seed_finder;
       .rst_ni      (rst_ni),
       .core_i      (core_i),
       .thr_i       (thr_i),
+      .survivor_i  (survivor_i),
       .et_above_i  (et_above_i),
       .et_centre_i (et_centre_i),
       .et_below_i  (et_below_i),
@@ -54,6 +56,7 @@ module tb_seed_finder;
   int maxima_seen = 0;
   int seeds_seen = 0;
   int overflow_seen = 0;
+  int vetoed_seen = 0;
 
   function automatic expect_t expect_row(string name, int thr, int r);
     expect_t e;
@@ -110,13 +113,17 @@ module tb_seed_finder;
       et_centre_i[c] = Cfg.EtBits'(et[r][c]);
       et_below_i[c]  = Cfg.EtBits'(et[r+1][c]);
     end
+    for (int i = 0; i < CoreCols; i++) survivor_i[i] = (veto[r][HaloCols+i] == Survivor);
     core_i = (r >= HaloRows && r < Rows - HaloRows);
     thr_i  = ThrBits'(thr);
+    for (int i = 0; i < CoreCols; i++) vetoed_seen += core_i && (veto[r][HaloCols+i] == Suppressed);
     expected.push_back(expect_row($sformatf("%s row %0d", name, r), thr, r));
   endtask
 
-  // Every row where the 3x3 fits, then one idle cycle.
+  // Every row where the 3x3 fits, then one idle cycle. Survivors come from
+  // the reference veto, so suppressed maxima must not become seeds.
   task automatic run_grid(string name, int thr);
+    resolve();
     for (int r = 1; r < Rows - 1; r++) drive_row(name, thr, r);
     @(negedge clk_i);
     check_outputs();
@@ -124,6 +131,7 @@ module tb_seed_finder;
     et_centre_i = '0;
     et_below_i = '0;
     core_i = 1'b0;
+    survivor_i = '0;
     expected.push_back('{name: "idle", maxima: '0, sel: '0, seeds: 0, overflow: 0});
   endtask
 
@@ -247,6 +255,7 @@ module tb_seed_finder;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     core_i = 1'b0;
     thr_i = '0;
+    survivor_i = '0;
     et_above_i = '0;
     et_centre_i = '0;
     et_below_i = '0;
@@ -268,9 +277,9 @@ module tb_seed_finder;
       expected.push_back('{name: "idle", maxima: '0, sel: '0, seeds: 0, overflow: 0});
     end
 
-    $display("checks %0d, maxima %0d, seeds %0d, overflow %0d", checks, maxima_seen, seeds_seen,
-             overflow_seen);
-    if (errors == 0 && overflow_seen > 0 && seeds_seen > 0) begin
+    $display("checks %0d, maxima %0d, seeds %0d, overflow %0d, vetoed %0d", checks, maxima_seen,
+             seeds_seen, overflow_seen, vetoed_seen);
+    if (errors == 0 && overflow_seen > 0 && seeds_seen > 0 && vetoed_seen > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
