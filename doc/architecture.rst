@@ -46,8 +46,12 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 16 (GridPresent)
      - the grid shows every row of the crossing, gated, with nTT and the
        valid mask, until R + 25
+   * - R + 16 to R + 20
+     - ``dtau_veto`` finds every maximum of the grid, runs the six
+       resolution passes two per cycle and picks the owners
    * - R + 21
-     - the row pipeline loads the whole grid into a row shift register
+     - the row pipeline loads the whole grid, the survivor map and the
+       owner map into row shift registers
    * - R + 22 + i to R + 27 + i
      - row step i: maxima and neighbour choice, pre-sort ranks, column sums,
        window sum, saturation
@@ -96,7 +100,9 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   compressed nTT and link-valid mask) at R + 16.
 
 ``dtau_row_pipe``
-  Inputs the grid outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
+  Contains ``dtau_veto`` (maxima, resolution passes and owners over the
+  whole grid), ``dtau_seed_finder``, ``dtau_clusterer`` and
+  ``dtau_isolation``. Inputs the grid outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
   ``row_index_o``, ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted) and
   ``xing_o``, which is valid in every row cycle and has its seed, pre-sort
   overflow and unmerged counts final in the last row cycle.

@@ -41,7 +41,9 @@ plan but the part it covers is not yet in RTL.
      - The commit stays pending until the last crossing of the retiring
        bank has made its last configuration read. Shadow writes get SLVERR
        until then.
-     - planned (second bank not yet in RTL)
+     - formal proof ``timing`` (bank changes only at a BX 0 release, pending
+       until 64 cycles after the swap), register block unit test (shadow
+       writes refused while pending)
    * - 4
      - A seed on core row 4 has a greater maximum on row 2, which is not
        evaluated, so two regions both claim the deposit.
@@ -63,7 +65,9 @@ plan but the part it covers is not yet in RTL.
      - high
      - Merging is a partition. Each suppressed maximum goes to exactly one
        owner.
-     - planned (veto and merge not yet in RTL), model self-test
+     - row pipeline unit test (directed chains and owners, dense random
+       grids), top cases ``merge_chain`` and ``dense_random``, model
+       self-test
    * - 7
      - Priming the 9-row sums one row per cycle needs 16 row steps in a
        10-cycle crossing.
@@ -78,7 +82,7 @@ plan but the part it covers is not yet in RTL.
      - high
      - A scrub read and its write-back form one atomic pair, and window
        accesses to that replica wait.
-     - planned (scrub not yet in RTL)
+     - LUT unit test (window write racing a scrub pair in the shadow bank)
    * - 9
      - Raw ET 40 with a small factor calibrates to 0, and the candidate word
        becomes all zero like an empty slot.
@@ -105,9 +109,13 @@ plan but the part it covers is not yet in RTL.
        is merged into the 200, yet it still vetoes the 160, which is then in
        no candidate.
      - high
-     - Only surviving maxima suppress others, resolved from the highest
-       rank down. The 160 stays a seed.
-     - model self-test, planned in RTL
+     - Only surviving maxima suppress others, resolved in six parallel
+       passes. The 160 stays a seed. A chain longer than six can keep an
+       extra seed and never loses energy, because exact one-at-a-time
+       resolution has no bound on its passes (a snake of maxima across the
+       grid).
+     - row pipeline unit test (the 200/180/160 chain), top case
+       ``merge_chain``, model self-test
    * - C
      - An isolation word with a double-bit error returns thresholds of 0,
        and a candidate with an isolation sum of 0 is then tight and loose.
@@ -115,7 +123,8 @@ plan but the part it covers is not yet in RTL.
      - medium
      - Both isolation bits are forced to 0 when the lookup was
        uncorrectable or made before init finished.
-     - top case ``lut_not_ready``
+     - top case ``lut_not_ready``, candidate path unit test (double-bit
+       upsets in isolation words)
    * - D
      - A link slips by exactly ten cycles. Its frame of BX 20 is released in
        the slot of BX 21 with good framing, CRC and ID, and enters the grid
@@ -138,4 +147,5 @@ plan but the part it covers is not yet in RTL.
      - medium
      - The shadow scrubber keeps running while a commit is pending and
        pauses only around the swap.
-     - planned (scrub not yet in RTL), rule in the specification
+     - LUT unit test (shadow-bank upsets rewritten by the scrubber, which
+       has no hold on a pending commit)
