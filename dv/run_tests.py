@@ -22,7 +22,7 @@ GEN_CASE = ROOT / "dv" / "model" / "gen_case.py"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 
 TOP_BENCH = "dtau_tb"
-BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"]}
+BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"], "reduced": ["DTAU_BUILD_REDUCED"]}
 
 
 # ---------------------------------------------------------------------------

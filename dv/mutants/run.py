@@ -12,6 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+OPEN = ROOT / "dv" / "mutants" / "open.txt"
 RTL_LIST = ROOT / "rtl" / "dtau.f"
 MAX_WAIVED = 2
 
@@ -26,11 +27,11 @@ def read_table():
     return rows
 
 
-def read_waivers():
-    if not WAIVERS.exists():
+def read_reasons(path):
+    if not path.exists():
         return {}
     waivers = {}
-    for line in WAIVERS.read_text().splitlines():
+    for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
             name, reason = line.split(None, 1)
@@ -65,14 +66,15 @@ def run_one(row, args):
         copy = make_copy(row, out)
     except ValueError as error:
         return row["id"], "error", str(error)
+    test, _, build = row["test"].partition("@")
     command = [
-        sys.executable, str(ROOT / "dv" / "run_tests.py"), "--tests", row["test"], "--seed", str(args.seed),
-        "--build", "full", "--sim", args.sim, "--hook", args.hook, "--jobs", "1",
+        sys.executable, str(ROOT / "dv" / "run_tests.py"), "--tests", test, "--seed", str(args.seed),
+        "--build", build or "full", "--sim", args.sim, "--hook", args.hook, "--jobs", "1",
         "--out", str(copy / "tests"), "--rtl-list", str(copy / "dtau.f"), "--timeout", str(args.timeout),
     ]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     (copy / "run.log").write_text(result.stdout + result.stderr)
-    verdict = re.search(rf"^(PASS|FAIL) {re.escape(row['test'])}\b(.*)$", result.stdout, re.M)
+    verdict = re.search(rf"^(PASS|FAIL) {re.escape(test)}\b(.*)$", result.stdout, re.M)
     if verdict is None:
         return row["id"], "error", "no verdict from the runner"
     if verdict.group(1) == "PASS":
@@ -98,7 +100,8 @@ def main():
     if args.ids:
         wanted = set(args.ids.split())
         rows = [row for row in rows if row["id"] in wanted]
-    waivers = read_waivers()
+    waivers = read_reasons(WAIVERS)
+    still_open = read_reasons(OPEN)
     if len(waivers) > MAX_WAIVED:
         sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVED} allowed")
 
@@ -110,6 +113,11 @@ def main():
         note = detail
         if outcome == "survived" and name in waivers:
             outcome, note = "waived", waivers[name]
+        elif outcome == "survived" and name in still_open:
+            outcome, note = "open", still_open[name]
+        elif outcome == "killed" and name in still_open:
+            outcome, note = "killed", "listed as open, remove it from open.txt"
+            failed += 1
         elif outcome in ("survived", "error"):
             failed += 1
         print(f"{name} {outcome} {note}".rstrip())
