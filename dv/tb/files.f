@@ -1,2 +1,3 @@
+-f formal/sva.f
 dv/tb/dtau_tb_props.sv
 dv/tb/dtau_tb.sv
