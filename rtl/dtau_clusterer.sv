@@ -38,7 +38,6 @@ module dtau_clusterer #(
 
   logic [CoreCols-1:0][EtBits-1:0] nb_et;
   neighbour_e [CoreCols-1:0] nb_dir;
-  logic [CoreCols-1:0] nb_valid;
 
   // Pairwise tournament in the order above, below, left, right. A later
   // candidate wins only when strictly greater, so the first one wins ties.
@@ -73,12 +72,6 @@ module dtau_clusterer #(
         nb_dir[i] = phi_dir;
       end
 
-      unique case (nb_dir[i])
-        NbAbove: nb_valid[i] = valid_above_i[i];
-        NbBelow: nb_valid[i] = valid_below_i[i];
-        NbLeft:  nb_valid[i] = valid_centre_i[i];
-        default: nb_valid[i] = valid_centre_i[i+2];
-      endcase
     end
   end
 
@@ -102,7 +95,8 @@ module dtau_clusterer #(
     end else begin
       for (int unsigned i = 0; i < CoreCols; i++) begin
         seed_et_q[i] <= et_centre_i[i+1];
-        q_core_q[i]  <= !valid_centre_i[i+1] || !nb_valid[i];
+        q_core_q[i]  <= !valid_centre_i[i+1] || !valid_above_i[i] || !valid_below_i[i]
+            || !valid_centre_i[i] || !valid_centre_i[i+2];
       end
       nb_et_q  <= nb_et;
       nb_dir_q <= nb_dir;

@@ -181,7 +181,7 @@ def build_candidate(cfg, et, valid, seed, merged_list):
     return Candidate(
         row=row, col=col, phi=row - cfg.halo_rows, eta=col - cfg.halo_cols,
         seed_et=seed.et, neighbor=(n_row, n_col), raw_et=raw, merged=merged, shape=shape,
-        iso=iso, q_core=not (valid[row, col] and valid[n_row, n_col]),
+        iso=iso, q_core=not bool(valid[row - 1:row + 2, col].all() and valid[row, col - 1:col + 2].all()),
         q_window=not bool(valid[r0:r1, c0:c1].all()))
 
 

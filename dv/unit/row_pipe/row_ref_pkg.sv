@@ -285,7 +285,7 @@ package row_ref_pkg;
     cl.ieta_bin = 4'(ieta_bin(c));
     cl.shape = {merged, dir >= 2};
     cl.iso = IsoBits'(iso_sum(r, c));
-    cl.q_core = !valid[r][c] || !valid[nr][nc];
+    cl.q_core = !valid[r][c] || !valid[r-1][c] || !valid[r+1][c] || !valid[r][c-1] || !valid[r][c+1];
     cl.q_window = window_invalid(r, c);
     return cl;
   endfunction
