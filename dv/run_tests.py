@@ -20,6 +20,9 @@ CASE_DIR = ROOT / "dv" / "tests" / "cases"
 TB_LIST = ROOT / "dv" / "tb" / "files.f"
 GEN_CASE = ROOT / "dv" / "model" / "gen_case.py"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
+# Concurrent copies of the proof properties. Verilator refuses some of their
+# sequences, so only the team simulator runs them.
+PROOF_SVA_LIST = ROOT / "formal" / "sva.f"
 
 TOP_BENCH = "dtau_tb"
 BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"], "reduced": ["DTAU_BUILD_REDUCED"]}
@@ -95,7 +98,7 @@ class Test:
         self.seconds = 0.0
 
 
-def discover(only, rtl_list):
+def discover(only, rtl_list, proof_sva=False):
     benches = {}
     tests = []
 
@@ -109,7 +112,8 @@ def discover(only, rtl_list):
         benches[bench.name] = bench
         tests.append(Test(name, "unit", bench, unit))
 
-    top_bench = Bench(TOP_BENCH, TOP_BENCH, [rtl_list, TB_LIST])
+    top_lists = [rtl_list, PROOF_SVA_LIST, TB_LIST] if proof_sva else [rtl_list, TB_LIST]
+    top_bench = Bench(TOP_BENCH, TOP_BENCH, top_lists)
     for case in sorted(CASE_DIR.glob("*.py")):
         benches[TOP_BENCH] = top_bench
         tests.append(Test(case.stem, "case", top_bench, case))
@@ -368,7 +372,7 @@ def main():
         sys.exit(f"error: no hook for simulator '{args.sim}'")
     simulator = Hook(args.hook) if args.hook else Verilator()
 
-    benches, tests, missing = discover(args.tests.split(), Path(args.rtl_list).resolve())
+    benches, tests, missing = discover(args.tests.split(), Path(args.rtl_list).resolve(), args.sim != "verilator")
     known = read_known_failures(args.build)
     runner = Runner(args, simulator)
 

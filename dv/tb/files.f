@@ -1,3 +1,2 @@
--f formal/sva.f
 dv/tb/dtau_tb_props.sv
 dv/tb/dtau_tb.sv
