@@ -541,7 +541,10 @@ module dtau_csr
   function automatic logic [SumBits-1:0] next_sum(logic [SumBits-1:0] sum,
                                                   logic [SumBits-1:0] increment, logic clear);
     logic [SumBits:0] total;
-    total = (clear ? '0 : {1'b0, sum}) + {1'b0, increment};
+    // The clear is applied after the adder to keep the write handshake off
+    // the carry chain.
+    total = {1'b0, sum} + {1'b0, increment};
+    if (clear) return increment;
     return total[SumBits] ? '1 : total[SumBits-1:0];
   endfunction
 
