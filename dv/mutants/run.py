@@ -53,7 +53,11 @@ def make_copy(row, out):
     text = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(text) or text[index].strip() != row["old"]:
-        raise ValueError(f"{row['id']}: line {row['line']} of {row['file']} is gone")
+        # A line that moved is still the same line when its text is unique
+        matches = [number for number, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            raise ValueError(f"{row['id']}: line {row['line']} of {row['file']} is gone")
+        index = matches[0]
     text[index] = text[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
     (copy / "dtau.f").write_text("\n".join(listed) + "\n")
