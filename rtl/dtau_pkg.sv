@@ -255,10 +255,10 @@ package dtau_pkg;
   } dtau_tag_t;
 
   typedef struct packed {
-    logic      active;  // release timeline running
-    logic      start;   // phase 0: headers leave the elastic buffers
-    logic [3:0] phase;  // 0 to 9
-    dtau_tag_t tag;     // crossing being released
+    logic       active;  // release timeline running
+    logic       start;   // phase 0: headers leave the elastic buffers
+    logic [3:0] phase;   // 0 to 9
+    dtau_tag_t  tag;     // crossing being released
   } dtau_rel_t;
 
   // ---------------------------------------------------------------------------
@@ -267,16 +267,16 @@ package dtau_pkg;
 
   // Row pipeline to calibration, one per pre-sort slot
   typedef struct packed {
-    logic                   valid;
-    logic [RawEtBits-1:0]   raw_et;
-    logic [8:0]             seed_et;
-    logic [EtaIdxBits-1:0]  eta;
-    logic [PhiIdxBits-1:0]  phi;
-    logic [3:0]             ieta_bin;
-    logic [ShapeBits-1:0]   shape;
-    logic [IsoBits-1:0]     iso;
-    logic                   q_core;
-    logic                   q_window;
+    logic                  valid;
+    logic [RawEtBits-1:0]  raw_et;
+    logic [8:0]            seed_et;
+    logic [EtaIdxBits-1:0] eta;
+    logic [PhiIdxBits-1:0] phi;
+    logic [3:0]            ieta_bin;
+    logic [ShapeBits-1:0]  shape;
+    logic [IsoBits-1:0]    iso;
+    logic                  q_core;
+    logic                  q_window;
   } dtau_cluster_t;
 
   // Per-crossing summary that travels beside the candidates
@@ -320,19 +320,19 @@ package dtau_pkg;
   } dtau_lane_status_t;
 
   typedef struct packed {
-    logic        locked;
-    logic        running;        // release timeline running
-    logic        ev_bc0_error;   // misplaced or missing bc0_i
-    logic [OrbitBits-1:0] orbit;  // local orbit counter
-    logic        commit_pending;
-    logic        active_bank;
+    logic                 locked;
+    logic                 running;         // release timeline running
+    logic                 ev_bc0_error;    // misplaced or missing bc0_i
+    logic [OrbitBits-1:0] orbit;           // local orbit counter
+    logic                 commit_pending;
+    logic                 active_bank;
   } dtau_timing_status_t;
 
   typedef struct packed {
     logic        init_done;
-    logic        ev_sec;         // corrected error, one pulse per event
-    logic        ev_ded;         // uncorrectable error, one pulse per event
-    logic        cap_valid;      // capture data of this ev_ded
+    logic        ev_sec;       // corrected error, one pulse per event
+    logic        ev_ded;       // uncorrectable error, one pulse per event
+    logic        cap_valid;    // capture data of this ev_ded
     logic [1:0]  cap_lut;
     logic        cap_bank;
     logic [1:0]  cap_replica;
