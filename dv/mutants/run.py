@@ -30,13 +30,13 @@ def read_table():
 def read_reasons(path):
     if not path.exists():
         return {}
-    waivers = {}
+    reasons = {}
     for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
             name, reason = line.split(None, 1)
-            waivers[name] = reason
-    return waivers
+            reasons[name] = reason
+    return reasons
 
 
 def make_copy(row, out):
