@@ -352,6 +352,14 @@ the crossing's compressed nTT. The LUT holds 8 bins of 18 entries (4 in the
 reduced build) of 8 bits each, all 0 after init. In the min build the grid is
 used as it is.
 
+Each crossing reads the 18 entries of its nTT bin from the bank of its tag.
+Every entry is its own SECDED word (see Protected LUTs), so one uncorrectable
+entry gives P = 0 for the towers of its |ieta| bin only, and the other
+entries are used as stored. An uncorrectable entry also sets the LUT quality
+bit of every candidate of that crossing. We do not track which towers a
+window used, so the flag is conservative. A crossing released before the
+LUT init pass has finished uses P = 0 everywhere.
+
 Local maxima
 ~~~~~~~~~~~~
 
@@ -584,6 +592,10 @@ by SECDED (Hamming code plus overall parity).
   0), sets the candidate's LUT quality bit, counts, captures the LUT, bank,
   replica and address in LUT_ERR_CAPTURE if it is empty, and sets the LUT
   sticky error. Each read port has its own copy (replica) of each bank.
+- The pile-up LUT has one replica per bank. Its lookup reads the 18 entries
+  of one nTT bin at once, and each entry with an error counts as one event.
+  Its capture address is the window index 32b + i of the entry, with
+  replica 0.
 - Init. After reset a hardware pass writes the default to every address of
   every replica of both banks and then sets LUT_STATUS.INIT_DONE. The pass
   ends between 2,048 and 4,200 cycles after reset, and a crossing released

@@ -288,6 +288,8 @@ package dtau_pkg;
     logic [SeedCountBits-1:0] presort_overflow;
     logic [SeedCountBits-1:0] unmerged;
     logic [MaxLinks-1:0]      link_valid;
+    logic                     pu_sec;      // pile-up lookup corrected an entry
+    logic                     pu_ded;      // pile-up lookup met an uncorrectable entry
   } dtau_xing_t;
 
   // Output candidate word fields
