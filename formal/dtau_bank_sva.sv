@@ -1,0 +1,184 @@
+module dtau_bank_sva #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    localparam int unsigned Links = Cfg.NumLinks,
+    localparam int unsigned Keep = Cfg.RowKeep,
+    localparam int unsigned ThrBits = dtau_pkg::ThrBits,
+    localparam int unsigned MaxLinks = dtau_pkg::MaxLinks
+) (
+    input logic                                            clk_i,
+    input logic                                            rst_n,
+    input dtau_pkg::dtau_rel_t                             rel,
+    input logic                [        1:0][ ThrBits-1:0] seed_thr,
+    input logic                [        1:0][ ThrBits-1:0] ntt_thr,
+    input logic                [        1:0][MaxLinks-1:0] link_mask,
+    input logic                                            grid_write,
+    input logic                [ThrBits-1:0]               grid_threshold,
+    input logic                                            seed_step,
+    input logic                [ThrBits-1:0]               seed_threshold,
+    input logic                [   Keep-1:0]               cal_valid,
+    input logic                [   Keep-1:0]               cal_bank,
+    input logic                [        1:0]               iso_valid,
+    input logic                [        1:0]               iso_bank,
+    input logic                                            cal_win_write,
+    input logic                                            cal_win_bank,
+    input logic                                            iso_win_write,
+    input logic                                            iso_win_bank
+);
+
+  import dtau_pkg::*;
+
+  localparam int unsigned CoreRows = core_rows(Cfg);
+  localparam int unsigned Pairs = Cfg.NumOut / 2;
+  localparam int unsigned MaskLast = CyclesPerBx - 1;
+  localparam int unsigned NttFirst = 2;
+  localparam int unsigned NttLast = NttFirst + PayloadWords - 1;
+  localparam int unsigned SeedFirst = 22;
+  localparam int unsigned SeedLast = SeedFirst + CoreRows - 1;
+  localparam int unsigned CalFirst = RowOut + 1;
+  localparam int unsigned CalLast = CalFirst + CoreRows - 1;
+  localparam int unsigned IsoFirst = 43;
+  localparam int unsigned LastRead = IsoFirst + Pairs - 1;
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // MASK BIT HELD BY EACH LANE
+  logic [Links-1:0] lane_mask;
+
+  for (genvar link = 0; link < Links; link++) begin : g_lane
+    assign lane_mask[link] = gen_lane[link].u_lane.u_fsm.mask_q;
+  end
+
+  // RELEASES OF THE LAST CYCLES
+  logic              release_start;
+  logic [LastRead:1] started_q;
+
+  assign release_start = rel.active && rel.start;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+    end else begin
+      started_q <= {started_q[LastRead-1:1], release_start};
+    end
+  end
+
+  function automatic logic one_release(logic [LastRead:1] started, int unsigned first,
+                                       int unsigned last);
+    int unsigned count;
+    count = 0;
+    for (int unsigned d = first; d <= last; d++) count += 32'(started[d]);
+    return count == 1;
+  endfunction
+
+  // READS BY THE TAG BANK
+  property reads_in_slot(logic [LastRead:1] started, logic read, int unsigned first,
+                         int unsigned last);
+    read |-> one_release(
+        started, first, last
+    );
+  endproperty
+
+  property mask_held;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |=> (lane_mask == link_mask[b][Links-1:0]) [* MaskLast];
+  endproperty
+
+  property ntt_threshold_held;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##NttFirst(grid_write && grid_threshold == ntt_thr[b]) [* PayloadWords];
+  endproperty
+
+  property seed_threshold_held;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##SeedFirst(seed_step && seed_threshold == seed_thr[b]) [* CoreRows];
+  endproperty
+
+  property cal_lookups_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##CalFirst(&cal_valid && cal_bank == {Keep{b}}) [* CoreRows];
+  endproperty
+
+  property iso_lookups_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##IsoFirst(&iso_valid && iso_bank == {2{b}}) [* Pairs];
+  endproperty
+
+  mask_of_tag_bank :
+  assert property (mask_held);
+
+  ntt_threshold_of_tag_bank :
+  assert property (ntt_threshold_held);
+
+  ntt_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, grid_write, NttFirst, NttLast));
+
+  seed_threshold_of_tag_bank :
+  assert property (seed_threshold_held);
+
+  seed_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, seed_step, SeedFirst, SeedLast));
+
+  cal_lookup_of_tag_bank :
+  assert property (cal_lookups_in_bank);
+
+  cal_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, |cal_valid, CalFirst, CalLast));
+
+  iso_lookup_of_tag_bank :
+  assert property (iso_lookups_in_bank);
+
+  iso_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, |iso_valid, IsoFirst, LastRead));
+
+  // NO WRITE BEFORE THE LAST READ
+  logic [1:0][ ThrBits-1:0] seed_thr_q;
+  logic [1:0][ ThrBits-1:0] ntt_thr_q;
+  logic [1:0][MaxLinks-1:0] link_mask_q;
+  logic [1:0]               held;
+
+  always_ff @(posedge clk_i) begin
+    seed_thr_q  <= seed_thr;
+    ntt_thr_q   <= ntt_thr;
+    link_mask_q <= link_mask;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_held
+    assign held[b] = seed_thr[b] == seed_thr_q[b] && ntt_thr[b] == ntt_thr_q[b]
+        && link_mask[b] == link_mask_q[b];
+  end
+
+  property registers_stable;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |=> held[b] [* LastRead];
+  endproperty
+
+  property no_window_write;
+    logic b;
+    (release_start && rel.tag.lut_ready,
+    b = rel.tag.bank
+    ) |-> !(cal_win_write && cal_win_bank == b || iso_win_write && iso_win_bank == b)
+        [* LastRead + 1];
+  endproperty
+
+  registers_held :
+  assert property (registers_stable);
+
+  no_window_write_in_use :
+  assert property (no_window_write);
+
+endmodule

@@ -1,0 +1,89 @@
+module dtau_seed_sva #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    localparam int unsigned Rows = Cfg.GridRows,
+    localparam int unsigned Cols = Cfg.GridCols
+) (
+    input logic                                                                   clk_i,
+    input logic                                                                   rst_n,
+    input logic                                                                   load,
+    input logic                 [             Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] grid,
+    input logic                 [             Rows-1:0][Cols-1:0]                 survivor,
+    input logic                 [dtau_pkg::ThrBits-1:0]                           threshold,
+    input dtau_pkg::dtau_link_t                                                   link_tx_o[2]
+);
+
+  import dtau_pkg::*;
+
+  // Load of the grid (R + 21) to the summary word (R + OutputOffset + 8)
+  localparam int unsigned LoadToSummary = OutputOffset + 8 - 21;
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // SEEDS OF THE LOADED GRID
+  function automatic logic is_max(int r, int c);
+    logic result;
+    result = grid[r][c] != '0;
+    for (int dr = -1; dr <= 1; dr++) begin
+      for (int dc = -1; dc <= 1; dc++) begin
+        if (dr < 0 || (dr == 0 && dc < 0)) begin
+          result &= grid[r][c] > grid[r+dr][c+dc];
+        end else if (dr > 0 || dc > 0) begin
+          result &= grid[r][c] >= grid[r+dr][c+dc];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  logic [7:0] seeds_loaded;
+
+  always_comb begin
+    seeds_loaded = '0;
+    for (int r = Cfg.HaloRows; r < Rows - Cfg.HaloRows; r++) begin
+      for (int c = Cfg.HaloCols; c < Cols - Cfg.HaloCols; c++) begin
+        if (is_max(r, c) && survivor[r][c] && ThrBits'(grid[r][c]) > threshold) begin
+          seeds_loaded = seeds_loaded + 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic [4:0] valid_count(logic [31:0] first, logic [31:0] second);
+    return 5'(first[CandValidBit]) + 5'(second[CandValidBit]);
+  endfunction
+
+  function automatic logic [7:0] summary_total(logic [31:0] summary);
+    return 8'(summary[18:14]) + 8'(summary[13:7]);
+  endfunction
+
+  // PROPERTIES
+  property seeds_in_summary;
+    logic [7:0] seeds;
+    (load,
+    seeds = seeds_loaded
+    ) |-> ##LoadToSummary link_tx_o[0].valid && 8'(link_tx_o[0].data[6:0]) == seeds;
+  endproperty
+
+  // Words 2 to 7 of both links carry the sent candidates, word 8 of link 0
+  // the seed count and both overflow counts.
+  property seeds_in_frame;
+    logic [7:0] sent;
+    (link_tx_o[0].sof,
+    sent = '0
+    ) ##2 (1,
+    sent += 8'(valid_count(link_tx_o[0].data, link_tx_o[1].data))
+    ) [* 6] ##1 1 |-> 8'(link_tx_o[0].data[6:0]) == sent + summary_total(
+        link_tx_o[0].data
+    );
+  endproperty
+
+  seeds_of_grid :
+  assert property (seeds_in_summary);
+
+  seeds_conserved :
+  assert property (seeds_in_frame);
+
+endmodule
