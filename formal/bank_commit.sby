@@ -1,0 +1,39 @@
+[tasks]
+crossings
+cal_lut
+iso_lut
+
+[options]
+crossings: mode bmc
+crossings: depth 60
+cal_lut: mode prove
+iso_lut: mode prove
+timeout 900
+
+[engines]
+crossings: abc bmc3
+cal_lut: abc pdr
+iso_lut: abc pdr
+
+[script]
+crossings: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_bank_props.sv --top dtau_formal_reset --top dtau_bank_props
+crossings: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_bank_bind.sv --top dtau_top
+crossings: prep -top dtau_top
+crossings: cutpoint -blackbox
+crossings: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr
+cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
+cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
+cal_lut: prep -top dtau_lut
+cal_lut: cutpoint -blackbox
+iso_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=512 -G Width=18 -G Ports=2 -G Default=0 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
+iso_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=512 -G Width=18 -G Ports=2 -G Default=0 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
+iso_lut: prep -top dtau_lut
+iso_lut: cutpoint -blackbox
+
+[files]
+rtl
+formal/dtau_formal_reset.sv
+formal/dtau_bank_props.sv
+formal/dtau_lut_bank_props.sv
+formal/dtau_bank_bind.sv
+formal/dtau_lut_bank_bind.sv

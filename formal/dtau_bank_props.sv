@@ -1,0 +1,191 @@
+module dtau_bank_props #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    localparam int unsigned Links = Cfg.NumLinks,
+    localparam int unsigned Keep = Cfg.RowKeep,
+    localparam int unsigned ThrBits = dtau_pkg::ThrBits,
+    localparam int unsigned MaxLinks = dtau_pkg::MaxLinks
+) (
+    input logic clk_i,
+    input logic rst_n,
+    input dtau_pkg::dtau_rel_t rel,
+    input logic [1:0][ThrBits-1:0] seed_thr,
+    input logic [1:0][ThrBits-1:0] ntt_thr,
+    input logic [1:0][MaxLinks-1:0] link_mask,
+    input logic [Links-1:0] lane_mask,  // mask bit each lane holds
+    input logic grid_write,  // tower words entering the grid
+    input logic [ThrBits-1:0] grid_threshold,  // nTT threshold in use
+    input logic seed_step,  // row pipeline streaming
+    input logic [ThrBits-1:0] seed_threshold,  // seed threshold in use
+    input logic [Keep-1:0] cal_valid,
+    input logic [Keep-1:0] cal_bank,
+    input logic [1:0] iso_valid,
+    input logic [1:0] iso_bank,
+    input logic cal_win_write,  // window write issued to a RAM
+    input logic cal_win_bank,
+    input logic iso_win_write,
+    input logic iso_win_bank
+);
+
+  import dtau_pkg::*;
+
+  localparam int unsigned CoreRows = core_rows(Cfg);
+  localparam int unsigned Pairs = Cfg.NumOut / 2;
+
+  // READ SLOTS, IN CYCLES AFTER THE RELEASE
+  localparam int unsigned MaskFirst = 1;
+  localparam int unsigned MaskLast = CyclesPerBx - 1;
+  localparam int unsigned NttFirst = 2;
+  localparam int unsigned NttLast = NttFirst + PayloadWords - 1;
+  localparam int unsigned SeedFirst = 22;
+  localparam int unsigned SeedLast = SeedFirst + CoreRows - 1;
+  localparam int unsigned CalFirst = RowOut + 1;
+  localparam int unsigned CalLast = CalFirst + CoreRows - 1;
+  localparam int unsigned IsoFirst = 43;
+  localparam int unsigned LastRead = IsoFirst + Pairs - 1;
+
+  // RELEASE HISTORY
+  // Entry d holds the release of d cycles ago, entry 0 the current cycle.
+  logic [LastRead:0] started;
+  logic [LastRead:0] bank;
+  logic [LastRead:0] ready;
+  logic [LastRead:1] started_q;
+  logic [LastRead:1] bank_q;
+  logic [LastRead:1] ready_q;
+
+  assign started = {started_q, rel.active && rel.start};
+  assign bank    = {bank_q, rel.tag.bank};
+  assign ready   = {ready_q, rel.tag.lut_ready};
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      bank_q    <= '0;
+      ready_q   <= '0;
+    end else begin
+      started_q <= started[LastRead-1:0];
+      bank_q    <= bank[LastRead-1:0];
+      ready_q   <= ready[LastRead-1:0];
+    end
+  end
+
+  function automatic logic released_in(int unsigned first, int unsigned last);
+    logic found;
+    found = 1'b0;
+    for (int unsigned d = first; d <= last; d++) found |= started[d];
+    return found;
+  endfunction
+
+  function automatic logic one_release_in(int unsigned first, int unsigned last);
+    int unsigned count;
+    count = 0;
+    for (int unsigned d = first; d <= last; d++) count += 32'(started[d]);
+    return count == 1;
+  endfunction
+
+  function automatic logic bank_in(int unsigned first, int unsigned last);
+    logic result;
+    result = 1'b0;
+    for (int unsigned d = first; d <= last; d++) result |= started[d] && bank[d];
+    return result;
+  endfunction
+
+  // BANKS IN USE
+  // A bank is in use from the release of one of its crossings to that
+  // crossing's last read. LUT contents only matter to crossings released
+  // after the init pass.
+  logic [1:0] reg_busy;
+  logic [1:0] lut_busy;
+
+  always_comb begin
+    reg_busy = '0;
+    lut_busy = '0;
+    for (int unsigned d = 0; d <= LastRead; d++) begin
+      if (started[d]) begin
+        if (d > 0) reg_busy[bank[d]] = 1'b1;
+        if (ready[d]) lut_busy[bank[d]] = 1'b1;
+      end
+    end
+  end
+
+  // REGISTER VALUES OF THE LAST CYCLE
+  logic [1:0][ ThrBits-1:0] seed_thr_q;
+  logic [1:0][ ThrBits-1:0] ntt_thr_q;
+  logic [1:0][MaxLinks-1:0] link_mask_q;
+
+  always_ff @(posedge clk_i) begin
+    seed_thr_q  <= seed_thr;
+    ntt_thr_q   <= ntt_thr;
+    link_mask_q <= link_mask;
+  end
+
+  // PROPERTIES
+  logic mask_bank;
+  logic ntt_bank;
+  logic seed_bank;
+  logic cal_slot_bank;
+  logic iso_slot_bank;
+
+  assign mask_bank     = bank_in(MaskFirst, MaskLast);
+  assign ntt_bank      = bank_in(NttFirst, NttLast);
+  assign seed_bank     = bank_in(SeedFirst, SeedLast);
+  assign cal_slot_bank = bank_in(CalFirst, CalLast);
+  assign iso_slot_bank = bank_in(IsoFirst, LastRead);
+
+  for (genvar link = 0; link < Links; link++) begin : g_lane
+    always_comb begin
+      if (rst_n && released_in(MaskFirst, MaskLast)) begin
+        mask_of_tag_bank : assert (lane_mask[link] == link_mask[mask_bank][link]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && grid_write) begin
+      ntt_slot_of_one_crossing : assert (one_release_in(NttFirst, NttLast));
+      ntt_threshold_of_tag_bank : assert (grid_threshold == ntt_thr[ntt_bank]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && seed_step) begin
+      seed_slot_of_one_crossing : assert (one_release_in(SeedFirst, SeedLast));
+      seed_threshold_of_tag_bank : assert (seed_threshold == seed_thr[seed_bank]);
+    end
+  end
+
+  for (genvar port = 0; port < Keep; port++) begin : g_cal
+    always_comb begin
+      if (rst_n && cal_valid[port]) begin
+        cal_slot_of_one_crossing : assert (one_release_in(CalFirst, CalLast));
+        cal_lookup_of_tag_bank : assert (cal_bank[port] == cal_slot_bank);
+      end
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_iso
+    always_comb begin
+      if (rst_n && iso_valid[port]) begin
+        iso_slot_of_one_crossing : assert (one_release_in(IsoFirst, LastRead));
+        iso_lookup_of_tag_bank : assert (iso_bank[port] == iso_slot_bank);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    always_comb begin
+      if (rst_n && reg_busy[b]) begin
+        seed_thr_held : assert (seed_thr[b] == seed_thr_q[b]);
+        ntt_thr_held : assert (ntt_thr[b] == ntt_thr_q[b]);
+        link_mask_held : assert (link_mask[b] == link_mask_q[b]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cal_no_window_write_in_use : assert (!(cal_win_write && lut_busy[cal_win_bank]));
+      iso_no_window_write_in_use : assert (!(iso_win_write && lut_busy[iso_win_bank]));
+    end
+  end
+
+endmodule
