@@ -3,18 +3,26 @@ module dtau_seed_sva #(
     localparam int unsigned Rows = Cfg.GridRows,
     localparam int unsigned Cols = Cfg.GridCols
 ) (
-    input logic                                                                   clk_i,
-    input logic                                                                   rst_n,
-    input logic                                                                   load,
-    input logic                 [             Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] grid,
-    input logic                 [             Rows-1:0][Cols-1:0]                 survivor,
-    input logic                 [dtau_pkg::ThrBits-1:0]                           threshold,
-    input dtau_pkg::dtau_link_t                                                   link_tx_o[2]
+    input logic                                                                      clk_i,
+    input logic                                                                      rst_n,
+    input logic                                                                      load,
+    input logic                    [             Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] grid,
+    input logic                    [             Rows-1:0][Cols-1:0]                 survivor,
+    input logic                    [dtau_pkg::ThrBits-1:0]                           threshold,
+    input logic                                                                      row_valid,
+    input logic                    [                  2:0]                           row_index,
+    input dtau_pkg::dtau_cluster_t [      Cfg.RowKeep-1:0]                           clus,
+    input dtau_pkg::dtau_xing_t                                                      xing,
+    input dtau_pkg::dtau_link_t                                                      link_tx_o[2]
 );
 
   import dtau_pkg::*;
 
-  // Load of the grid (R + 21) to the summary word (R + OutputOffset + 8)
+  localparam int unsigned CoreRows = core_rows(Cfg);
+
+  // Load of the grid (R + 21) to row 0 (R + RowOut) and to the summary word
+  // (R + OutputOffset + 8)
+  localparam int unsigned LoadToRow = RowOut - 21;
   localparam int unsigned LoadToSummary = OutputOffset + 8 - 21;
 
   default clocking @(posedge clk_i);
@@ -51,6 +59,37 @@ module dtau_seed_sva #(
     end
   end
 
+  // Seeds of each core row, counted up to and including that row
+  logic [CoreRows-1:0][7:0] row_seeds;
+
+  always_comb begin
+    for (int i = 0; i < CoreRows; i++) begin
+      row_seeds[i] = (i == 0) ? '0 : row_seeds[i-1];
+      for (int c = Cfg.HaloCols; c < Cols - Cfg.HaloCols; c++) begin
+        if (is_max(
+                Cfg.HaloRows + i, c
+            ) && survivor[Cfg.HaloRows+i][c] && ThrBits'(grid[Cfg.HaloRows+i][c]) > threshold) begin
+          row_seeds[i] = row_seeds[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Clusters kept so far in the crossing
+  logic [7:0] kept_q;
+  logic [7:0] kept;
+
+  always_comb begin
+    kept = (row_valid && row_index == '0) ? '0 : kept_q;
+    if (row_valid) begin
+      for (int slot = 0; slot < Cfg.RowKeep; slot++) kept = kept + 8'(clus[slot].valid);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_valid) kept_q <= kept;
+  end
+
   function automatic logic [4:0] valid_count(logic [31:0] first, logic [31:0] second);
     return 5'(first[CandValidBit]) + 5'(second[CandValidBit]);
   endfunction
@@ -79,6 +118,21 @@ module dtau_seed_sva #(
         link_tx_o[0].data
     );
   endproperty
+
+  property rows_in_order(int unsigned row);
+    logic [7:0] seeds;
+    (load,
+    seeds = row_seeds[row]
+    ) |-> ##(LoadToRow+row) row_valid && row_index == 3'(row) && 8'(xing.seeds) == seeds;
+  endproperty
+
+  for (genvar row = 0; row < CoreRows; row++) begin : g_row
+    row_seeds_of_grid :
+    assert property (rows_in_order(row));
+  end
+
+  row_seeds_kept_or_counted :
+  assert property (row_valid |-> 8'(xing.seeds) == kept + 8'(xing.presort_overflow));
 
   seeds_of_grid :
   assert property (seeds_in_summary);

@@ -22,8 +22,14 @@ bind dtau_top dtau_seed_sva #(
     .grid     (u_row_pipe.et_i),
     .survivor (u_row_pipe.veto_survivor),
     .threshold(u_row_pipe.thr_in_q),
+    .row_valid(row_valid),
+    .row_index(row_index),
+    .clus     (row_clus),
+    .xing     (row_xing),
     .link_tx_o(link_tx_o)
 );
+
+bind dtau_seed_finder dtau_presort_sva #(.Cfg(Cfg)) u_presort_sva (.*);
 
 bind dtau_top dtau_bank_sva #(
     .Cfg(Cfg)
