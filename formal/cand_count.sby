@@ -3,18 +3,21 @@
 [options]
 mode bmc
 depth 28
+timeout 1800
 
 [engines]
 abc bmc3
 
 [script]
 read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_cand_count_env.sv dtau_seed_count_props.sv --top dtau_formal_reset --top dtau_cand_count_env --top dtau_seed_count_props
-read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_lut_stub.sv dtau_cand_count.sv --top dtau_cand_count
+read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p dtau_cand_count.sv --top dtau_cand_count
 prep -top dtau_cand_count
+cutpoint -blackbox
+cutpoint w:u_cand_path.cal_lookup_data w:u_cand_path.cal_lookup_sec w:u_cand_path.cal_lookup_ded
+cutpoint w:u_cand_path.iso_lookup_data w:u_cand_path.iso_lookup_sec w:u_cand_path.iso_lookup_ded
 
 [files]
 rtl
-formal/dtau_lut_stub.sv
 formal/dtau_formal_reset.sv
 formal/dtau_cand_count_env.sv
 formal/dtau_seed_count_props.sv
