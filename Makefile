@@ -50,14 +50,17 @@ $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 
 # FORMAL
 
-PROOFS = secded seed_grid timing lane_recovery top_latency cand_count
+PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid
 PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
+FORMAL_JOBS ?= 4
 .PHONY: $(PROOF_TARGETS)
 
-formal: $(PROOF_TARGETS)
+formal:
+	$(MAKE) -j$(FORMAL_JOBS) $(PROOF_TARGETS)
 
+# The proof tool takes its task slots from the make job server.
 $(PROOF_TARGETS): formal-%:
-	sby -f formal/$*.sby --prefix $(BUILD_DIR)/formal/$*
+	+sby -f formal/$*.sby --prefix $(BUILD_DIR)/formal/$*
 
 # MUTANTS
 

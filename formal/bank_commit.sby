@@ -8,7 +8,7 @@ crossings: mode bmc
 crossings: depth 60
 cal_lut: mode prove
 iso_lut: mode prove
-timeout 900
+timeout 1800
 
 [engines]
 crossings: abc bmc3

@@ -3,6 +3,7 @@
 [options]
 mode bmc
 depth 310
+timeout 1800
 
 [engines]
 abc bmc3

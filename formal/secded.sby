@@ -5,6 +5,7 @@ width18
 
 [options]
 mode prove
+timeout 1800
 
 [engines]
 abc pdr

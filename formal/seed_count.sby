@@ -6,7 +6,7 @@ rows
 presort: mode prove
 rows: mode bmc
 rows: depth 46
-timeout 900
+timeout 1800
 
 [engines]
 presort: abc pdr

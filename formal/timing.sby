@@ -4,6 +4,7 @@ relock_apart
 
 [options]
 mode prove
+timeout 1800
 
 [engines]
 abc pdr

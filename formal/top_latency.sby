@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 150
+timeout 1800
 
 [engines]
 abc bmc3
