@@ -17,6 +17,8 @@ rtl/dtau_ram_1p.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
 rtl/dtau_lut.sv
+rtl/dtau_pileup_lut.sv
+rtl/dtau_pileup.sv
 rtl/dtau_calib.sv
 rtl/dtau_sorter.sv
 rtl/dtau_iso_decision.sv

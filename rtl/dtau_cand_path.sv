@@ -2,7 +2,8 @@
 module dtau_cand_path #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
-    parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t
+    parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t,
+    localparam int unsigned PuEventBits = $clog2(Cfg.GridCols / 2 + 3)
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -15,7 +16,13 @@ module dtau_cand_path #(
     output win_rsp_t                                     cal_win_rsp_o,
     input  win_req_t                                     iso_win_req_i,
     output win_rsp_t                                     iso_win_rsp_o,
-    output dtau_pkg::dtau_link_t                         link_tx_o    [2],
+    input  logic                                         pu_init_done_i,
+    input  logic                       [PuEventBits-1:0] pu_sec_count_i,
+    input  logic                       [PuEventBits-1:0] pu_ded_count_i,
+    input  logic                                         pu_cap_valid_i,
+    input  logic                                         pu_cap_bank_i,
+    input  logic                       [           10:0] pu_cap_addr_i,
+    output dtau_pkg::dtau_link_t                         link_tx_o     [2],
     output dtau_pkg::dtau_lut_status_t                   lut_status_o,
     output dtau_pkg::dtau_drop_t                         drop_o
 );
@@ -250,6 +257,8 @@ module dtau_cand_path #(
     start_events         = '0;
     start_events.cal_sec = sorted_cal_sec;
     start_events.cal_ded = sorted_cal_ded;
+    start_events.pu_sec  = sorted_xing.pu_sec;
+    start_events.pu_ded  = sorted_xing.pu_ded;
     late_events          = '0;
     late_events.iso_sec  = iso_sec;
     late_events.iso_ded  = iso_ded;
@@ -288,9 +297,9 @@ module dtau_cand_path #(
   logic [           10:0] cap_addr_q;
 
   assign sec_pending = (BacklogBits + 1)'(sec_backlog_q) + (BacklogBits + 1)'(cal_sec_count) +
-      (BacklogBits + 1)'(iso_sec_count);
+      (BacklogBits + 1)'(iso_sec_count) + (BacklogBits + 1)'(pu_sec_count_i);
   assign ded_pending = (BacklogBits + 1)'(ded_backlog_q) + (BacklogBits + 1)'(cal_ded_count) +
-      (BacklogBits + 1)'(iso_ded_count);
+      (BacklogBits + 1)'(iso_ded_count) + (BacklogBits + 1)'(pu_ded_count_i);
 
   function automatic logic [BacklogBits-1:0] drain(logic [BacklogBits:0] pending);
     logic [BacklogBits:0] left;
@@ -310,28 +319,33 @@ module dtau_cand_path #(
       ded_backlog_q <= drain(ded_pending);
       ev_sec_q      <= sec_pending != '0;
       ev_ded_q      <= ded_pending != '0;
-      cap_valid_q   <= cal_cap_valid || iso_cap_valid;
+      cap_valid_q   <= cal_cap_valid || iso_cap_valid || pu_cap_valid_i;
     end
   end
 
-  // Calibration wins when both LUTs capture in one cycle.
+  // Calibration, then isolation, wins when LUTs capture in one cycle.
   always_ff @(posedge clk_i) begin
     if (cal_cap_valid) begin
       cap_lut_q     <= 2'd0;
       cap_bank_q    <= cal_cap_bank;
       cap_replica_q <= 2'(cal_cap_replica);
       cap_addr_q    <= 11'(cal_cap_addr);
-    end else begin
+    end else if (iso_cap_valid) begin
       cap_lut_q     <= 2'd1;
       cap_bank_q    <= iso_cap_bank;
       cap_replica_q <= 2'(iso_cap_replica);
       cap_addr_q    <= 11'(iso_cap_addr);
+    end else begin
+      cap_lut_q     <= 2'd2;
+      cap_bank_q    <= pu_cap_bank_i;
+      cap_replica_q <= 2'd0;
+      cap_addr_q    <= pu_cap_addr_i;
     end
   end
 
   always_comb begin
     lut_status_o             = '0;
-    lut_status_o.init_done   = cal_init_done && iso_init_done;
+    lut_status_o.init_done   = cal_init_done && iso_init_done && pu_init_done_i;
     lut_status_o.ev_sec      = ev_sec_q;
     lut_status_o.ev_ded      = ev_ded_q;
     lut_status_o.cap_valid   = cap_valid_q;

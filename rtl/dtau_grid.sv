@@ -37,13 +37,11 @@ module dtau_grid #(
   localparam int unsigned GroupBits = $clog2(GroupCols * Rows + 1);
   localparam logic [NttBits-1:0] CompMax = NttBits'((1 << CompNttBits) - 1);
 
-  // Read register plus three stages kept for pile-up subtraction
-  localparam int unsigned ReadStages = 4;
-  // Summary pipeline from the validity strobe (R + 10) to the output (R + 16)
-  localparam int unsigned XingStages = 4;
-  // Rows 2k and 2k + 1 must stay on the output until R + 22 + k. A buffer is
-  // selected at R + GridPresent - ReadStages, so a write to row pair k may
-  // come no earlier than RowHold + k cycles after that.
+  // The grid shows a crossing at R + 13, and the three stages of dtau_pileup
+  // bring it to the row pipeline at R + GridPresent. Rows 2k and 2k + 1 must
+  // reach the row pipeline until R + 22 + k. A buffer is selected four stages
+  // ahead of GridPresent, so a write to row pair k may come no earlier than
+  // RowHold + k cycles after that.
   localparam int unsigned RowHoldEnd = 22;
   localparam int unsigned RowHold = RowHoldEnd - GridPresent;
   localparam int unsigned SinceBits = 5;
@@ -204,10 +202,10 @@ module dtau_grid #(
   end
 
   // CROSSING SUMMARY
-  dtau_xing_t                  xing;
-  logic       [XingStages-1:0] xing_valid_q;
-  dtau_xing_t [XingStages-1:0] xing_q;
-  logic       [   NttBits-1:0] ntt_shifted;
+  dtau_xing_t               xing;
+  logic                     xing_valid_q;
+  dtau_xing_t               xing_q;
+  logic       [NttBits-1:0] ntt_shifted;
 
   assign ntt_shifted = ntt_q >> Cfg.NttShift;
 
@@ -221,28 +219,22 @@ module dtau_grid #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xing_valid_q <= '0;
+      xing_valid_q <= 1'b0;
       xing_q       <= '0;
     end else begin
-      xing_valid_q[0] <= ntt_valid_q;
+      xing_valid_q <= ntt_valid_q;
       if (ntt_valid_q) begin
-        xing_q[0] <= xing;
-      end
-      for (int s = 1; s < XingStages; s++) begin
-        xing_valid_q[s] <= xing_valid_q[s-1];
-        if (xing_valid_q[s-1]) begin
-          xing_q[s] <= xing_q[s-1];
-        end
+        xing_q <= xing;
       end
     end
   end
 
-  assign xing_valid_o = xing_valid_q[XingStages-1];
-  assign xing_o       = xing_q[XingStages-1];
+  assign xing_valid_o = xing_valid_q;
+  assign xing_o       = xing_q;
 
-  // READ PIPELINE
-  logic [ReadStages-1:0][Rows-1:0][Cols-1:0][EtBits-1:0] et_pipe_q;
-  logic [ReadStages-1:0][Rows-1:0][Cols-1:0]             valid_pipe_q;
+  // READ REGISTER
+  logic [Rows-1:0][Cols-1:0][EtBits-1:0] et_read_q;
+  logic [Rows-1:0][Cols-1:0]             valid_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,24 +246,18 @@ module dtau_grid #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_pipe_q <= '0;
+      valid_read_q <= '0;
     end else begin
-      valid_pipe_q[0] <= valid_gated;
-      for (int s = 1; s < ReadStages; s++) begin
-        valid_pipe_q[s] <= valid_pipe_q[s-1];
-      end
+      valid_read_q <= valid_gated;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    et_pipe_q[0] <= et_gated;
-    for (int s = 1; s < ReadStages; s++) begin
-      et_pipe_q[s] <= et_pipe_q[s-1];
-    end
+    et_read_q <= et_gated;
   end
 
-  assign et_o    = et_pipe_q[ReadStages-1];
-  assign valid_o = valid_pipe_q[ReadStages-1];
+  assign et_o    = et_read_q;
+  assign valid_o = valid_read_q;
 
   // ASSERTIONS
   logic [1:0][SinceBits-1:0] since_select_q;  // cycles since each buffer was selected

@@ -74,6 +74,7 @@ module dtau_iso_decision #(
   dtau_cand_t [         1:0]               look_pair_q;
   logic       [         1:0][AddrBits-1:0] look_addr_q;
   logic                                    look_ready_q;
+  logic                                    look_pu_ded_q;
   logic                                    look_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,11 +86,12 @@ module dtau_iso_decision #(
   end
 
   always_ff @(posedge clk_i) begin
-    look_index_q <= pick_index;
-    look_pair_q  <= pick;
-    look_addr_q  <= pick_addr;
-    look_ready_q <= xing_i.tag.lut_ready;
-    look_bank_q  <= xing_i.tag.bank;
+    look_index_q  <= pick_index;
+    look_pair_q   <= pick;
+    look_addr_q   <= pick_addr;
+    look_ready_q  <= xing_i.tag.lut_ready;
+    look_pu_ded_q <= xing_i.pu_ded;
+    look_bank_q   <= xing_i.tag.bank;
   end
 
   assign lookup_valid_o = {2{look_valid_q}};
@@ -103,6 +105,7 @@ module dtau_iso_decision #(
   logic       [1:0][PairBits-1:0] wait_index_q;
   dtau_cand_t [1:0][         1:0] wait_pair_q;
   logic       [1:0]               wait_ready_q;
+  logic       [1:0]               wait_pu_ded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,15 +116,17 @@ module dtau_iso_decision #(
   end
 
   always_ff @(posedge clk_i) begin
-    wait_index_q <= {wait_index_q[0], look_index_q};
-    wait_pair_q  <= {wait_pair_q[0], look_pair_q};
-    wait_ready_q <= {wait_ready_q[0], look_ready_q};
+    wait_index_q  <= {wait_index_q[0], look_index_q};
+    wait_pair_q   <= {wait_pair_q[0], look_pair_q};
+    wait_ready_q  <= {wait_ready_q[0], look_ready_q};
+    wait_pu_ded_q <= {wait_pu_ded_q[0], look_pu_ded_q};
   end
 
   // COMPARE AND BUILD WORDS
   // An uncorrectable word or a crossing released before init clears both
   // bits whatever the sum, because the default thresholds of 0 would pass
-  // an isolation sum of 0.
+  // an isolation sum of 0. An uncorrectable pile-up entry only marks the
+  // candidates of its crossing.
   logic [1:0][31:0] word;
   logic [1:0]       pair_sec;
   logic [1:0]       pair_ded;
@@ -149,7 +154,7 @@ module dtau_iso_decision #(
         word[link][CandPhiLsb+:PhiIdxBits] = cand.phi;
         word[link][CandTightBit]           = !force_clear && (cand.iso <= IsoBits'(tight_thr));
         word[link][CandLooseBit]           = !force_clear && (cand.iso <= IsoBits'(loose_thr));
-        word[link][CandQLutBit]            = cand.q_lut || force_clear;
+        word[link][CandQLutBit]            = cand.q_lut || force_clear || wait_pu_ded_q[1];
         word[link][CandQMergedBit]         = cand.q_merged;
         word[link][CandQWindowBit]         = cand.q_window;
         word[link][CandQCoreBit]           = cand.q_core;

@@ -89,8 +89,10 @@ module dtau_top
   end
 
   // ---------------------------------------------------------------------------
-  // GRID AND ROW PIPELINE
+  // GRID, PILE-UP AND ROW PIPELINE
   // ---------------------------------------------------------------------------
+
+  localparam int unsigned PuEventBits = $clog2(Cfg.GridCols / 2 + 3);
 
   logic          [             1:0][     ThrBits-1:0]                 seed_thr;
   logic          [             1:0][     ThrBits-1:0]                 ntt_thr;
@@ -98,6 +100,18 @@ module dtau_top
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 grid_valid;
   logic                                                               grid_xing_valid;
   dtau_xing_t                                                         grid_xing;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] pu_et;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 pu_valid;
+  logic                                                               pu_xing_valid;
+  dtau_xing_t                                                         pu_xing;
+  dtau_win_req_t                                                      pu_win_req;
+  dtau_win_rsp_t                                                      pu_win_rsp;
+  logic                                                               pu_init_done;
+  logic          [ PuEventBits-1:0]                                   pu_sec_count;
+  logic          [ PuEventBits-1:0]                                   pu_ded_count;
+  logic                                                               pu_cap_valid;
+  logic                                                               pu_cap_bank;
+  logic          [            10:0]                                   pu_cap_addr;
   logic                                                               row_valid;
   logic          [             2:0]                                   row_index;
   dtau_cluster_t [ Cfg.RowKeep-1:0]                                   row_clus;
@@ -122,15 +136,39 @@ module dtau_top
       .xing_o            (grid_xing)
   );
 
+  dtau_pileup #(
+      .Cfg(Cfg)
+  ) u_pileup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .active_bank_i(timing_status.active_bank),
+      .et_i         (grid_et),
+      .valid_i      (grid_valid),
+      .xing_valid_i (grid_xing_valid),
+      .xing_i       (grid_xing),
+      .et_o         (pu_et),
+      .valid_o      (pu_valid),
+      .xing_valid_o (pu_xing_valid),
+      .xing_o       (pu_xing),
+      .win_req_i    (pu_win_req),
+      .win_rsp_o    (pu_win_rsp),
+      .init_done_o  (pu_init_done),
+      .sec_count_o  (pu_sec_count),
+      .ded_count_o  (pu_ded_count),
+      .cap_valid_o  (pu_cap_valid),
+      .cap_bank_o   (pu_cap_bank),
+      .cap_addr_o   (pu_cap_addr)
+  );
+
   dtau_row_pipe #(
       .Cfg(Cfg)
   ) u_row_pipe (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .et_i        (grid_et),
-      .valid_i     (grid_valid),
-      .xing_valid_i(grid_xing_valid),
-      .xing_i      (grid_xing),
+      .et_i        (pu_et),
+      .valid_i     (pu_valid),
+      .xing_valid_i(pu_xing_valid),
+      .xing_i      (pu_xing),
       .seed_thr_i  (seed_thr),
       .row_valid_o (row_valid),
       .row_index_o (row_index),
@@ -147,9 +185,7 @@ module dtau_top
   dtau_win_req_t iso_win_req;
   dtau_win_rsp_t iso_win_rsp;
   // verilator lint_off UNUSEDSIGNAL
-  // The tie-offs below look only at valid.
-  dtau_win_req_t pu_win_req;
-  dtau_win_rsp_t pu_win_rsp;
+  // The tie-off below looks only at valid.
   dtau_win_req_t spy_win_req;
   dtau_win_rsp_t spy_win_rsp;
   // verilator lint_on UNUSEDSIGNAL
@@ -158,24 +194,29 @@ module dtau_top
   dtau_cand_path #(
       .Cfg(Cfg)
   ) u_cand_path (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .active_bank_i(timing_status.active_bank),
-      .row_valid_i  (row_valid),
-      .row_index_i  (row_index),
-      .clus_i       (row_clus),
-      .xing_i       (row_xing),
-      .cal_win_req_i(cal_win_req),
-      .cal_win_rsp_o(cal_win_rsp),
-      .iso_win_req_i(iso_win_req),
-      .iso_win_rsp_o(iso_win_rsp),
-      .link_tx_o    (link_tx_o),
-      .lut_status_o (lut_status),
-      .drop_o       (drop)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .active_bank_i (timing_status.active_bank),
+      .row_valid_i   (row_valid),
+      .row_index_i   (row_index),
+      .clus_i        (row_clus),
+      .xing_i        (row_xing),
+      .cal_win_req_i (cal_win_req),
+      .cal_win_rsp_o (cal_win_rsp),
+      .iso_win_req_i (iso_win_req),
+      .iso_win_rsp_o (iso_win_rsp),
+      .pu_init_done_i(pu_init_done),
+      .pu_sec_count_i(pu_sec_count),
+      .pu_ded_count_i(pu_ded_count),
+      .pu_cap_valid_i(pu_cap_valid),
+      .pu_cap_bank_i (pu_cap_bank),
+      .pu_cap_addr_i (pu_cap_addr),
+      .link_tx_o     (link_tx_o),
+      .lut_status_o  (lut_status),
+      .drop_o        (drop)
   );
 
-  // Pile-up and spy windows answer with an error until those units are built
-  assign pu_win_rsp  = '{done: pu_win_req.valid, error: 1'b1, rdata: '0};
+  // The spy window answers with an error until that unit is built
   assign spy_win_rsp = '{done: spy_win_req.valid, error: 1'b1, rdata: '0};
 
   // ---------------------------------------------------------------------------

@@ -16,6 +16,8 @@ module tb_cand_path;
   localparam int unsigned CalCodeBits = 15;
   localparam int unsigned IsoCodeBits = 24;
   localparam int unsigned ScrubDistance = 64;  // words ahead of the scrubber
+  localparam int unsigned PuEventMax = Cfg.GridCols / 2 + 2;  // pile-up events in one cycle
+  localparam int unsigned PuEventBits = $clog2(PuEventMax + 1);
 
   // Compressed ET thresholds
   localparam int CompTable[15] = '{8, 16, 24, 30, 36, 44, 52, 64, 80, 100, 130, 180, 260, 360, 520};
@@ -59,27 +61,39 @@ module tb_cand_path;
   dtau_win_rsp_t               cal_rsp;
   dtau_win_req_t               iso_req;
   dtau_win_rsp_t               iso_rsp;
-  dtau_link_t                  link_tx     [2];
+  dtau_link_t                  link_tx      [2];
   dtau_lut_status_t            lut_status;
   dtau_drop_t                  drop;
+  logic                        pu_init_done;
+  logic             [     4:0] pu_sec_count;
+  logic             [     4:0] pu_ded_count;
+  logic                        pu_cap_valid;
+  logic                        pu_cap_bank;
+  logic             [    10:0] pu_cap_addr;
 
   dtau_cand_path #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .active_bank_i(active_bank),
-      .row_valid_i  (row_valid),
-      .row_index_i  (row_index),
-      .clus_i       (clus),
-      .xing_i       (xing),
-      .cal_win_req_i(cal_req),
-      .cal_win_rsp_o(cal_rsp),
-      .iso_win_req_i(iso_req),
-      .iso_win_rsp_o(iso_rsp),
-      .link_tx_o    (link_tx),
-      .lut_status_o (lut_status),
-      .drop_o       (drop)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .active_bank_i (active_bank),
+      .row_valid_i   (row_valid),
+      .row_index_i   (row_index),
+      .clus_i        (clus),
+      .xing_i        (xing),
+      .cal_win_req_i (cal_req),
+      .cal_win_rsp_o (cal_rsp),
+      .iso_win_req_i (iso_req),
+      .iso_win_rsp_o (iso_rsp),
+      .pu_init_done_i(pu_init_done),
+      .pu_sec_count_i(pu_sec_count[PuEventBits-1:0]),
+      .pu_ded_count_i(pu_ded_count[PuEventBits-1:0]),
+      .pu_cap_valid_i(pu_cap_valid),
+      .pu_cap_bank_i (pu_cap_bank),
+      .pu_cap_addr_i (pu_cap_addr),
+      .link_tx_o     (link_tx),
+      .lut_status_o  (lut_status),
+      .drop_o        (drop)
   );
 
   // CLOCK AND BOOKKEEPING
@@ -153,7 +167,8 @@ module tb_cand_path;
     return ~crc;
   endfunction
 
-  function automatic logic [31:0] cand_word(ref_cand_t cand, int ntt_comp, bit lut_ready, bit bank);
+  function automatic logic [31:0] cand_word(ref_cand_t cand, int ntt_comp, bit lut_ready, bit bank,
+                                            bit pu_ded);
     logic [31:0] word;
     int          data;
     int          tight;
@@ -169,7 +184,7 @@ module tb_cand_path;
     word[13:11] = 3'(cand.phi);
     word[10] = lut_ready && cand.iso_upset != 2 && (cand.iso <= tight);
     word[9] = lut_ready && cand.iso_upset != 2 && (cand.iso <= loose);
-    word[8] = !lut_ready || cand.q_lut || cand.iso_upset == 2;
+    word[8] = !lut_ready || cand.q_lut || cand.iso_upset == 2 || pu_ded;
     word[7] = cand.shape[1];
     word[6] = cand.q_window;
     word[5] = cand.q_core;
@@ -183,8 +198,8 @@ module tb_cand_path;
     int               sort_over;
     int               invalid;
     logic      [35:0] link_valid;
-    logic      [31:0] words      [2]                                                [10];
-    bit               flags      [4];  // SEC and DED of calibration, then isolation
+    logic      [31:0] words      [2]                                                       [10];
+    bit               flags      [6];  // SEC and DED of calibration, isolation and pile-up
 
     foreach (clusters[row, slot]) begin
       ref_cand_t cand;
@@ -211,6 +226,8 @@ module tb_cand_path;
       if (list[rank].iso_upset == 1) flags[2] = 1'b1;
       if (list[rank].iso_upset == 2) flags[3] = 1'b1;
     end
+    flags[4] = info.pu_sec;
+    flags[5] = info.pu_ded;
     link_valid = info.link_valid & ((36'd1 << Cfg.NumLinks) - 1);
     invalid = Cfg.NumLinks - $countones(link_valid);
 
@@ -228,8 +245,8 @@ module tb_cand_path;
       for (int pair = 0; pair < 6; pair++) begin
         int rank;
         rank = link * Pairs + pair;
-        words[link][2+pair] = (pair < Pairs && rank < kept) ?
-            cand_word(list[rank], info.ntt_comp, info.tag.lut_ready, info.tag.bank) : '0;
+        words[link][2+pair] = (pair < Pairs && rank < kept) ? cand_word(
+            list[rank], info.ntt_comp, info.tag.lut_ready, info.tag.bank, info.pu_ded) : '0;
       end
     end
     words[0][8] = '0;
@@ -318,6 +335,8 @@ module tb_cand_path;
     info.seeds = SeedCountBits'(kept) + info.presort_overflow;
     info.unmerged = SeedCountBits'($urandom_range(5));
     info.link_valid = ($urandom_range(1) == 1) ? '1 : {4'($urandom), 32'($urandom)};
+    info.pu_sec = ($urandom_range(7) == 0);
+    info.pu_ded = ($urandom_range(7) == 0);
     return info;
   endfunction
 
@@ -511,6 +530,7 @@ module tb_cand_path;
 
   // Capture keys of the uncorrectable words in place, and lookup counts
   bit ded_places   [int];
+  int pu_captures = 0;
   int sec_lookups;
   int ded_lookups;
   int ev_sec_count;
@@ -634,6 +654,7 @@ module tb_cand_path;
     if (rst_n) begin
       ev_sec_count += int'(lut_status.ev_sec);
       ev_ded_count += int'(lut_status.ev_ded);
+      if (lut_status.cap_valid && lut_status.cap_lut == 2'd2) pu_captures++;
       if (lut_status.cap_valid && !ded_places.exists(
               place_key(
                   lut_status.cap_lut,
@@ -725,6 +746,12 @@ module tb_cand_path;
     xing = '0;
     cal_req = '0;
     iso_req = '0;
+    pu_init_done = 1'b0;
+    pu_sec_count = '0;
+    pu_ded_count = '0;
+    pu_cap_valid = 1'b0;
+    pu_cap_bank = 1'b0;
+    pu_cap_addr = '0;
     foreach (cal_ref[bank, addr]) cal_ref[bank][addr] = CalDefault;
     foreach (iso_ref[bank, addr]) iso_ref[bank][addr] = 0;
     repeat (10) @(negedge clk);
@@ -736,10 +763,12 @@ module tb_cand_path;
       random_crossings(20, 1'b0);
       win_check(1'b0, 5);
     join
-    if (!lut_status.init_done) begin
-      repeat (IsoWords + 10) @(negedge clk);
-      if (!lut_status.init_done) fail("init pass did not finish");
-    end
+    // The pile-up LUT finishes last here, so init done waits for it.
+    repeat (IsoWords + 10) @(negedge clk);
+    if (lut_status.init_done) fail("init done before the pile-up LUT");
+    pu_init_done = 1'b1;
+    @(negedge clk);
+    if (!lut_status.init_done) fail("init pass did not finish");
     win_check(1'b1, IsoWords - 1);
 
     // defaults seen through the lookups
@@ -799,6 +828,39 @@ module tb_cand_path;
              sec_lookups + ded_lookups, ev_sec_count, ev_ded_count);
     random_crossings(50, 1'b1);
     random_crossings(10, 1'b0);
+
+    // Pile-up events join the counts, and a pile-up capture that meets none
+    // of the other LUTs is taken as LUT 2
+    repeat (RowToWord0 + 20) @(negedge clk);
+    begin
+      int sec_before;
+      int ded_before;
+      sec_before = ev_sec_count;
+      ded_before = ev_ded_count;
+      ded_places[place_key(2, 1, 0, 32*5+3)] = 1'b1;
+      pu_sec_count = 5'(PuEventMax);
+      pu_ded_count = 5'd2;
+      pu_cap_valid = 1'b1;
+      pu_cap_bank = 1'b1;
+      pu_cap_addr = 11'(32 * 5 + 3);
+      @(negedge clk);
+      pu_sec_count = 5'd1;
+      pu_ded_count = '0;
+      pu_cap_valid = 1'b0;
+      @(negedge clk);
+      pu_sec_count = '0;
+      repeat (PuEventMax + 10) @(negedge clk);
+      if (ev_sec_count - sec_before != PuEventMax + 1 || ev_ded_count - ded_before != 2) begin
+        fail($sformatf(
+             "pile-up events gave %0d corrected and %0d uncorrectable, expected %0d and 2",
+             ev_sec_count - sec_before,
+             ev_ded_count - ded_before,
+             PuEventMax + 1
+             ));
+      end
+      if (pu_captures != 1) fail($sformatf("%0d pile-up captures, expected 1", pu_captures));
+      ded_places.delete();
+    end
 
     repeat (40) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d expected words never seen", expected.size()));

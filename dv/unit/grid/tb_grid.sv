@@ -11,6 +11,7 @@ module tb_grid;
   localparam int NumXings = 40;
   localparam int FirstRelease = 20;
   localparam int ShowCycles = 10;
+  localparam int GridShown = GridPresent - 3;  // three pile-up stages follow the grid
   localparam logic [8:0] ThrBank0 = (EtBits > 4) ? 9'd20 : 9'd5;
   localparam logic [8:0] ThrBank1 = (EtBits > 4) ? 9'd100 : 9'd9;
 
@@ -187,7 +188,7 @@ module tb_grid;
   task automatic check(input int c);
     int r, n, ntt, comp;
     dtau_xing_t want;
-    r = c - FirstRelease - GridPresent;
+    r = c - FirstRelease - GridShown;
     n = (r >= 0) ? r / ShowCycles : -1;
     if (n >= 0 && n < NumXings) begin
       for (int row = 0; row < Rows; row++) begin
@@ -242,7 +243,7 @@ module tb_grid;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
-    last  = release_cycle(NumXings) + GridPresent + ShowCycles;
+    last  = release_cycle(NumXings) + GridShown + ShowCycles;
     for (int c = 1; c <= last; c++) begin
       drive(c);
       check(c);
