@@ -1,0 +1,1 @@
+dv/unit/pileup/tb_pileup.sv
