@@ -7,9 +7,9 @@ stalls. Only the AXI4-Lite slave has backpressure.
 
 .. code-block:: text
 
-   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_grid -> dtau_row_pipe
-                    (rx, CRC, elastic      (double     (maxima, clusters,
-                     buffer, link FSM)      buffer)     isolation, pre-sort)
+   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_grid -> dtau_pileup -> dtau_row_pipe
+                    (rx, CRC, elastic      (double     (LUT and      (maxima, clusters,
+                     buffer, link FSM)      buffer)     subtraction)  isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
                         -> dtau_out_framer -> link_tx_o[2]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
@@ -41,8 +41,16 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 11 to R + 13
      - nTT column groups, total and compressed value
    * - R + 12
-     - the read side selects the buffer, then four register stages (one
-       read stage and the three-stage slot kept for pile-up subtraction)
+     - the read side selects the buffer, gated towers into the read
+       register
+   * - R + 13
+     - the grid shows every row of the crossing with its summary, and
+       ``dtau_pileup`` reads the 18 entries of the crossing's nTT bin from
+       the bank of its tag
+   * - R + 14
+     - the 18 entries are decoded and corrected, pile-up SEC and DED flags
+   * - R + 15
+     - every tower less the entry of its |ieta| bin, floored at 0
    * - R + 16 (GridPresent)
      - the grid shows every row of the crossing, gated, with nTT and the
        valid mask, until R + 25
@@ -97,22 +105,36 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   Inputs ``rel_i``, the lanes' words and validity, and ``ntt_thr_i[2]``.
   Outputs ``et_o[GridRows][GridCols]`` and ``valid_o[GridRows][GridCols]``,
   gated, and ``xing_valid_o`` with ``xing_o`` (``dtau_xing_t``: tag, nTT,
-  compressed nTT and link-valid mask) at R + 16.
+  compressed nTT and link-valid mask) at R + 13.
+
+``dtau_pileup``
+  Three register stages between the grid and the row pipeline in every
+  build, so all builds keep the same latency. Inputs the grid outputs, the
+  active bank and the pile-up window request. Outputs the subtracted grid
+  and ``xing_o`` with ``pu_sec`` and ``pu_ded`` at GridPresent, the window
+  response, and the LUT init-done flag, event counts and capture, which
+  ``dtau_cand_path`` merges into the LUT status. In builds with pile-up it
+  contains ``dtau_pileup_lut``. In the min build the stages are plain
+  registers and the window answers with an error.
 
 ``dtau_row_pipe``
   Contains ``dtau_veto`` (maxima, resolution passes and owners over the
   whole grid), ``dtau_seed_finder``, ``dtau_clusterer`` and
-  ``dtau_isolation``. Inputs the grid outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
+  ``dtau_isolation``. Inputs the pile-up stage outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
   ``row_index_o``, ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted) and
   ``xing_o``, which is valid in every row cycle and has its seed, pre-sort
   overflow and unmerged counts final in the last row cycle.
 
 ``dtau_cand_path``
   Calibration, sort, isolation decision, output framer and their LUTs.
-  Inputs the row pipeline outputs and the calibration and isolation window
-  requests (``dtau_win_req_t``). Outputs ``link_tx_o[2]``, the window
-  responses, ``lut_status_o`` (``dtau_lut_status_t``) and ``drop_o``
-  (``dtau_drop_t``).
+  Inputs the row pipeline outputs, the calibration and isolation window
+  requests (``dtau_win_req_t``) and the pile-up LUT status. Outputs
+  ``link_tx_o[2]``, the window responses, ``lut_status_o``
+  (``dtau_lut_status_t``) and ``drop_o`` (``dtau_drop_t``). The LUT status
+  sums the events of all three LUTs, and its capture takes calibration
+  first, then isolation, then pile-up. The isolation decision sets the LUT
+  quality bit of every candidate of a crossing with ``pu_ded``, and the
+  framer copies ``pu_sec`` and ``pu_ded`` into the summary word.
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
@@ -131,6 +153,44 @@ ahead which bank they will read, so a scrub pair never meets a lookup. A
 testbench reaches a stored word at
 ``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``)
 below the candidate path, for bank B, replica R and address A.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LUT
+     - Words per bank
+     - Code bits
+     - Replicas
+     - Storage
+   * - calibration
+     - 1,024 (256 reduced)
+     - 15
+     - 4
+     - ``dtau_ram_1p``
+   * - isolation
+     - 2,048 (512 reduced)
+     - 24
+     - 2
+     - ``dtau_ram_1p``
+   * - pile-up
+     - 8 x 18 (8 x 4 reduced)
+     - 13
+     - 1
+     - flops in ``dtau_pileup_lut``
+
+The pile-up LUT is read a whole nTT bin at a time, 234 code bits per bank
+in the full build, so it is held in flops and not in a RAM. A lookup, a
+scrub read and a window read each have their own multiplexer, so they never
+wait for one another. The init pass writes one bin of both banks per cycle
+and ends 8 cycles after reset. The scrubber runs a pair in each bank every
+other cycle, a registered read of one entry and then the write-back of the
+corrected word, so a pass over one bank takes 2 x 8 x 18 = 288 cycles (64
+in the reduced build). A window access waits while a pair is open in its
+bank and a pair never starts beside a window access, so the wait is at most
+one cycle after init. A testbench reaches the codeword of bank B, nTT bin b
+and |ieta| bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the
+top. The array is written only by the init pass, scrub write-backs and
+window writes, so bits can be flipped into it between clock edges.
 
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and maps arrays over 4,096 bits to the PDK's RAM macros.

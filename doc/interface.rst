@@ -358,7 +358,9 @@ entry gives P = 0 for the towers of its |ieta| bin only, and the other
 entries are used as stored. An uncorrectable entry also sets the LUT quality
 bit of every candidate of that crossing. We do not track which towers a
 window used, so the flag is conservative. A crossing released before the
-LUT init pass has finished uses P = 0 everywhere.
+LUT init pass has finished uses P = 0 everywhere and reads no entry, so it
+counts no pile-up event and leaves the pile-up SEC and DED bits of its
+summary word at 0.
 
 Local maxima
 ~~~~~~~~~~~~
@@ -616,8 +618,11 @@ by SECDED (Hamming code plus overall parity).
   read and its write-back are one atomic pair, and window accesses to that
   replica wait until it completes, so a write-back never undoes a register
   write. One pass covers every address, so a single-bit upset is corrected
-  and rewritten within one pass (1,024 or 2,048 crossings). An uncorrectable
-  word is reported and never written back.
+  and rewritten within one pass (1,024 or 2,048 crossings). The pile-up LUT
+  scrubs one entry of each bank every other cycle, so its pass takes 288
+  cycles (64 in the reduced build) plus one cycle for each pile-up window
+  access to that bank. An uncorrectable word is reported and never written
+  back.
 - Commit. Software writes the shadow bank through the windows, then writes
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
   NTT_THR and LINK_MASK) swaps banks at the release of the first BX 0 whose
