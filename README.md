@@ -47,6 +47,12 @@ the block, and the specification decides any disagreement.
   bad frame, a lane not UP or a masked link read as ET 0 everywhere and set
   the quality bits of the candidates they touch.
 - Double-buffered grid with the nTT pile-up count.
+- Pile-up subtraction in the full and reduced builds. Every tower, halo
+  included, loses the LUT entry of its |ieta| bin in the crossing's
+  compressed-nTT bin, floored at 0. The 8 x 18 entries of each bank are
+  separate SECDED words in flops, scrubbed, committed with the other LUTs,
+  and an uncorrectable entry subtracts 0 and marks every candidate of its
+  crossing.
 - Row pipeline: asymmetric 3 x 3 local maxima, veto and merge of secondary
   maxima resolved in six parallel passes, 2 x 1 clusters, running 9-row
   isolation sums with sticky 13-bit saturation, and a row pre-sort.
@@ -110,8 +116,8 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 33 passed, 0 failed, 2 known failures | | `make test` |
-| Top-level and unit tests, min build | 35 passed, 0 failed | | `make test BUILD=min` |
+| Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
+| Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
 | Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
@@ -123,14 +129,20 @@ Full build, seed 1, on an 8-core machine.
 - Spy/playback is not built. In the full build SPY_CTRL and the spy window
   answer SLVERR, so the case `register_map` fails there (known failure). It
   passes in the min build.
-- Pile-up subtraction is not built. The grid keeps its three-cycle slot as
-  plain registers, and in the full build the pile-up windows answer SLVERR,
-  so the case `lut_windows` fails there (known failure). The pile-up SEC and
-  DED bits of the summary word are always 0.
-- Eight of the 30 mutants survive (listed in `dv/mutants/open.txt`). Each
-  changes the reset value of a register that, by our reading of the RTL, is
-  written before it is read. No equivalence proof or killing test exists yet,
-  and the requirement allows at most two waivers.
+- Nine of the 33 mutants survive (listed in `dv/mutants/open.txt`). Eight
+  change the reset value of a register that, by our reading of the RTL, is
+  written before it is read. The ninth (M33) changes a tie-off of the min
+  build that is only read together with a constant 0. No equivalence proof
+  or killing test exists yet, and the requirement allows at most two
+  waivers. An equivalence run on M33 was stopped after ten minutes in its
+  partition step.
+- No top-level case injects pile-up LUT upsets yet. Entry errors, their
+  counts, capture and quality bits are covered by the `pileup` and
+  `cand_path` unit tests only.
+- The `cand_path` unit test fails in the reduced build with seed 1 and with
+  seed 6 (isolation bits of one candidate during the upset phase). Seed 6
+  fails in the same way without the pile-up changes, and the reduced build
+  of that test is not part of `make test`.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
