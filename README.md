@@ -118,11 +118,11 @@ Full build, seed 1, on an 8-core machine.
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
 | Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
-| Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
+| Mutants | 24 of 33 killed, 9 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +61 ps with ideal clocks and +7 ps by the layout estimate, 395,279 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +3 ps with ideal clocks and +2 ps by the layout estimate, 425,716 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
 
 ## Known issues
 
