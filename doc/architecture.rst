@@ -145,8 +145,9 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 RAMs and wrappers
 -----------------
 
-Each LUT bank has one replica per read port (calibration 4, isolation 2),
-each a ``dtau_ram_1p`` that holds SECDED codewords. The port of a replica
+Each calibration and isolation LUT bank has one replica per read port
+(calibration 4, isolation 2), each a ``dtau_ram_1p`` that holds SECDED
+codewords. The port of a replica
 serves, in priority order, the init pass, lookups, a scrub write-back, window
 accesses and scrub reads. Calibration and isolation tell the LUT one cycle
 ahead which bank they will read, so a scrub pair never meets a lookup. A
@@ -178,19 +179,21 @@ below the candidate path, for bank B, replica R and address A.
      - 1
      - flops in ``dtau_pileup_lut``
 
-The pile-up LUT is read a whole nTT bin at a time, 234 code bits per bank
-in the full build, so it is held in flops and not in a RAM. A lookup, a
-scrub read and a window read each have their own multiplexer, so they never
-wait for one another. The init pass writes one bin of both banks per cycle
-and ends 8 cycles after reset. The scrubber runs a pair in each bank every
-other cycle, a registered read of one entry and then the write-back of the
-corrected word, so a pass over one bank takes 2 x 8 x 18 = 288 cycles (64
-in the reduced build). A window access waits while a pair is open in its
-bank and a pair never starts beside a window access, so the wait is at most
-one cycle after init. A testbench reaches the codeword of bank B, nTT bin b
-and |ieta| bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the
-top. The array is written only by the init pass, scrub write-backs and
-window writes, so bits can be flipped into it between clock edges.
+The pile-up LUT is read a whole nTT bin (234 code bits in the full build)
+at a time, so its 8 x 234 bits per bank are held in flops and not in a RAM.
+A lookup, a scrub read and a window read each have their own multiplexer,
+so they never wait for one another. The init pass writes one bin of both
+banks per cycle and ends 8 cycles after reset. The scrubber runs a pair in
+each bank every other cycle, a registered read of one entry and then the
+write-back of the corrected word, so a pass over one bank takes
+2 x 8 x 18 = 288 cycles (64 in the reduced build). A window access waits
+while a pair is open in its bank and a pair never starts beside a window
+access, so the wait is at most one cycle after init.
+
+A testbench reaches the pile-up codeword of bank B, nTT bin b and |ieta|
+bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the top. The
+array is written only by the init pass, scrub write-backs and window
+writes, so bits can be flipped into it between clock edges.
 
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and maps arrays over 4,096 bits to the PDK's RAM macros.
