@@ -739,7 +739,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - SPY_CTRL
      - RW
      - 0
-     - [0] arm capture, [1] playback, [2] capture done (RO)
+     - [0] ARM, [1] PLAYBACK, [2] CAPTURE_DONE (RO), [3] BUSY (RO), see
+       Spy and playback
    * - 0x00100 + 4k
      - LINK_STATUS[k]
      - RO, write clears
@@ -815,8 +816,9 @@ Access rules
   registers), a write with WSTRB other than 0xF, a value of ORBIT_LEN outside
   16 to 4095, a window or register of an option that is not built, a write to
   a shadowed register or window while a commit is pending, a write to
-  LUT_COMMIT while a commit is pending, a spy window access while capture is
-  armed or running or playback is active, and a window read that meets an
+  LUT_COMMIT while a commit is pending, a spy window access while
+  SPY_CTRL.BUSY is 1, a write to SPY_CTRL that would leave ARM and PLAYBACK
+  both set, and a window read that meets an
   uncorrectable word (the data is then 0). A link beyond NumLinks and a LUT
   address beyond the build's LUT size are unmapped.
 - Waits. Window accesses may hold their response for a bounded number of
@@ -840,16 +842,105 @@ Access rules
   at once.
 - Link status. A write to LINK_STATUS[k] clears its counts. The state and
   the out-of-window flag are not changed.
-- Spy. Window accesses are refused while the spy RAM is busy, so no access
-  waits for a capture or a playback to end.
+- Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
+  access waits for a capture or a playback to end. SPY_CTRL itself is always
+  served.
 
 Spy and playback
 ----------------
 
-In the full build a RAM of 64 crossings sits between the release and the
-grid. Writing SPY_CTRL.ARM starts a capture at the next crossing released: the
-payload and link validity of 64 consecutive crossings are stored, then
-CAPTURE_DONE is set and ARM clears. Writing SPY_CTRL.PLAYBACK replaces the
-released payload and validity of every crossing with RAM contents, crossing x
-of the RAM for released crossing number x mod 64 counted from the write, until
-PLAYBACK is written 0. Link states and counters keep following the real links.
+In builds that have it (full and reduced) a RAM of 64 crossings sits between
+the release and the grid. It holds, for every crossing, the eight payload
+words of every link and the link validity. Capture fills it from the released
+crossings, and playback feeds its contents to the grid in place of the
+released ones. Link states, counters, sticky errors and the BX check keep
+following the real links in both modes. Neither mode moves the latency or the
+schedule.
+
+SPY_CTRL has four fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Meaning
+   * - 0
+     - ARM
+     - capture armed or running
+   * - 1
+     - PLAYBACK
+     - playback on
+   * - 2
+     - CAPTURE_DONE
+     - read only, set when a capture has stored its 64th crossing
+   * - 3
+     - BUSY
+     - read only, ARM or PLAYBACK is 1, or a crossing is still being captured
+       or played back
+
+SPY_CTRL is reached through the window path of the register block, so its
+timing differs from the other registers. A write takes effect on the second
+clock edge after the edge that ends its AW/W handshake, and a read returns
+the value held two cycles after its AR handshake. A window access taken
+earlier and still being served delays both until it completes, and a read
+taken in the same cycle as a write goes first. Bits [31:4] read as zero, and
+writes to them and to CAPTURE_DONE and BUSY are ignored.
+
+We decide per crossing, in its release cycle R, whether it is captured,
+played back or passed as it is. The choice holds for the whole crossing, so a
+crossing is never split between modes:
+
+- Capture. A write of ARM = 1 while ARM is 0 clears CAPTURE_DONE and arms a
+  capture. The first crossing whose release cycle comes after the write is
+  stored as RAM crossing 0, and the next 63 as crossings 1 to 63. The words
+  are stored as released, whatever the frame class, and the validity is the
+  tower validity of each link (see Link state machine). On the edge that ends
+  cycle R + 10 of crossing 63, CAPTURE_DONE is set and ARM is cleared.
+  Crossings are counted across a relock. A capture armed before lock waits
+  for the first release.
+- Cancel. A write of ARM = 0 while ARM is 1 cancels the capture. Crossings
+  already started are stored whole, CAPTURE_DONE stays 0 and the rest of the
+  RAM keeps its old contents.
+- Playback. A write of PLAYBACK = 1 while PLAYBACK is 0 starts playback. The
+  first crossing whose release cycle comes after the write is crossing x = 0,
+  and crossing x takes the payload and validity of RAM crossing x mod 64.
+  Crossings are counted across a relock. A write of PLAYBACK = 0 ends
+  playback, and a crossing released before that write is still played back
+  whole.
+- Refused writes. A write that would leave ARM and PLAYBACK both set (both
+  written as 1, ARM written as 1 while PLAYBACK is 1, or PLAYBACK written as
+  1 while ARM is 1) gets SLVERR and changes nothing. A write of 1 to a bit
+  that is already 1 changes nothing, so it neither restarts a capture nor
+  resets the playback count.
+- BUSY. BUSY is 1 while ARM or PLAYBACK is 1, and after both are 0 until
+  cycle R + 10 of the last crossing captured or played back. Every spy window
+  access gets SLVERR at once while BUSY is 1.
+- Reset. A reset clears ARM, PLAYBACK, CAPTURE_DONE and BUSY and ends any
+  capture or playback at once. The RAM keeps its contents, which are unknown
+  after power-up. The first access after reset is served normally.
+
+A replayed crossing enters the grid with the stored payload, and its tower
+validity is the stored validity bit of each link, with no link mask applied
+again. nTT, the tower-valid mask and the invalid-link count of the output
+frames follow the replayed validity.
+
+The SPY window holds word 512x + 8k + w at byte address 0x20000 +
+4(512x + 8k + w):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word within crossing x
+     - Content
+   * - 8k + w, k below NumLinks, w = 0 to 7
+     - payload word w + 1 of link k, all 32 bits
+   * - 288
+     - validity of links 31 to 0, bit k for link k (links 3 to 0 in the
+       reduced build, other bits zero)
+   * - 289
+     - validity of links 35 to 32 in [3:0] (zero in the reduced build), other
+       bits zero
+
+Every other word of a crossing is unmapped. Bits that read as zero ignore
+writes. A window write of one word leaves every other word unchanged.
