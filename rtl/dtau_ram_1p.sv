@@ -14,14 +14,23 @@ module dtau_ram_1p #(
 
   // MACRO SELECTION
   // Synthesis with DTAU_RAM_MACROS maps arrays over 4,096 bits to the PDK's
-  // 2048 x 39 one-port macro, padding address and data. Smaller arrays, and
-  // every array in simulation, use the behavioural array below, which
-  // synthesis removes when the macro is used.
-  localparam int unsigned MacroWords = 2048;
-  localparam int unsigned MacroWidth = 39;
+  // one-port macros. Arrays up to 39 bits wide use one 2048 x 39 macro,
+  // padding address and data. Wider arrays are tiled from 256 x 256 macros,
+  // rows of tiles by the upper address bits and columns by data bits. Smaller
+  // arrays, and every array in simulation, use the behavioural array below,
+  // which synthesis removes when macros are used.
+  localparam int unsigned NarrowWords = 2048;
+  localparam int unsigned NarrowWidth = 39;
+  localparam int unsigned WideWords = 256;
+  localparam int unsigned WideWidth = 256;
+  localparam int unsigned WideAddrBits = 8;
+  localparam bit UseWide = Width > NarrowWidth;
+  localparam int unsigned TileRows = (Words + WideWords - 1) / WideWords;
+  localparam int unsigned TileCols = (Width + WideWidth - 1) / WideWidth;
+  localparam int unsigned TileRowBits = (TileRows > 1) ? $clog2(TileRows) : 1;
 `ifdef DTAU_RAM_MACROS
+  localparam int unsigned NarrowAddrBits = 11;
   localparam int unsigned FlopBitsMax = 4096;
-  localparam int unsigned MacroAddrBits = 11;
   localparam bit UseMacro = Words * Width > FlopBitsMax;
 `else
   localparam bit UseMacro = 1'b0;
@@ -42,10 +51,10 @@ module dtau_ram_1p #(
   end
 
   // OUTPUT
-  if (UseMacro) begin : gen_macro
-    logic [MacroWidth-1:0] macro_rdata;
+  if (UseMacro && !UseWide) begin : gen_macro
+    logic [NarrowWidth-1:0] macro_rdata;
 
-    if (Words > MacroWords || Width > MacroWidth) begin : gen_no_shape
+    if (Words > NarrowWords) begin : gen_no_shape
       $error("dtau_ram_1p: no RAM macro for %0d x %0d", Words, Width);
     end
 
@@ -54,8 +63,8 @@ module dtau_ram_1p #(
         .clk    (clk_i),
         .ce_in  (req_i),
         .we_in  (we_i),
-        .addr_in(MacroAddrBits'(addr_i)),
-        .wd_in  (MacroWidth'(wdata_i)),
+        .addr_in(NarrowAddrBits'(addr_i)),
+        .wd_in  (NarrowWidth'(wdata_i)),
         .rd_out (macro_rdata)
     );
 `else
@@ -63,6 +72,43 @@ module dtau_ram_1p #(
 `endif
 
     assign rdata_o = macro_rdata[Width-1:0];
+  end else if (UseMacro) begin : gen_tiles
+    logic [TileRows-1:0][TileCols*WideWidth-1:0] tile_rdata;
+    logic [TileCols*WideWidth-1:0] tile_wdata;
+    logic [TileRowBits-1:0] tile_row;
+    logic [TileRowBits-1:0] read_row_q;  // tile row of the last read
+
+    assign tile_wdata = (TileCols * WideWidth)'(wdata_i);
+    if (TileRows > 1) begin : gen_row_select
+      assign tile_row = addr_i[AddrBits-1:WideAddrBits];
+    end else begin : gen_one_row
+      assign tile_row = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        read_row_q <= tile_row;
+      end
+    end
+
+    for (genvar row = 0; row < TileRows; row++) begin : gen_row
+      for (genvar col = 0; col < TileCols; col++) begin : gen_col
+`ifdef DTAU_RAM_MACROS
+        fakeram7_256x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i && (tile_row == TileRowBits'(row))),
+            .we_in  (we_i),
+            .addr_in(WideAddrBits'(addr_i)),
+            .wd_in  (tile_wdata[col*WideWidth+:WideWidth]),
+            .rd_out (tile_rdata[row][col*WideWidth+:WideWidth])
+        );
+`else
+        assign tile_rdata[row][col*WideWidth+:WideWidth] = '0;
+`endif
+      end
+    end
+
+    assign rdata_o = tile_rdata[read_row_q][Width-1:0];
   end else begin : gen_flop_out
     assign rdata_o = flop_rdata;
   end
