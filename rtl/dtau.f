@@ -7,13 +7,14 @@ rtl/dtau_link_rx.sv
 rtl/dtau_deskew.sv
 rtl/dtau_link_fsm.sv
 rtl/dtau_link_lane.sv
+rtl/dtau_ram_1p.sv
+rtl/dtau_spy.sv
 rtl/dtau_grid.sv
 rtl/dtau_seed_finder.sv
 rtl/dtau_clusterer.sv
 rtl/dtau_isolation.sv
 rtl/dtau_veto.sv
 rtl/dtau_row_pipe.sv
-rtl/dtau_ram_1p.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
 rtl/dtau_lut.sv

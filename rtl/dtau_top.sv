@@ -89,6 +89,41 @@ module dtau_top
   end
 
   // ---------------------------------------------------------------------------
+  // SPY AND PLAYBACK
+  // ---------------------------------------------------------------------------
+
+  logic          [Cfg.NumLinks-1:0][31:0] grid_word;
+  logic          [Cfg.NumLinks-1:0]       grid_col_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Without the spy the tie-off looks only at valid.
+  dtau_win_req_t                          spy_win_req;
+  // verilator lint_on UNUSEDSIGNAL
+  dtau_win_rsp_t                          spy_win_rsp;
+
+  if (Cfg.HasSpy) begin : gen_spy
+    dtau_spy #(
+        .Cfg(Cfg)
+    ) u_spy (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .rel_i             (rel),
+        .word_i            (lane_word),
+        .word_valid_i      (lane_word_valid[0]),
+        .word_index_i      (lane_word_index[0]),
+        .col_valid_i       (lane_col_valid),
+        .col_valid_strobe_i(lane_col_valid_strobe[0]),
+        .word_o            (grid_word),
+        .col_valid_o       (grid_col_valid),
+        .win_req_i         (spy_win_req),
+        .win_rsp_o         (spy_win_rsp)
+    );
+  end else begin : gen_no_spy
+    assign grid_word      = lane_word;
+    assign grid_col_valid = lane_col_valid;
+    assign spy_win_rsp    = '{done: spy_win_req.valid, error: 1'b1, rdata: '0};
+  end
+
+  // ---------------------------------------------------------------------------
   // GRID AND ROW PIPELINE
   // ---------------------------------------------------------------------------
 
@@ -110,10 +145,10 @@ module dtau_top
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .rel_i             (rel),
-      .word_i            (lane_word),
+      .word_i            (grid_word),
       .word_valid_i      (lane_word_valid[0]),
       .word_index_i      (lane_word_index[0]),
-      .col_valid_i       (lane_col_valid),
+      .col_valid_i       (grid_col_valid),
       .col_valid_strobe_i(lane_col_valid_strobe[0]),
       .ntt_thr_i         (ntt_thr),
       .et_o              (grid_et),
@@ -150,8 +185,6 @@ module dtau_top
   // The tie-offs below look only at valid.
   dtau_win_req_t pu_win_req;
   dtau_win_rsp_t pu_win_rsp;
-  dtau_win_req_t spy_win_req;
-  dtau_win_rsp_t spy_win_rsp;
   // verilator lint_on UNUSEDSIGNAL
   dtau_drop_t    drop;
 
@@ -174,9 +207,8 @@ module dtau_top
       .drop_o       (drop)
   );
 
-  // Pile-up and spy windows answer with an error until those units are built
-  assign pu_win_rsp  = '{done: pu_win_req.valid, error: 1'b1, rdata: '0};
-  assign spy_win_rsp = '{done: spy_win_req.valid, error: 1'b1, rdata: '0};
+  // Pile-up windows answer with an error until that unit is built
+  assign pu_win_rsp = '{done: pu_win_req.valid, error: 1'b1, rdata: '0};
 
   // ---------------------------------------------------------------------------
   // REGISTERS
