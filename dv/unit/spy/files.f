@@ -1,0 +1,1 @@
+dv/unit/spy/tb_spy.sv
