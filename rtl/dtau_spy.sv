@@ -257,8 +257,22 @@ module dtau_spy #(
     if (mode_q == ModePlay && step_q != '0 && step_q <= ValidRead) begin
       play_word_q <= payload_rdata;
     end else if (win_state_q == WinMerge && win_payload) begin
-      play_word_q <= payload_rdata;
-      play_word_q[win_link] <= win_req_i.wdata;
+      for (int link = 0; link < Links; link++) begin
+        play_word_q[link] <= (win_link == XingBits'(link)) ? win_req_i.wdata
+            : payload_rdata[link*WordBits+:WordBits];
+      end
+    end
+  end
+
+  // Link select of a window read, kept inside the row
+  logic [WordBits-1:0] payload_word;
+
+  always_comb begin
+    payload_word = '0;
+    for (int link = 0; link < Links; link++) begin
+      if (win_link == XingBits'(link)) begin
+        payload_word = payload_rdata[link*WordBits+:WordBits];
+      end
     end
   end
 
@@ -329,7 +343,7 @@ module dtau_spy #(
     end else if (win_state_q == WinRead) begin
       win_rsp_o.done = 1'b1;
       if (win_payload) begin
-        win_rsp_o.rdata = payload_rdata[win_link*WordBits+:WordBits];
+        win_rsp_o.rdata = payload_word;
       end else begin
         win_rsp_o.rdata = win_valid_high ? valid_word_pair[63:32] : valid_word_pair[31:0];
       end
