@@ -302,22 +302,32 @@ module tb_spy;
     end
   endtask
 
-  // Drive, settle, check, then take the clock edge
-  task automatic step();
-    drive_cycle();
-    #1;
-    check_cycle();
-    seen_done  = win_rsp.done;
-    seen_error = win_rsp.error;
-    seen_rdata = win_rsp.rdata;
-    @(posedge clk);
-    update_reference();
-    cycle++;
-    if (cycle > WatchdogCycles) begin
-      $display("MISMATCH cycle %0d watchdog expired", cycle);
-      $display("TEST FAILED");
-      $fatal(1, "watchdog");
+  // The whole cycle runs in this one process, away from the scenario tasks,
+  // so that Verilator does not inline it at every call site. Inputs change 2
+  // time units after the edge, after the scenario's own changes at 1.
+  initial begin
+    #2;
+    forever begin
+      drive_cycle();
+      #1;
+      check_cycle();
+      seen_done  = win_rsp.done;
+      seen_error = win_rsp.error;
+      seen_rdata = win_rsp.rdata;
+      @(posedge clk);
+      update_reference();
+      cycle++;
+      if (cycle > WatchdogCycles) begin
+        $display("MISMATCH cycle %0d watchdog expired", cycle);
+        $display("TEST FAILED");
+        $fatal(1, "watchdog");
+      end
+      #2;
     end
+  end
+
+  task automatic step();
+    @(posedge clk);
     #1;
   endtask
 
