@@ -7,9 +7,9 @@ stalls. Only the AXI4-Lite slave has backpressure.
 
 .. code-block:: text
 
-   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_grid -> dtau_row_pipe
-                    (rx, CRC, elastic      (double     (maxima, clusters,
-                     buffer, link FSM)      buffer)     isolation, pre-sort)
+   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_spy -> dtau_grid -> dtau_row_pipe
+                    (rx, CRC, elastic      (capture,   (double     (maxima, clusters,
+                     buffer, link FSM)      playback)   buffer)     isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
                         -> dtau_out_framer -> link_tx_o[2]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
@@ -33,11 +33,18 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + p
      - entry p of the frame is read from every elastic buffer (combinational
        read at the pointer)
+   * - R + i
+     - playback reads spy RAM row i of the crossing (i = 0 to 7), and row
+       data is registered at R + 1 + i
    * - R + 2 + i
      - payload word i reaches the grid and is written into the buffer of the
-       crossing's parity
+       crossing's parity. The spy selects the replayed word in the same cycle
+       or writes the released word into its RAM
+   * - R + 8
+     - playback reads the stored link validity of the crossing
    * - R + 10
-     - frame class, tower validity and link state update
+     - frame class, tower validity and link state update. The spy stores or
+       replaces the validity
    * - R + 11 to R + 13
      - nTT column groups, total and compressed value
    * - R + 12
@@ -93,8 +100,16 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   (``col_valid_o`` with ``col_valid_strobe_o``) and ``status_o``
   (``dtau_lane_status_t``).
 
+``dtau_spy``
+  Built where ``Cfg.HasSpy`` is set. Inputs ``rel_i``, the lanes' words and
+  validity with their strobes, and the spy window request from the register
+  block. Outputs the words and validity for the grid and the window
+  response. Without the spy the top connects the lanes to the grid directly
+  and the window answers with an error.
+
 ``dtau_grid``
-  Inputs ``rel_i``, the lanes' words and validity, and ``ntt_thr_i[2]``.
+  Inputs ``rel_i``, the words and validity from the spy, and
+  ``ntt_thr_i[2]``.
   Outputs ``et_o[GridRows][GridCols]`` and ``valid_o[GridRows][GridCols]``,
   gated, and ``xing_valid_o`` with ``xing_o`` (``dtau_xing_t``: tag, nTT,
   compressed nTT and link-valid mask) at R + 16.
@@ -133,6 +148,50 @@ testbench reaches a stored word at
 below the candidate path, for bank B, replica R and address A.
 
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
-simulation and maps arrays over 4,096 bits to the PDK's RAM macros.
+simulation and, with ``DTAU_RAM_MACROS`` defined, maps arrays over 4,096
+bits to the PDK's one-port macros. An array up to 39 bits wide takes one
+2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
+address bits selecting a row of tiles and a registered copy of them choosing
+the read data.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
 clock edge.
+
+Spy RAM
+-------
+
+The spy sits on the released words, so it sees one payload word of every
+link per cycle from R + 2 to R + 9 and the link validity at R + 10. A RAM
+row is therefore one payload word index of one crossing across all links,
+and one access per cycle serves capture and playback alike. Capture writes
+the row of word i at R + 2 + i. Playback reads it at R + i and registers it,
+so the replayed word leaves a flop in the cycle the released word would
+pass, and the grid sees the same timing in every build. The validity of a
+crossing is a second, narrow RAM with its own port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits, full build
+     - Reduced build
+     - With ``DTAU_RAM_MACROS``
+   * - payload, row 8x + w
+     - 512 x 1,152
+     - 512 x 128
+     - 256 x 256 macros, 2 rows of 5 (of 1 in the reduced build)
+   * - validity, row x
+     - 64 x 36
+     - 64 x 4
+     - flops
+
+Only one of capture, playback and the window uses the RAM in any crossing,
+because window accesses are refused while SPY_CTRL.BUSY is set and a
+crossing is either captured or played. The window reaches one 32-bit word of
+a 1,152-bit row, and the macros have no write mask, so a window write reads
+the row, merges the word into the playback register and writes the row back
+two cycles later. The choice of mode is made at the release start of each
+crossing and kept until R + 10, so a crossing is never split between modes.
+
+In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
+from 256 x 128 macros would save that half column, but one tile shape keeps
+the wrapper simple, and the payload RAM is the only user.
