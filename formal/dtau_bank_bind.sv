@@ -23,7 +23,11 @@ bind dtau_top dtau_bank_props u_bank_props (
     .cal_win_write(u_cand_path.u_cal_lut.win_issue && u_cand_path.u_cal_lut.win_req_i.write),
     .cal_win_bank(u_cand_path.u_cal_lut.win_bank),
     .iso_win_write(u_cand_path.u_iso_lut.win_issue && u_cand_path.u_iso_lut.win_req_i.write),
-    .iso_win_bank(u_cand_path.u_iso_lut.win_bank)
+    .iso_win_bank(u_cand_path.u_iso_lut.win_bank),
+    .pu_valid(u_pileup.gen_lut.u_lut.read_valid_q),
+    .pu_bank(u_pileup.gen_lut.u_lut.read_bank_q),
+    .pu_win_write(u_pileup.gen_lut.u_lut.win_write),
+    .pu_win_bank(u_pileup.gen_lut.u_lut.win_bank)
 );
 
 bind dtau_top dtau_formal_reset u_reset (.*);

@@ -20,10 +20,14 @@ module dtau_bank_props #(
     input logic [Keep-1:0] cal_bank,
     input logic [1:0] iso_valid,
     input logic [1:0] iso_bank,
+    input logic pu_valid,
+    input logic pu_bank,
     input logic cal_win_write,  // window write issued to a RAM
     input logic cal_win_bank,
     input logic iso_win_write,
-    input logic iso_win_bank
+    input logic iso_win_bank,
+    input logic pu_win_write,
+    input logic pu_win_bank
 );
 
   import dtau_pkg::*;
@@ -36,6 +40,7 @@ module dtau_bank_props #(
   localparam int unsigned MaskLast = CyclesPerBx - 1;
   localparam int unsigned NttFirst = 2;
   localparam int unsigned NttLast = NttFirst + PayloadWords - 1;
+  localparam int unsigned PileupAt = 14;  // lookup of R + 13, registered in the LUT
   localparam int unsigned SeedFirst = 22;
   localparam int unsigned SeedLast = SeedFirst + CoreRows - 1;
   localparam int unsigned CalFirst = RowOut + 1;
@@ -122,12 +127,14 @@ module dtau_bank_props #(
   logic mask_bank;
   logic ntt_bank;
   logic seed_bank;
+  logic pu_slot_bank;
   logic cal_slot_bank;
   logic iso_slot_bank;
 
   assign mask_bank     = bank_in(MaskFirst, MaskLast);
   assign ntt_bank      = bank_in(NttFirst, NttLast);
   assign seed_bank     = bank_in(SeedFirst, SeedLast);
+  assign pu_slot_bank  = bank_in(PileupAt, PileupAt);
   assign cal_slot_bank = bank_in(CalFirst, CalLast);
   assign iso_slot_bank = bank_in(IsoFirst, LastRead);
 
@@ -150,6 +157,13 @@ module dtau_bank_props #(
     if (rst_n && seed_step) begin
       seed_slot_of_one_crossing : assert (one_release_in(SeedFirst, SeedLast));
       seed_threshold_of_tag_bank : assert (seed_threshold == seed_thr[seed_bank]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && pu_valid) begin
+      pu_slot_of_one_crossing : assert (one_release_in(PileupAt, PileupAt));
+      pu_lookup_of_tag_bank : assert (pu_bank == pu_slot_bank);
     end
   end
 
@@ -185,6 +199,7 @@ module dtau_bank_props #(
     if (rst_n) begin
       cal_no_window_write_in_use : assert (!(cal_win_write && lut_busy[cal_win_bank]));
       iso_no_window_write_in_use : assert (!(iso_win_write && lut_busy[iso_win_bank]));
+      pu_no_window_write_in_use : assert (!(pu_win_write && lut_busy[pu_win_bank]));
     end
   end
 

@@ -32,6 +32,7 @@ module dtau_bank_sva #(
   localparam int unsigned MaskLast = CyclesPerBx - 1;
   localparam int unsigned NttFirst = 2;
   localparam int unsigned NttLast = NttFirst + PayloadWords - 1;
+  localparam int unsigned PileupAt = 14;  // lookup of R + 13, registered in the LUT
   localparam int unsigned SeedFirst = 22;
   localparam int unsigned SeedLast = SeedFirst + CoreRows - 1;
   localparam int unsigned CalFirst = RowOut + 1;
@@ -49,6 +50,24 @@ module dtau_bank_sva #(
 
   for (genvar link = 0; link < Links; link++) begin : g_lane
     assign lane_mask[link] = gen_lane[link].u_lane.u_fsm.mask_q;
+  end
+
+  // PILE-UP LOOKUP AND WINDOW WRITE
+  logic pu_valid;
+  logic pu_bank;
+  logic pu_win_write;
+  logic pu_win_bank;
+
+  if (Cfg.HasPileup) begin : g_pileup
+    assign pu_valid     = u_pileup.gen_lut.u_lut.read_valid_q;
+    assign pu_bank      = u_pileup.gen_lut.u_lut.read_bank_q;
+    assign pu_win_write = u_pileup.gen_lut.u_lut.win_write;
+    assign pu_win_bank  = u_pileup.gen_lut.u_lut.win_bank;
+  end else begin : g_no_pileup
+    assign pu_valid     = 1'b0;
+    assign pu_bank      = 1'b0;
+    assign pu_win_write = 1'b0;
+    assign pu_win_bank  = 1'b0;
   end
 
   // RELEASES OF THE LAST CYCLES
@@ -116,8 +135,23 @@ module dtau_bank_sva #(
     ) |-> ##IsoFirst(&iso_valid && iso_bank == {2{b}}) [* Pairs];
   endproperty
 
+  property pu_lookup_in_bank;
+    logic b;
+    (release_start && rel.tag.lut_ready,
+    b = rel.tag.bank
+    ) |-> ##PileupAt(pu_valid && pu_bank == b);
+  endproperty
+
   mask_of_tag_bank :
   assert property (mask_held);
+
+  if (Cfg.HasPileup) begin : g_pileup_props
+    pu_lookup_of_tag_bank :
+    assert property (pu_lookup_in_bank);
+
+    pu_slot_of_one_crossing :
+    assert property (reads_in_slot(started_q, pu_valid, PileupAt, PileupAt));
+  end
 
   ntt_threshold_of_tag_bank :
   assert property (ntt_threshold_held);

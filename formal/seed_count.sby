@@ -21,7 +21,7 @@ presort: prep -top dtau_seed_finder
 rows: prep -top dtau_top
 rows: chformal -assert2assume dtau_presort_props
 rows: cutpoint -blackbox
-rows: cutpoint w:grid_et w:grid_valid w:u_row_pipe.veto_survivor w:u_row_pipe.veto_owner
+rows: cutpoint w:pu_et w:pu_valid w:u_row_pipe.veto_survivor w:u_row_pipe.veto_owner
 rows: cutpoint w:lane_word w:lane_col_valid
 rows: cutpoint w:seed_thr w:ntt_thr w:link_mask w:release_lat w:orbit_len w:relock w:commit_valid w:commit_orbit
 
