@@ -119,7 +119,7 @@ Full build, seed 1, on an 8-core machine.
 | Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
 | Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
 | Mutants | 24 of 33 killed, 9 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
+| Proofs | 13 proof tasks, each passed in a run before the pile-up and spy merge except `lane_recovery` (time-out on a loaded machine), depths and times in the Verification notes | about 8 minutes on 4 cores | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
 | Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +3 ps with ideal clocks and +2 ps by the layout estimate, 425,716 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
@@ -154,8 +154,24 @@ Full build, seed 1, on an 8-core machine.
   the team simulator, because Verilator refuses one of their sequences.
 - The reduced build has unit tests and proofs but no top-level cases, since
   the model generates cases for the full and min builds only.
-- `cand_count` covers one crossing with the row pipeline replaced by its
-  contract, and `lane_recovery` covers one lane alone with an orbit of 16.
+- Seed conservation is proven in parts. The row pipeline's count is proven
+  on the reduced top over two back-to-back crossings (`seed_count`), but
+  the path from the row pipeline to the output frame (`cand_count`) only
+  for one crossing with the row pipeline replaced by its contract, because
+  a single proof from grid to frame did not finish within 10 minutes.
+- The bank commit proof on the reduced top is bounded to 60 cycles (the
+  calibration and isolation LUT parts are unbounded). The pile-up lookup
+  is checked for its bank there, but the pile-up LUT's own read and
+  write-back paths have no proof.
+- The Interface specification says the shadow scrubber pauses around the
+  swap, but the RTL does not pause it. The proof shows that every
+  write-back rewrites the word just read with its corrected code, so no
+  crossing sees a changed value, but RTL and specification disagree.
+- `lane_recovery` covers one lane alone with an orbit of 16.
+- `make formal` has not passed as a whole yet. On the shared machine, at a
+  load average of 50 to 80, `lane_recovery` ran past its time-out of 15
+  minutes (now 30), and a run of the merged tree had not finished. Its
+  time on an idle machine is not measured.
 - Line and branch coverage is not measured yet. Layout, equivalence checking
   of the netlist and gate-level simulation have not been run.
 - The RAM wrapper maps the LUT arrays to the PDK's 2048 x 39 macro under
