@@ -119,7 +119,7 @@ Full build, seed 1, on an 8-core machine.
 | Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
 | Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
 | Mutants | 24 of 33 killed, 9 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 13 proof tasks, each passed in a run before the pile-up and spy merge except `lane_recovery` (time-out on a loaded machine), depths and times in the Verification notes | | `make formal` |
+| Proofs | 14 proof tasks, each passed in a run before the pile-up and spy merge except `lane_recovery` (time-out on a loaded machine), depths and times in the Verification notes | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
 | Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +3 ps with ideal clocks and +2 ps by the layout estimate, 425,716 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
