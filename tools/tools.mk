@@ -11,3 +11,7 @@ ELAB_CHECK = tools/elab_check.sh
 # SYNTHESIS
 
 SYNTH = tools/synth.sh
+
+# EQUIVALENCE OF MUTANTS FROM RESET
+
+EQUIV_RESET = tools/equiv_reset.sh
