@@ -44,19 +44,16 @@ module dtau_link_fsm #(
   // HEADER CAPTURE
   logic bx_ok_q;
   logic mask_q;
-  logic header_sof_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q       <= 1'b0;
-      bx_ok_q      <= 1'b0;
-      mask_q       <= 1'b0;
-      header_sof_q <= 1'b0;
+      open_q  <= 1'b0;
+      bx_ok_q <= 1'b0;
+      mask_q  <= 1'b0;
     end else if (start) begin
-      open_q       <= 1'b1;
-      bx_ok_q      <= rd_bx_i == rel_i.tag.bx;
-      mask_q       <= mask_i[rel_i.tag.bank];
-      header_sof_q <= rd_valid_i && rd_sof_i;
+      open_q  <= 1'b1;
+      bx_ok_q <= rd_bx_i == rel_i.tag.bx;
+      mask_q  <= mask_i[rel_i.tag.bank];
     end else if (last) begin
       open_q <= 1'b0;
     end
@@ -195,6 +192,16 @@ module dtau_link_fsm #(
   end
 
   // ASSERTIONS
+  logic header_sof_q;  // start of frame seen with the header
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_sof_q <= 1'b0;
+    end else if (start) begin
+      header_sof_q <= rd_valid_i && rd_sof_i;
+    end
+  end
+
   // The reset only disables the checks below, it is not sampled as data.
   // verilator lint_off SYNCASYNCNET
   a_state_legal :
