@@ -62,8 +62,8 @@ $(PROOF_TARGETS): formal-%:
 # MUTANTS
 
 mutants:
-	python3 dv/mutants/run.py --sim $(SIM) --hook "$(SIM_HOOK)" --seed $(SEED) --jobs $(JOBS) \
-	  --out $(BUILD_DIR)/mutants
+	python3 dv/mutants/run.py --sim $(SIM) --hook "$(SIM_HOOK)" --equiv "$(EQUIV_RESET)" \
+	  --seed $(SEED) --jobs $(JOBS) --out $(BUILD_DIR)/mutants
 
 # SYNTHESIS AND TIMING
 

@@ -8,7 +8,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-HEADER = "id\tfile\tline\tkind\told\tnew\ttest\n"
+HEADER = "id\tfile\tline\tkind\told\tnew\ttest\toutcome\n"
 
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -101,7 +101,7 @@ def main():
     rows = []
     for name, number, kind, text in drawn:
         new = mutate(text)
-        rows.append(f"M{next_id:02d}\t{name}\t{number}\t{kind}\t{text.strip()}\t{new.strip()}\t{tests[name]}")
+        rows.append(f"M{next_id:02d}\t{name}\t{number}\t{kind}\t{text.strip()}\t{new.strip()}\t{tests[name]}\tkilled")
         next_id += 1
     with TABLE.open("a") as table:
         if not existing:
