@@ -74,7 +74,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall --lint-only` and slang on `dtau_top` in each build, fails on any warning not waived in `lint/` |
 | `make test` | every unit test in `dv/unit/` and every top-level case in `dv/tests/cases/`, in parallel |
 | `make elab` | synthesis reads the whole design in each build and refuses latches, combinational loops and undriven or multiply driven nets |
-| `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the test that must catch it |
+| `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
 | `make formal` | SymbiYosys proofs on the reduced build |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
@@ -112,7 +112,7 @@ Full build, seed 1, on an 8-core machine.
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | Top-level and unit tests, full build | 33 passed, 0 failed, 2 known failures | | `make test` |
 | Top-level and unit tests, min build | 35 passed, 0 failed | | `make test BUILD=min` |
-| Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
+| Mutants | 22 killed by their tests, 7 proved equivalent from reset, 1 waived (M10), 9 min with `JOBS=3` on the loaded machine | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
@@ -127,10 +127,12 @@ Full build, seed 1, on an 8-core machine.
   plain registers, and in the full build the pile-up windows answer SLVERR,
   so the case `lut_windows` fails there (known failure). The pile-up SEC and
   DED bits of the summary word are always 0.
-- Eight of the 30 mutants survive (listed in `dv/mutants/open.txt`). Each
-  changes the reset value of a register that, by our reading of the RTL, is
-  written before it is read. No equivalence proof or killing test exists yet,
-  and the requirement allows at most two waivers.
+- Mutant M10 (reset value of the elastic buffer write pointer) is waived.
+  It changes only `word_o` of a lane that has not aligned since reset, and
+  the grid reads every tower of such a lane as invalid. An equivalence check
+  at the ports of the whole block has not been run.
+- The equivalence checks of the mutants in the grid and the row pipeline run
+  in the reduced build only. The full grid gave no answer within 900 s.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
