@@ -130,7 +130,8 @@ Full build, seed 1, on an 8-core machine.
 - Mutant M10 (reset value of the elastic buffer write pointer) is waived.
   It changes only `word_o` of a lane that has not aligned since reset, and
   the grid reads every tower of such a lane as invalid. An equivalence check
-  at the ports of the whole block has not been run.
+  at the ports of the reduced top, with the LUT RAMs as black boxes, gave no
+  answer within 1500 s.
 - The equivalence checks of the mutants in the grid and the row pipeline run
   in the reduced build only. The full grid gave no answer within 900 s.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
