@@ -80,7 +80,7 @@ make lint test elab mutants
 | `make lint` | Verilator `-Wall --lint-only` and slang on `dtau_top` in each build, fails on any warning not waived in `lint/` |
 | `make test` | every unit test in `dv/unit/` and every top-level case in `dv/tests/cases/`, in parallel |
 | `make elab` | synthesis reads the whole design in each build and refuses latches, combinational loops and undriven or multiply driven nets |
-| `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the test that must catch it |
+| `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
 | `make formal` | SymbiYosys proofs on the reduced build |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
@@ -118,7 +118,7 @@ Full build, seed 1, on an 8-core machine.
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
 | Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
-| Mutants | 24 of 33 killed, 9 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
+| Mutants | 36 rows: 22 of the first 30 killed by their tests, 7 proved equivalent from reset, 1 waived (M10); the six rows of the pile-up and spy units not yet run in this form | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 14 proof tasks, each passed in a run before the pile-up and spy merge except `lane_recovery` (time-out on a loaded machine), depths and times in the Verification notes | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
@@ -129,13 +129,13 @@ Full build, seed 1, on an 8-core machine.
 - Spy/playback is not built. In the full build SPY_CTRL and the spy window
   answer SLVERR, so the case `register_map` fails there (known failure). It
   passes in the min build.
-- Nine of the 33 mutants survive (listed in `dv/mutants/open.txt`). Eight
-  change the reset value of a register that, by our reading of the RTL, is
-  written before it is read. The ninth (M33) changes a tie-off of the min
-  build that is only read together with a constant 0. No equivalence proof
-  or killing test exists yet, and the requirement allows at most two
-  waivers. An equivalence run on M33 was stopped after ten minutes in its
-  partition step.
+- Mutant M10 (reset value of the elastic buffer write pointer) is waived.
+  It changes only `word_o` of a lane that has not aligned since reset, and
+  the grid reads every tower of such a lane as invalid. An equivalence check
+  at the ports of the reduced top, with the LUT RAMs as black boxes, gave no
+  answer within 1500 s.
+- The equivalence checks of the mutants in the grid and the row pipeline run
+  in the reduced build only. The full grid gave no answer within 900 s.
 - No top-level case injects pile-up LUT upsets yet. Entry errors, their
   counts, capture and quality bits are covered by the `pileup` and
   `cand_path` unit tests only.
