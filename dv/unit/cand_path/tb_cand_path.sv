@@ -456,6 +456,14 @@ module tb_cand_path;
     end
   endtask
 
+  // Wait for the last frame of the crossings in flight before LUT words are
+  // rewritten, because the reference reads the words when a crossing is
+  // driven and its lookups come later. Random crossings may be tagged with
+  // the shadow bank, which in the block the commit hold rules out.
+  task automatic drain_crossings();
+    repeat (RowToWord0 + 10) @(negedge clk);
+  endtask
+
   // DIRECTED EDGES
   // Each case sits on its own |ieta| bin, so its two LUT words are its own.
   task automatic edge_crossing(bit lut_ready);
@@ -476,6 +484,7 @@ module tb_cand_path;
     if (count > CoreCols / 2) count = CoreCols / 2;
     foreach (clusters[row, slot]) clusters[row][slot] = empty_cand();
     info = '0;
+    drain_crossings();
     for (int index = 0; index < count; index++) begin
       ref_cand_t cand;
       int et;
@@ -603,6 +612,7 @@ module tb_cand_path;
     info = random_xing(1'b1);
     info.tag.bank = bank;
 
+    drain_crossings();
     foreach (cands[index]) begin
       int data;
       cal_words.push_back(cal_addr(cands[index].bin, cands[index].raw, cands[index].shape));
@@ -642,7 +652,7 @@ module tb_cand_path;
     end
     drive_crossing(info);
 
-    repeat (RowToWord0 + 10) @(negedge clk);
+    drain_crossings();
     foreach (cands[index]) begin
       win_write(1'b0, cal_words[index], 256);
       win_write(1'b1, iso_words[index], iso_data[index]);
