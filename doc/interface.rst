@@ -613,8 +613,10 @@ by SECDED (Hamming code plus overall parity).
   syndrome, or a syndrome beyond the word, is uncorrectable.
 - Scrub. At least once per crossing, in the two spare cycles, the scrubber
   reads one address of every replica of the active bank and writes back the corrected
-  word when it finds a single-bit error. The shadow bank is scrubbed in free
-  cycles, also while a commit is pending, and pauses only around the swap. A
+  word when it finds a single-bit error. The shadow bank is scrubbed in the
+  cycles its replicas have no lookup, also while a commit is pending and
+  across the swap. A write-back only rewrites the word its read found, with
+  the corrected code, so no lookup of either bank sees a changed value. A
   read and its write-back are one atomic pair, and window accesses to that
   replica wait until it completes, so a write-back never undoes a register
   write. One pass covers every address, so a single-bit upset is corrected

@@ -161,10 +161,6 @@ Full build, seed 1, on an 8-core machine.
   calibration and isolation LUT parts are unbounded). The pile-up lookup
   is checked for its bank there, but the pile-up LUT's own read and
   write-back paths have no proof.
-- The Interface specification says the shadow scrubber pauses around the
-  swap, but the RTL does not pause it. The proof shows that every
-  write-back rewrites the word just read with its corrected code, so no
-  crossing sees a changed value, but RTL and specification disagree.
 - `lane_recovery` covers one lane alone with an orbit of 16.
 - `make formal` has not passed as a whole yet. On the shared machine, at a
   load average of 50 to 80, `lane_recovery` ran past its time-out of 15
