@@ -15,10 +15,17 @@ RX_GOOD, RX_CRC, RX_ID = 0, 2, 3
 AXI_ACCEPT = 3
 AXI_REG_DONE = 12
 AXI_WIN_DONE = 80
+AXI_REFUSED_DONE = AXI_REG_DONE  # spy window access while BUSY, answered at once
 
 # Visibility of hardware effects in registers, in cycles after the release
 LANE_EVENT = (0, 24)
 DROP_EVENT = (16, 72)
+
+# SPY
+SPY_CTRL_DELAY = 2            # SPY_CTRL acts and samples two cycles after its handshake
+AXI_SPY_CTRL_DONE = AXI_REG_DONE + SPY_CTRL_DELAY
+SPY_GUARD = 2                 # cycles kept between a SPY_CTRL effect and a release
+SPY_LAST_CYCLE = 10           # a captured or replayed crossing uses the RAM until R + 10
 
 
 class ModelError(Exception):
@@ -33,6 +40,7 @@ class AxiOp:
     data: int = 0
     mask: int = 0xFFFFFFFF
     resp: int = None          # expected response, None lets the model decide
+    within: int = None        # cycles from start to response, None for the usual bound
     tries: int = None
     expect_data: int = None   # optional cross-check of a read
     note: str = ""
@@ -65,6 +73,7 @@ class Lane:
     bx: int = 0
     framing: int = 0
     link_id: int = 0
+    payload: list = None      # words 1 to 8 of the last released frame, None while DOWN
 
     def status_word(self):
         return (self.state | int(self.out_of_window) << 2 | self.crc << 4 | self.bx << 12
@@ -85,6 +94,9 @@ class Crossing:
     lane_valid: list
     result: object = None
     frames: list = None
+    lane_payload: list = None     # released payload words per link, None where not read
+    spy_slot: int = None          # RAM crossing it was captured into
+    playback_slot: int = None     # RAM crossing it was replaced by
 
     @property
     def link_valid_mask(self):
@@ -111,6 +123,7 @@ class Block:
         self.valid = np.pad(stim.valid, pad)
         self.sof = np.pad(stim.sof, pad)
         self.errors = []
+        self.cycle = 0
         self.outputs = {}             # cycle -> {link: (data, sof)}
         self.x_lines = []
         self.crossings = []
@@ -119,6 +132,8 @@ class Block:
         self.hw_reads = []
         self.lock_count = 0
         self.reset_release = 10
+        self.spy = {}                 # RAM contents survive reset
+        self.spy_stored = {}          # RAM crossing -> release that filled it
         self._internal_reset()
         self._receive()
 
@@ -160,8 +175,8 @@ class Block:
         self.cal = [np.full(cfg.cal_words, CAL_DEFAULT, dtype=np.int64) for _ in range(2)]
         self.iso = [np.zeros(cfg.iso_words, dtype=np.int64) for _ in range(2)]
         self.pileup = [np.zeros((8, cfg.pileup_bins), dtype=np.int64) for _ in range(2)]
-        self.spy = {}
         self.init_done = False
+        self._spy_reset()
 
     def _reset_windows(self):
         cycles = np.zeros(self.data.shape[0], dtype=bool)
@@ -236,6 +251,7 @@ class Block:
                 self._reset_at(cycle, resets[cycle])
             if self.in_reset[cycle]:
                 continue
+            self.cycle = cycle
             self._init_pass(cycle)
             self._timing(cycle)
             self._commit_timer(cycle)
@@ -260,6 +276,7 @@ class Block:
         self.x_lines = [x for x in self.x_lines if x[0] < cycle]
         for t in self.touches:
             t.hi = min(t.hi, cycle)
+        self._spy_drop_partial(cycle)
         self._internal_reset()
         self.reset_release = cycle + length
 
@@ -367,6 +384,9 @@ class Block:
 
         xing = Crossing(self.lock_count, number, cycle, bx, orbit, bank, lut_ready,
                         states, classes, valids)
+        xing.lane_payload = [lane.payload for lane in self.lanes]
+        slots_by_link = self._spy_release(xing, slots_by_link)
+        valids = xing.lane_valid
         et = np.zeros((cfg.grid_rows, cfg.grid_cols), dtype=np.int64)
         valid_grid = np.zeros((cfg.grid_rows, cfg.grid_cols), dtype=bool)
         for link, slots in enumerate(slots_by_link):
@@ -433,6 +453,7 @@ class Block:
                     lane.state, lane.good, lane.bad = ALIGNING, 0, 0
 
         state = lane.state
+        lane.payload = None
         if state == DOWN:
             self.touch(key, before ^ lane.status_word(), 0, lo, hi, source)
             return state, None, False, [0] * TOWER_SLOTS
@@ -452,6 +473,7 @@ class Block:
         else:
             cls = GOOD
         valid = state == UP and cls == GOOD and not masked
+        lane.payload = words[1:FRAME_WORDS - 1]
 
         # counters and sticky errors
         event = 0
@@ -489,6 +511,149 @@ class Block:
         slots = payload_slots(words) if valid else [0] * TOWER_SLOTS
         return state, cls, valid, slots
 
+    # SPY AND PLAYBACK
+
+    def _spy_reset(self):
+        self.spy_arm = False
+        self.spy_play = False
+        self.spy_done = False
+        self.spy_started = False      # the armed capture has stored its first crossing
+        self.spy_next = 0             # RAM crossing of the next crossing captured or played
+        self.spy_busy_until = None    # BUSY stays 1 through this cycle
+        self.spy_write = None         # SPY_CTRL write not yet followed by a release
+        self.spy_last = None          # release of the last crossing captured or played
+        self.spy_last_release = None
+
+    def _spy_busy(self):
+        late = self.spy_busy_until is not None and self.cycle <= self.spy_busy_until
+        return self.spy_arm or self.spy_play or late
+
+    def _spy_control_value(self):
+        return (int(self.spy_arm) | int(self.spy_play) << 1 | int(self.spy_done) << 2
+                | int(self._spy_busy()) << 3)
+
+    def _spy_control(self, data, lo, hi, source):
+        arm, play = bool(data & SPY_ARM), bool(data & SPY_PLAYBACK)
+        if (arm and play) or (arm and self.spy_play) or (play and self.spy_arm):
+            return SLVERR
+        if arm == self.spy_arm and play == self.spy_play:
+            return OKAY
+
+        # The write acts from the second edge after its handshake.
+        lo, hi = lo + SPY_CTRL_DELAY, hi + SPY_CTRL_DELAY
+        last = self.spy_last_release
+        if last is not None and last >= lo - SPY_GUARD:
+            self.fail(f"SPY_CTRL {source} acts in [{lo}, {hi}], too close to the release at {last}")
+        self.spy_write = (lo, hi)
+        if arm and not self.spy_arm:
+            self.spy_arm, self.spy_started, self.spy_done = True, False, False
+        elif play and not self.spy_play:
+            self.spy_play, self.spy_next = True, 0
+        else:
+            # cancel or stop: BUSY holds until the last crossing is stored or played
+            self.spy_arm = self.spy_play = False
+            if self.spy_last is not None:
+                self.spy_busy_until = self.spy_last + SPY_LAST_CYCLE
+            end = max(hi, self.spy_busy_until or hi) + SPY_GUARD
+            self.touch(REG_SPY_CTRL, SPY_BUSY, 0, lo, end, f"spy idle after {source}")
+            self.touch(WIN_SPY, 1, 0, lo, end, f"spy idle after {source}")
+        return OKAY
+
+    def _spy_window_access(self, addr, interval, source):
+        win = self._window(addr)
+        if win is not None and win[0] == "spy":
+            self.reads.append((WIN_SPY, 1, interval[0], interval[1], source))
+
+    def _spy_window_write(self, index, data, interval, source):
+        self.reads.append((WIN_SPY, 1, interval[0], interval[1], source))
+        if self._spy_busy():
+            return SLVERR
+        word = index % SPY_WORDS
+        if word >= SPY_VALID_WORD:
+            data &= self._spy_valid_bits(word)
+        self.spy[index] = data
+        self.spy_stored.pop(index // SPY_WORDS, None)
+        return OKAY
+
+    def _spy_valid_bits(self, word):
+        links = self.cfg.num_links - 32 * (word - SPY_VALID_WORD)
+        return (1 << min(max(links, 0), 32)) - 1
+
+    def _spy_release(self, xing, slots_by_link):
+        """Captures the crossing or replaces its payload and validity; returns the slots used."""
+        cycle = xing.release
+        if self.spy_write is not None:
+            if cycle <= self.spy_write[1] + SPY_GUARD:
+                self.fail(f"release at {cycle} too close to the SPY_CTRL write acting in "
+                          f"[{self.spy_write[0]}, {self.spy_write[1]}]")
+            self.spy_write = None
+        self.spy_last_release = cycle
+        if self.spy_arm:
+            if not self.spy_started:
+                self.spy_started, self.spy_next = True, 0
+            self._spy_capture(xing)
+        elif self.spy_play:
+            slots_by_link = self._spy_playback(xing)
+        return slots_by_link
+
+    def _spy_captured_word(self, xing, link, word):
+        payload = xing.lane_payload[link]
+        return None if payload is None else payload[word]
+
+    def _spy_capture(self, xing):
+        cfg = self.cfg
+        slot = self.spy_next
+        base = SPY_WORDS * slot
+        for link in range(cfg.num_links):
+            for word in range(8):
+                self.spy[base + 8 * link + word] = self._spy_captured_word(xing, link, word)
+        mask = xing.link_valid_mask
+        self.spy[base + SPY_VALID_WORD] = mask & 0xFFFFFFFF
+        self.spy[base + SPY_VALID_WORD + 1] = mask >> 32
+        self.spy_stored[slot] = xing.release
+        self.spy_last = xing.release
+        xing.spy_slot = slot
+        self.spy_next += 1
+        if self.spy_next == SPY_CROSSINGS:
+            self.spy_arm, self.spy_done = False, True
+            self.spy_busy_until = xing.release + SPY_LAST_CYCLE
+            lo, hi = xing.release, self.spy_busy_until + SPY_GUARD
+            self.touch(REG_SPY_CTRL, SPY_ARM | SPY_DONE | SPY_BUSY, 0, lo, hi, "capture done")
+            self.touch(WIN_SPY, 1, 0, lo, hi, "capture done")
+
+    def _spy_playback(self, xing):
+        cfg = self.cfg
+        slot = self.spy_next % SPY_CROSSINGS
+        self.spy_next += 1
+        self.spy_last = xing.release
+        base = SPY_WORDS * slot
+        xing.playback_slot = slot
+        low, high = self.spy.get(base + SPY_VALID_WORD), self.spy.get(base + SPY_VALID_WORD + 1)
+        if low is None or high is None:
+            self.fail(f"playback at {xing.release} reads RAM crossing {slot} with unknown validity")
+            low = high = 0
+        mask = low | high << 32
+        xing.lane_valid = [bool(mask >> link & 1) for link in range(cfg.num_links)]
+        slots_by_link = []
+        for link in range(cfg.num_links):
+            words = [self.spy.get(base + 8 * link + word) for word in range(8)]
+            if not xing.lane_valid[link]:
+                words = [0] * 8
+            elif None in words:
+                self.fail(f"playback at {xing.release} reads unknown words of link {link} "
+                          f"in RAM crossing {slot}")
+                words = [0 if w is None else w for w in words]
+            slots_by_link.append(payload_slots([0] + words))
+        return slots_by_link
+
+    def _spy_drop_partial(self, cycle):
+        """A reset ends a capture at once, so the crossing being stored is left unknown."""
+        for slot, release in list(self.spy_stored.items()):
+            if release + SPY_LAST_CYCLE >= cycle - 1:
+                for index in range(SPY_WORDS * slot, SPY_WORDS * (slot + 1)):
+                    self.spy.pop(index, None)
+                del self.spy_stored[slot]
+
     # AXI4-LITE SLAVE
 
     def _axi(self, cycle):
@@ -508,6 +673,10 @@ class Block:
             op.start = (start_lo, start_hi)
             window = self._is_window(op.addr & ADDR_MASK)
             done = AXI_WIN_DONE if window else AXI_REG_DONE
+            if op.addr & ADDR_MASK == REG_SPY_CTRL:
+                done = AXI_SPY_CTRL_DONE
+            if op.within is not None:
+                done = op.within
             if window and start_hi < self.reset_release + INIT_MAX_CYCLES:
                 start_hi = self.reset_release + INIT_MAX_CYCLES
             if op.kind == "P":
@@ -566,9 +735,10 @@ class Block:
                 if not cfg.has_pileup:
                     return None
                 return "pu", bank, index, base == WIN_PU_ACTIVE
-        if WIN_SPY <= addr < WIN_SPY + 4 * 512 * 64:
+        if WIN_SPY <= addr < WIN_SPY + 4 * SPY_WORDS * SPY_CROSSINGS:
             index = (addr - WIN_SPY) // 4
-            if cfg.has_spy and index % 512 < 8 * cfg.num_links + 2:
+            word = index % SPY_WORDS
+            if cfg.has_spy and (word < 8 * cfg.num_links or word - SPY_VALID_WORD in (0, 1)):
                 return "spy", None, index, False
         return None
 
@@ -600,7 +770,7 @@ class Block:
         if addr in simple:
             return simple[addr], OKAY
         if addr == REG_SPY_CTRL and cfg.has_spy:
-            return regs[REG_SPY_CTRL], OKAY
+            return self._spy_control_value(), OKAY
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
             return self.lanes[(addr - REG_LINK_STATUS) // 4].status_word(), OKAY
         win = self._window(addr)
@@ -613,12 +783,15 @@ class Block:
             return int(self.iso[bank][index]), OKAY
         if kind == "pu":
             return int(self.pileup[bank][index // 32, index % 32]), OKAY
-        if self.regs[REG_SPY_CTRL] & 3:
+        if self._spy_busy():
             return 0, SLVERR
         return self.spy.get(index), OKAY
 
     def _read(self, op, cycle, interval):
         addr = op.addr & ADDR_MASK
+        if addr == REG_SPY_CTRL:
+            interval = (interval[0] + SPY_CTRL_DELAY, interval[1] + SPY_CTRL_DELAY)
+        self._spy_window_access(addr, interval, f"read at {op.cycle}")
         value, resp = self._read_value(addr)
         if resp != OKAY:
             op.mask = 0
@@ -696,9 +869,7 @@ class Block:
             clear(addr, 0xFFFFFFFF)
             return OKAY
         if addr == REG_SPY_CTRL and cfg.has_spy:
-            if data & 3:
-                raise NotImplementedError("spy capture and playback are not modelled")
-            return OKAY
+            return self._spy_control(data, lo, hi, source)
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
             lane = self.lanes[(addr - REG_LINK_STATUS) // 4]
             lane.crc = lane.bx = lane.framing = lane.link_id = 0
@@ -711,10 +882,7 @@ class Block:
         if active:
             return SLVERR
         if kind == "spy":
-            if self.regs[REG_SPY_CTRL] & 3:
-                return SLVERR
-            self.spy[index] = data
-            return OKAY
+            return self._spy_window_write(index, data, interval, source)
         if self.commit_pending:
             return SLVERR
         if kind == "cal":

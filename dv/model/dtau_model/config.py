@@ -117,6 +117,15 @@ WIN_SPY = 0x20000
 ADDR_MASK = 0x3FFFF
 ID_VALUE = 0x44544155
 
+# SPY_CTRL fields and spy window layout
+SPY_ARM = 1
+SPY_PLAYBACK = 2
+SPY_DONE = 4
+SPY_BUSY = 8
+SPY_CROSSINGS = 64
+SPY_WORDS = 512               # window words per crossing
+SPY_VALID_WORD = 288          # link validity [31:0], then [35:32]
+
 # Sticky error bits
 ERR_BC0 = 0
 ERR_CRC = 1
@@ -131,6 +140,14 @@ ERR_BITS = 9
 
 OKAY = 0
 SLVERR = 2
+
+
+def spy_addr(crossing, link, word):
+    return WIN_SPY + 4 * (SPY_WORDS * crossing + 8 * link + word)
+
+
+def spy_valid_addr(crossing, high=False):
+    return WIN_SPY + 4 * (SPY_WORDS * crossing + SPY_VALID_WORD + int(high))
 
 
 def caps_value(cfg):

@@ -1,8 +1,8 @@
 import numpy as np
 
 from . import algorithm, generators
-from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
-                    Stimulus)
+from .block import (AXI_ACCEPT, AXI_REG_DONE, AXI_SPY_CTRL_DONE, AXI_WIN_DONE, SPY_CTRL_DELAY,
+                    SPY_GUARD, SPY_LAST_CYCLE, AxiOp, Block, ModelError, Stimulus)
 from .config import *  # noqa: F401,F403
 from .frames import header_word, input_frame, link_slots
 
@@ -84,6 +84,10 @@ class Scenario:
     def _queue(self, op, window=False, busy_until=None):
         start = max(self.now, self.axi_free)
         done = AXI_WIN_DONE if window else AXI_REG_DONE
+        if op.addr & ADDR_MASK == REG_SPY_CTRL:
+            done = AXI_SPY_CTRL_DONE
+        if op.within is not None:
+            done = op.within
         if window:
             start = max(start, self.reset_release + INIT_MAX_CYCLES)
         if busy_until is not None:
@@ -94,15 +98,26 @@ class Scenario:
 
     @staticmethod
     def _window(addr):
-        return 0x01000 <= addr & ADDR_MASK < 0x09000 or addr & ADDR_MASK >= WIN_SPY
+        addr &= ADDR_MASK
+        return 0x01000 <= addr < 0x09000 or addr >= WIN_SPY
 
-    def write(self, addr, data, resp=None, note=""):
-        return self._queue(AxiOp("W", self.now, addr, data, resp=resp, note=note),
+    def write(self, addr, data, resp=None, within=None, note=""):
+        return self._queue(AxiOp("W", self.now, addr, data, resp=resp, within=within, note=note),
                            self._window(addr))
 
-    def read(self, addr, mask=0xFFFFFFFF, expect=None, resp=None, note=""):
+    def read(self, addr, mask=0xFFFFFFFF, expect=None, resp=None, within=None, note=""):
         return self._queue(AxiOp("R", self.now, addr, mask=mask, resp=resp, expect_data=expect,
-                                 note=note), self._window(addr))
+                                 within=within, note=note), self._window(addr))
+
+    def write_before(self, number, addr, data, resp=None, note=""):
+        """Writes inside crossing number - 1, clear of both releases, so it acts from number on."""
+        self.sync()
+        target = self.release(number - 1) + 1
+        latest = target + AXI_ACCEPT + SPY_CTRL_DELAY + SPY_GUARD
+        if self.now > target or latest >= self.release(number):
+            raise ScenarioError(f"cannot write {addr:#x} inside crossing {number - 1} from {self.now}")
+        self.at(target)
+        return self.write(addr, data, resp=resp, note=note)
 
     def poll(self, addr, data, mask=0xFFFFFFFF, ready_by=None, note=""):
         return self._queue(AxiOp("P", self.now, addr, data, mask=mask, note=note),
@@ -150,6 +165,34 @@ class Scenario:
 
     def extra_bc0(self, cycle):
         self.bc0_extra.add(cycle)
+
+    # SPY AND PLAYBACK
+
+    def spy_arm(self, number=None):
+        """Arms a capture of crossings number to number + 63, or of the first 64 after lock."""
+        if number is None:
+            return self.write(REG_SPY_CTRL, SPY_ARM, note="arm")
+        return self.write_before(number, REG_SPY_CTRL, SPY_ARM, note="arm")
+
+    def spy_wait_done(self, first):
+        """Polls CAPTURE_DONE of the capture that started at crossing first."""
+        ready = self.release(first + SPY_CROSSINGS - 1) + SPY_LAST_CYCLE + SPY_GUARD + SPY_CTRL_DELAY
+        self.poll(REG_SPY_CTRL, SPY_DONE, SPY_DONE | SPY_BUSY, ready_by=ready, note="capture done")
+        return self.sync()
+
+    def spy_playback(self, number):
+        return self.write_before(number, REG_SPY_CTRL, SPY_PLAYBACK, note="playback")
+
+    def spy_stop(self, number):
+        return self.write_before(number, REG_SPY_CTRL, 0, note="playback stop")
+
+    def hold_bc0(self, until):
+        """Drops bc0_i from now through cycle until."""
+        orbit = 0
+        while self.bc0_cycle(orbit) <= until:
+            if self.bc0_cycle(orbit) >= self.now:
+                self.miss_bc0(orbit)
+            orbit += 1
 
     def relock(self):
         return self.write(REG_CTRL, 1, note="relock")
