@@ -45,3 +45,22 @@ def dense(cfg, rng):
     large = rng.integers(1, cfg.et_mask + 1, size=shape)
     grid = np.where(pick < 0.35, 0, np.where(pick < 0.8, small, large))
     return grid | _extra_bits(rng, shape)
+
+
+def dense_ntt(cfg, rng, ntt, threshold):
+    """Dense grid with exactly ntt core towers above threshold, the rest at or below it."""
+    shape = (cfg.grid_rows, cfg.grid_cols)
+    grid = np.where(rng.random(shape) < 0.3, 0, rng.integers(1, min(40, cfg.et_mask) + 1, size=shape))
+    large = rng.random(shape) < 0.15
+    grid = np.where(large, rng.integers(1, cfg.et_mask + 1, size=shape), grid)
+
+    rows = slice(cfg.halo_rows, cfg.grid_rows - cfg.halo_rows)
+    cols = slice(cfg.halo_cols, cfg.grid_cols - cfg.halo_cols)
+    core = grid[rows, cols]
+    above = np.zeros(core.size, dtype=bool)
+    above[rng.choice(core.size, size=ntt, replace=False)] = True
+    above = above.reshape(core.shape)
+    high = np.maximum(core, threshold + 1)
+    low = np.minimum(core, threshold)
+    grid[rows, cols] = np.where(above, high, low)
+    return grid | _extra_bits(rng, shape)
