@@ -1,0 +1,92 @@
+from dtau_model import *  # noqa: F401,F403
+
+SEED = 41
+ORBIT = 32
+FIRST = 20
+MASKED = 11
+FAULTS = ("crc", "gap", "early_sof", "missing_sof", "id", "bx")
+FULL_READ = 20          # RAM crossing read back for links 0 to 11
+
+
+def build(sc):
+    cfg, rng = sc.cfg, sc.rng
+    last = FIRST + SPY_CROSSINGS - 1
+    sc.random_crossings(-2, last + 12, "sparse")
+
+    # directed faults, then random ones over the capture
+    sc.inject(3, FIRST + 5, "crc", word=4, bit=7)
+    sc.inject(4, FIRST + 9, "gap", word=6)
+    sc.inject(5, FIRST + 12, "id")
+    sc.inject(6, FIRST + FULL_READ, "bx")
+    sc.stop_link(7, FIRST + 30, word=4, until=FIRST + 36)
+    for number in range(FIRST, last + 1):
+        if rng.random() < 0.4:
+            link = int(rng.choice([k for k in range(cfg.num_links) if k not in (6, 7, MASKED)]))
+            kind = FAULTS[int(rng.integers(0, len(FAULTS)))]
+            params = {"word": int(rng.integers(1, 10))} if kind in ("gap", "early_sof", "crc") else {}
+            if kind == "crc":
+                params["bit"] = int(rng.integers(0, 32))
+            sc.inject(link, number, kind, **params)
+
+    sc.wait_lut_init()
+    sc.write(REG_LINK_MASK0, 1 << MASKED)
+    sc.configure(orbit_len=ORBIT)
+    sc.commit(0)
+    sc.sync()
+    sc.lock()
+
+    # capture, then read back through the window once idle
+    arm = sc.spy_arm(FIRST)
+    if cfg.has_spy:
+        sc.spy_wait_done(FIRST)
+        sc.read(REG_SPY_CTRL, expect=SPY_DONE)
+    else:
+        sc.run_to(last + 2)
+        sc.read(REG_SPY_CTRL, resp=SLVERR)
+    reads = []
+    for x in range(SPY_CROSSINGS):
+        reads.append(sc.read(spy_valid_addr(x)))
+        reads.append(sc.read(spy_valid_addr(x, high=True)))
+    for link in range(12):
+        for word in range(8):
+            reads.append(sc.read(spy_addr(FULL_READ, link, word)))
+    for _ in range(160):
+        x, link, word = (int(rng.integers(0, SPY_CROSSINGS)), int(rng.integers(0, cfg.num_links)),
+                         int(rng.integers(0, 8)))
+        reads.append(sc.read(spy_addr(x, link, word)))
+    sc.end()
+
+    def capture_matches_release(model):
+        if not cfg.has_spy:
+            assert arm.resp == SLVERR and all(op.resp == SLVERR for op in reads)
+            return
+        assert arm.resp == OKAY
+        captured = {x.spy_slot: x for x in model.crossings if x.spy_slot is not None}
+        assert sorted(captured) == list(range(SPY_CROSSINGS))
+        assert [captured[s].number for s in range(SPY_CROSSINGS)] == list(range(FIRST, last + 1))
+        unknown = 0
+        for op in reads:
+            index = ((op.addr & ADDR_MASK) - WIN_SPY) // 4
+            xing = captured[index // 512]
+            word = index % 512
+            assert op.resp == OKAY
+            if word == 288:
+                expected = xing.link_valid_mask & 0xFFFFFFFF
+            elif word == 289:
+                expected = xing.link_valid_mask >> 32
+            else:
+                payload = xing.lane_payload[word // 8]
+                if payload is None:
+                    assert op.mask == 0 and xing.lane_state[word // 8] == 0
+                    unknown += 1
+                    continue
+                expected = payload[word % 8]
+            assert op.mask == 0xFFFFFFFF and op.seen == expected, (hex(op.addr), op.seen, expected)
+        assert unknown > 0
+        classes = {c for x in captured.values() for c in x.lane_class if c}
+        assert {"good", "crc", "framing", "id", "bx"} <= classes, classes
+        assert all(not x.lane_valid[MASKED] and x.lane_payload[MASKED] is not None
+                   for x in captured.values())
+        assert captured[FULL_READ].lane_class[6] == "bx"
+
+    sc.check(capture_matches_release)
