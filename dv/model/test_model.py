@@ -8,6 +8,7 @@ import numpy as np
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
+from dtau_model import *  # noqa: E402,F401,F403
 from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames  # noqa: E402
 from dtau_model.algorithm import Candidate  # noqa: E402
 
@@ -297,6 +298,201 @@ def test_reduced_build_window():
     et = grid(REDUCED, [(2, 3, 9), (2, 4, 4), (1, 3, 2), (0, 0, 15)])
     cand = run(REDUCED, et).sent[0]
     assert (cand.phi, cand.eta, cand.raw_et, cand.iso) == (1, 2, 13, 2)
+
+
+# PILE-UP SUBTRACTION
+
+def test_pileup_floors_every_tower_including_halo():
+    et = grid(FULL, [(0, 0, 5), (15, 35, 30), (8, 15, 100), (8, 16, 3)])
+    pileup = np.zeros((8, 18), dtype=np.int64)
+    pileup[0, :] = 10
+    iso = np.zeros(FULL.iso_words, dtype=np.int64)
+    valid = np.ones(et.shape, dtype=bool)
+    result = algorithm.process(FULL, et, valid, 0, 0, np.full(1024, 256), iso, pileup, True)
+    assert result.grid[0, 0] == 0 and result.grid[15, 35] == 20
+    assert result.grid[8, 15] == 90 and result.grid[8, 16] == 0
+    assert [c.raw_et for c in result.sent] == [90]
+
+
+def test_pileup_bin_and_ieta_bin():
+    pileup = np.zeros((8, 18), dtype=np.int64)
+    pileup[2, :] = np.arange(18)
+    pileup[3, :] = 200
+    et = np.full((16, 36), 50)
+    valid = np.ones(et.shape, dtype=bool)
+    iso = np.zeros(FULL.iso_words, dtype=np.int64)
+    # every core tower above a threshold of 40 gives nTT 224, bin 7 (all zero)
+    result = algorithm.process(FULL, et, valid, 0, 40, np.full(1024, 256), iso, pileup, True)
+    assert result.ntt_comp == 7 and (result.grid == 50).all()
+    # 70 core towers above the threshold give bin 2, subtracted by |ieta| bin
+    et = np.full((16, 36), 20)
+    et[4:7, 4:28] = 50
+    result = algorithm.process(FULL, et, valid, 0, 40, np.full(1024, 256), iso, pileup, True)
+    assert result.ntt == 72 and result.ntt_comp == 2
+    for col in range(36):
+        assert result.grid[0, col] == 20 - frames.ieta_bin(FULL, col)
+
+
+def test_pileup_ntt_before_subtraction_and_after_gating():
+    pileup = np.full((8, 18), 200, dtype=np.int64)
+    et = np.full((16, 36), 100)
+    valid = np.ones(et.shape, dtype=bool)
+    valid[:, 10] = False
+    iso = np.zeros(FULL.iso_words, dtype=np.int64)
+    result = algorithm.process(FULL, et, valid, 0, 50, np.full(1024, 256), iso, pileup, True)
+    assert result.ntt == 224 - 8 and result.ntt_comp == 6
+    assert (result.grid == 0).all() and result.seeds == 0
+
+
+def test_pileup_zero_before_init_and_absent_in_min():
+    pileup = np.full((8, 18), 30, dtype=np.int64)
+    et = grid(FULL, [(8, 15, 100)])
+    valid = np.ones(et.shape, dtype=bool)
+    iso = np.zeros(FULL.iso_words, dtype=np.int64)
+    cal = np.full(1024, 256)
+    assert algorithm.process(FULL, et, valid, 0, 0, cal, iso, pileup, False).grid[8, 15] == 100
+    assert algorithm.process(MIN, et, valid, 0, 0, cal, iso, pileup, True).grid[8, 15] == 100
+    assert algorithm.process(FULL, et, valid, 0, 0, cal, iso, pileup, True).grid[8, 15] == 70
+
+
+def small_scenario(build="full", seed=1):
+    sc = Scenario(build, seed)
+    sc.wait_lut_init()
+    sc.configure(orbit_len=16)
+    return sc
+
+
+def test_pileup_bank_follows_tag_and_window_rules():
+    sc = small_scenario()
+    table = {32 * b + i: 10 + b for b in range(8) for i in range(18)}
+    sc.load_lut("pu", table)
+    refused = [sc.write(WIN_PU_SHADOW + 4 * 18, 1), sc.write(WIN_PU_ACTIVE, 1),
+               sc.write(WIN_PU_SHADOW + 4 * 8 * 32, 1)]
+    sc.lock()
+    sc.commit(1)
+    pending = sc.write(WIN_PU_SHADOW, 3)
+    for number in range(10, 24):
+        sc.deposit(number, 8, 15, 100)
+    sc.run_to(16 + 8)
+    active = sc.read(WIN_PU_ACTIVE + 4 * (32 * 7 + 17))
+    shadow = sc.read(WIN_PU_SHADOW + 4 * (32 * 7 + 17))
+    sc.end_after(23)
+    model = sc.finish()
+    assert [op.resp for op in refused] == [SLVERR] * 3 and pending.resp == SLVERR
+    assert (active.seen, shadow.seen) == (17, 0)
+    for number in range(10, 24):
+        xing = model.crossing(number)
+        assert xing.bank == int(number >= 16)
+        assert xing.result.sent[0].raw_et == (100 if number < 16 else 90)
+
+    sc = small_scenario("min")
+    ops = [sc.write(WIN_PU_SHADOW, 1), sc.read(WIN_PU_SHADOW), sc.read(WIN_PU_ACTIVE)]
+    sc.end()
+    sc.finish()
+    assert [op.resp for op in ops] == [SLVERR] * 3
+
+
+# SPY AND PLAYBACK
+
+def spy_ops(sc):
+    return [op for op in sc.stim.axi if op.addr & ADDR_MASK >= WIN_SPY or op.addr == REG_SPY_CTRL]
+
+
+def test_spy_capture_stores_released_words():
+    sc = small_scenario()
+    sc.random_crossings(-2, 90, "sparse")
+    sc.write(REG_LINK_MASK0, 1 << 4)
+    sc.commit(0)
+    sc.lock()
+    sc.inject(2, 15, "crc", word=3, bit=1)
+    sc.inject(3, 16, "bx")
+    sc.spy_arm(12)
+    ctrl = sc.read(REG_SPY_CTRL)
+    sc.spy_wait_done(12)
+    done = sc.read(REG_SPY_CTRL)
+    crc_word = sc.read(spy_addr(3, 2, 2))
+    masked = sc.read(spy_addr(5, 4, 0))
+    validity = [sc.read(spy_valid_addr(3)), sc.read(spy_valid_addr(3, high=True))]
+    sc.end()
+    model = sc.finish()
+    assert (ctrl.seen, done.seen) == (SPY_ARM | SPY_BUSY, SPY_DONE)
+    slots = [(x.number, x.spy_slot) for x in model.crossings if x.spy_slot is not None]
+    assert slots == [(12 + n, n) for n in range(SPY_CROSSINGS)]
+    xing = model.crossing(15)
+    assert xing.lane_class[2] == "crc" and crc_word.seen == xing.lane_payload[2][2]
+    assert masked.seen == model.crossing(17).lane_payload[4][0]
+    mask = (1 << 36) - 1 & ~(1 << 4) & ~(1 << 2)
+    assert [op.seen for op in validity] == [mask & 0xFFFFFFFF, mask >> 32]
+
+
+def test_spy_playback_wraps_and_keeps_real_links():
+    sc = small_scenario()
+    sc.lock()
+    sc.spy_arm(12)
+    sc.spy_wait_done(12)
+    sc.write(spy_valid_addr(1), 1 << 20)
+    sc.write(spy_valid_addr(1, high=True), 0)
+    for word in range(8):
+        sc.write(spy_addr(1, 20, word), 0x00C80000 if word == 3 else 0)
+    sc.sync()
+    start = (sc.now - sc.release(0)) // 10 + 2
+    sc.spy_playback(start)
+    sc.spy_playback(start + 30)
+    sc.spy_stop(start + 66)
+    sc.run_to(start + 68)
+    busy = sc.read(REG_SPY_CTRL)
+    sc.end_after(start + 68)
+    model = sc.finish()
+    played = [(x.number, x.playback_slot) for x in model.crossings if x.playback_slot is not None]
+    assert played == [(start + n, n % 64) for n in range(66)]
+    for number in (start + 1, start + 65):
+        xing = model.crossing(number)
+        assert xing.link_valid_mask == 1 << 20 and all(s == 2 for s in xing.lane_state)
+        assert [(c.row, c.col, c.raw_et) for c in xing.result.sent] == [(7, 20, 200)]
+    assert busy.seen & (SPY_PLAYBACK | SPY_BUSY) == 0
+
+
+def test_spy_refused_writes_and_busy_window():
+    sc = small_scenario()
+    sc.spy_arm()
+    ops = [sc.write(REG_SPY_CTRL, SPY_ARM | SPY_PLAYBACK), sc.write(REG_SPY_CTRL, SPY_PLAYBACK),
+           sc.write(REG_SPY_CTRL, SPY_ARM), sc.read(spy_addr(0, 0, 0)),
+           sc.write(spy_addr(0, 0, 0), 1), sc.read(REG_SPY_CTRL)]
+    sc.lock()
+    sc.end()
+    sc.finish()
+    assert [op.resp for op in ops] == [SLVERR, SLVERR, OKAY, SLVERR, SLVERR, OKAY]
+    assert ops[-1].seen == SPY_ARM | SPY_BUSY
+
+    sc = small_scenario("min")
+    ops = [sc.write(REG_SPY_CTRL, SPY_ARM), sc.read(REG_SPY_CTRL), sc.read(spy_addr(0, 0, 0)),
+           sc.write(spy_valid_addr(63), 0)]
+    sc.end()
+    sc.finish()
+    assert [op.resp for op in ops] == [SLVERR] * 4
+
+
+def test_spy_cancel_and_reset_go_idle():
+    sc = small_scenario()
+    sc.lock()
+    sc.spy_arm(12)
+    sc.write_before(17, REG_SPY_CTRL, 0)
+    sc.run_to(20)
+    idle = sc.read(REG_SPY_CTRL)
+    kept = sc.read(spy_addr(4, 0, 0))
+    sc.spy_arm(40)
+    sc.run_to(44, 5)
+    sc.reset(4)
+    sc.hold_bc0(sc.now + INIT_MAX_CYCLES + 10)
+    after = sc.read(REG_SPY_CTRL)
+    lost = sc.read(spy_addr(4, 0, 0))
+    kept_again = sc.read(spy_addr(2, 0, 0))
+    sc.end()
+    model = sc.finish()
+    slots = [(x.number, x.spy_slot) for x in model.crossings if x.spy_slot is not None]
+    assert slots == [(12 + n, n) for n in range(5)] + [(40 + n, n) for n in range(5)]
+    assert (idle.seen, after.seen) == (0, 0)
+    assert kept.mask == 0xFFFFFFFF and lost.mask == 0 and kept_again.mask == 0xFFFFFFFF
 
 
 # CASES
