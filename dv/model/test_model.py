@@ -8,9 +8,9 @@ import numpy as np
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from dtau_model import *  # noqa: E402,F401,F403
 from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames  # noqa: E402
 from dtau_model.algorithm import Candidate  # noqa: E402
+from dtau_model.config import *  # noqa: E402,F401,F403
 
 CASES = HERE.parent / "tests" / "cases"
 

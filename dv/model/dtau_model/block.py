@@ -124,6 +124,8 @@ class Block:
         self.sof = np.pad(stim.sof, pad)
         self.errors = []
         self.cycle = 0
+        self.spy = {}                 # RAM contents survive reset
+        self.spy_stored = {}          # RAM crossing -> release that filled it
         self.outputs = {}             # cycle -> {link: (data, sof)}
         self.x_lines = []
         self.crossings = []
@@ -132,8 +134,6 @@ class Block:
         self.hw_reads = []
         self.lock_count = 0
         self.reset_release = 10
-        self.spy = {}                 # RAM contents survive reset
-        self.spy_stored = {}          # RAM crossing -> release that filled it
         self._internal_reset()
         self._receive()
 
@@ -247,11 +247,11 @@ class Block:
         self.axi_prev_end = (0, 0)
         self.axi_wait = None
         for cycle in range(stim.end + 1):
+            self.cycle = cycle
             if cycle in resets and cycle > 0:
                 self._reset_at(cycle, resets[cycle])
             if self.in_reset[cycle]:
                 continue
-            self.cycle = cycle
             self._init_pass(cycle)
             self._timing(cycle)
             self._commit_timer(cycle)
@@ -268,6 +268,7 @@ class Block:
         return self
 
     def _reset_at(self, cycle, length):
+        self._spy_drop_partial(cycle)
         for op in self.stim.axi:
             if op.start is not None and op.end is not None and op.start[0] <= cycle <= op.end[1]:
                 self.fail(f"AXI command at cycle {op.cycle} may be in flight at reset {cycle}")
@@ -276,7 +277,6 @@ class Block:
         self.x_lines = [x for x in self.x_lines if x[0] < cycle]
         for t in self.touches:
             t.hi = min(t.hi, cycle)
-        self._spy_drop_partial(cycle)
         self._internal_reset()
         self.reset_release = cycle + length
 
@@ -789,9 +789,6 @@ class Block:
 
     def _read(self, op, cycle, interval):
         addr = op.addr & ADDR_MASK
-        if addr == REG_SPY_CTRL:
-            interval = (interval[0] + SPY_CTRL_DELAY, interval[1] + SPY_CTRL_DELAY)
-        self._spy_window_access(addr, interval, f"read at {op.cycle}")
         value, resp = self._read_value(addr)
         if resp != OKAY:
             op.mask = 0
@@ -804,6 +801,9 @@ class Block:
                       f"model gives {value:#010x}")
         op.data = value & op.mask
         op.seen = value
+        if addr == REG_SPY_CTRL:
+            interval = (interval[0] + SPY_CTRL_DELAY, interval[1] + SPY_CTRL_DELAY)
+        self._spy_window_access(addr, interval, f"read at {op.cycle}")
         self.reads.append((addr, op.mask, interval[0], interval[1], f"read at {op.cycle}"))
         return resp
 

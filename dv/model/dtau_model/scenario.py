@@ -1,10 +1,11 @@
 import numpy as np
 
 from . import algorithm, generators
-from .block import (AXI_ACCEPT, AXI_REG_DONE, AXI_SPY_CTRL_DONE, AXI_WIN_DONE, SPY_CTRL_DELAY,
-                    SPY_GUARD, SPY_LAST_CYCLE, AxiOp, Block, ModelError, Stimulus)
+from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
+                    Stimulus)
 from .config import *  # noqa: F401,F403
 from .frames import header_word, input_frame, link_slots
+from .block import AXI_ACCEPT, AXI_SPY_CTRL_DONE, SPY_CTRL_DELAY, SPY_GUARD, SPY_LAST_CYCLE
 
 
 class ScenarioError(Exception):
