@@ -564,16 +564,16 @@ class Block:
         if win is not None and win[0] == "spy":
             self.reads.append((WIN_SPY, 1, interval[0], interval[1], source))
 
-    def _spy_window_write(self, index, data, interval, source):
+    def _spy_refused(self, index, interval, source):
         self.reads.append((WIN_SPY, 1, interval[0], interval[1], source))
-        if self._spy_busy():
-            return SLVERR
+        return self._spy_busy()
+
+    def _spy_store(self, index, data):
         word = index % SPY_WORDS
         if word >= SPY_VALID_WORD:
             data &= self._spy_valid_bits(word)
         self.spy[index] = data
         self.spy_stored.pop(index // SPY_WORDS, None)
-        return OKAY
 
     def _spy_valid_bits(self, word):
         links = self.cfg.num_links - 32 * (word - SPY_VALID_WORD)
@@ -882,7 +882,10 @@ class Block:
         if active:
             return SLVERR
         if kind == "spy":
-            return self._spy_window_write(index, data, interval, source)
+            if self._spy_refused(index, interval, source):
+                return SLVERR
+            self._spy_store(index, data)
+            return OKAY
         if self.commit_pending:
             return SLVERR
         if kind == "cal":
