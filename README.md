@@ -121,8 +121,9 @@ Full build, seed 1, on an 8-core machine.
 ## Known issues
 
 - Spy/playback is not built. In the full build SPY_CTRL and the spy window
-  answer SLVERR, so the case `register_map` fails there (known failure). It
-  passes in the min build.
+  answer SLVERR, so the cases `register_map`, `spy_capture`, `spy_playback`,
+  `spy_access` and `spy_reset` fail there (known failures). They pass in the
+  min build.
 - Pile-up subtraction is not built. The grid keeps its three-cycle slot as
   plain registers, and in the full build the pile-up windows answer SLVERR,
   so the case `lut_windows` fails there (known failure). The pile-up SEC and
