@@ -126,9 +126,6 @@ Full build, seed 1, on an 8-core machine.
 
 ## Known issues
 
-- Spy/playback is not built. In the full build SPY_CTRL and the spy window
-  answer SLVERR, so the case `register_map` fails there (known failure). It
-  passes in the min build.
 - Mutant M10 (reset value of the elastic buffer write pointer) is waived.
   It changes only `word_o` of a lane that has not aligned since reset, and
   the grid reads every tower of such a lane as invalid. An equivalence check
