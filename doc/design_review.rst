@@ -103,7 +103,9 @@ plan but the part it covers is not yet in RTL.
      - high
      - Spy-window accesses get SLVERR at once while capture is armed or
        running or playback is active.
-     - planned (spy not yet in RTL), rule in the specification
+     - spy unit test (window refused while armed with no release, during
+       capture and playback and in the playback stop, cancel of a capture
+       armed before lock)
    * - B
      - Maxima of 200, 180 and 160 in one column on rows 4, 6 and 8. The 180
        is merged into the 200, yet it still vetoes the 160, which is then in

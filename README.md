@@ -60,6 +60,11 @@ the block, and the specification decides any disagreement.
 - AXI4-Lite register block with per-link status and counters, sticky errors
   with interrupt enables, LUT windows and the commit. `include/dtau_regs.h`
   gives the addresses and fields.
+- Spy RAM of 64 crossings between the lane release and the grid (full and
+  reduced builds). It captures the payload and link validity of 64
+  consecutive crossings, or plays its contents to the grid in place of the
+  released crossings, without moving the latency. Software reads and writes
+  it through the SPY window while it is idle.
 
 ## Running
 
@@ -110,9 +115,10 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 33 passed, 0 failed, 2 known failures | | `make test` |
+| Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
 | Top-level and unit tests, min build | 35 passed, 0 failed | | `make test BUILD=min` |
-| Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
+| Mutants | M01 to M30: 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
+| Mutants of the spy unit | M31 and M32 killed, M33 open | | `python3 dv/mutants/run.py --ids "M31 M32 M33"` with the team simulator |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
@@ -120,16 +126,23 @@ Full build, seed 1, on an 8-core machine.
 
 ## Known issues
 
-- Spy/playback is not built. In the full build SPY_CTRL and the spy window
-  answer SLVERR, so the case `register_map` fails there (known failure). It
-  passes in the min build.
+- The reference model does not model spy capture or playback yet, so no
+  top-level case arms a capture or starts a playback. The spy unit testbench
+  (`make test TESTS=spy`) checks both against its own reference.
+- The spy RAM's mapping to 256 x 256 macros has been simulated only in the
+  spy unit testbench, with our own model of the macro
+  (`dv/unit/spy/fakeram7_256x256.sv`). Synthesis still takes the RAMs as
+  black boxes.
 - Pile-up subtraction is not built. The grid keeps its three-cycle slot as
   plain registers, and in the full build the pile-up windows answer SLVERR,
   so the case `lut_windows` fails there (known failure). The pile-up SEC and
   DED bits of the summary word are always 0.
 - Eight of the 30 mutants survive (listed in `dv/mutants/open.txt`). Each
   changes the reset value of a register that, by our reading of the RTL, is
-  written before it is read. No equivalence proof or killing test exists yet,
+  written before it is read. Mutant M33 of the spy unit also survives: it
+  leaves the step counter at 15 instead of 0 for one cycle, and by our reading
+  no logic tells the two apart. An equivalence run with the RAMs as black
+  boxes failed on unreachable start states, so it stays open. No equivalence proof or killing test exists yet,
   and the requirement allows at most two waivers.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
