@@ -18,6 +18,8 @@ rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
 rtl/dtau_lut.sv
+rtl/dtau_pileup_lut.sv
+rtl/dtau_pileup.sv
 rtl/dtau_calib.sv
 rtl/dtau_sorter.sv
 rtl/dtau_iso_decision.sv
