@@ -822,8 +822,8 @@ Access rules
   16 to 4095, a window or register of an option that is not built, a write to
   a shadowed register or window while a commit is pending, a write to
   LUT_COMMIT while a commit is pending, a spy window access while
-  SPY_CTRL.BUSY is 1, a write to SPY_CTRL that would leave ARM and PLAYBACK
-  both set, and a window read that meets an
+  SPY_CTRL.BUSY is 1, a write to SPY_CTRL that has ARM or PLAYBACK 1 while
+  the other is 1 or written as 1, and a window read that meets an
   uncorrectable word (the data is then 0). A link beyond NumLinks and a LUT
   address beyond the build's LUT size are unmapped.
 - Waits. Window accesses may hold their response for a bounded number of
@@ -913,9 +913,9 @@ crossing is never split between modes:
   Crossings are counted across a relock. A write of PLAYBACK = 0 ends
   playback, and a crossing released before that write is still played back
   whole.
-- Refused writes. A write that would leave ARM and PLAYBACK both set (both
-  written as 1, ARM written as 1 while PLAYBACK is 1, or PLAYBACK written as
-  1 while ARM is 1) gets SLVERR and changes nothing. A write of 1 to a bit
+- Refused writes. A write that has ARM and PLAYBACK both 1, has ARM 1 while
+  PLAYBACK is 1, or has PLAYBACK 1 while ARM is 1 gets SLVERR and changes
+  nothing. Capture and playback therefore never run together. A write of 1 to a bit
   that is already 1 changes nothing, so it neither restarts a capture nor
   resets the playback count.
 - BUSY. BUSY is 1 while ARM or PLAYBACK is 1, and after both are 0 until
