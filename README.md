@@ -121,8 +121,8 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
-| Top-level and unit tests, min build | 36 passed, 0 failed, before the pile-up and spy branches were merged (each measured its own) | | `make test BUILD=min` |
+| Top-level and unit tests, full build | 37 passed, 0 failed | | `make test` |
+| Top-level and unit tests, min build | 37 passed, 0 failed | | `make test BUILD=min` |
 | Mutants | 26 of 36 killed, 10 open survivors, none waived | 30 caught, at most 2 waived | `make mutants`, and `dv/mutants/run.py --ids` for M34 to M36 |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
