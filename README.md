@@ -66,6 +66,11 @@ the block, and the specification decides any disagreement.
 - AXI4-Lite register block with per-link status and counters, sticky errors
   with interrupt enables, LUT windows and the commit. `include/dtau_regs.h`
   gives the addresses and fields.
+- Spy RAM of 64 crossings between the lane release and the grid (full and
+  reduced builds). It captures the payload and link validity of 64
+  consecutive crossings, or plays its contents to the grid in place of the
+  released crossings, without moving the latency. Software reads and writes
+  it through the SPY window while it is idle.
 
 ## Running
 
