@@ -4,8 +4,8 @@ set -euo pipefail
 usage() {
   echo "usage: $0 TOP BUILD OUT_DIR" >&2
   echo "  BUILD is full, min or reduced; run from the repository root" >&2
-  echo "  environment: SYNTH_RAMS=box|flops SYNTH_EFFORT=0..4 SYNTH_PATHS=N SYNTH_THREADS=N" >&2
-  echo "               SYNTH_FILE_LIST=FILE SYNTH_SDC=FILE" >&2
+  echo "  environment: SYNTH_RAMS=macro|box|flops SYNTH_EFFORT=0..4 SYNTH_PATHS=N SYNTH_THREADS=N" >&2
+  echo "               SYNTH_FILE_LIST=FILE SYNTH_SDC=FILE SYNTH_STAGES=0|1" >&2
   exit 2
 }
 
@@ -14,7 +14,8 @@ top=$1
 build=$2
 out_dir=$3
 
-rams=${SYNTH_RAMS:-box}
+rams=${SYNTH_RAMS:-macro}
+stages=${SYNTH_STAGES:-0}
 effort=${SYNTH_EFFORT:-2}
 path_count=${SYNTH_PATHS:-10}
 threads=${SYNTH_THREADS:-$(nproc)}
@@ -28,8 +29,8 @@ case "$build" in
   *) echo "unknown build '$build'" >&2; exit 2 ;;
 esac
 case "$rams" in
-  box | flops) ;;
-  *) echo "SYNTH_RAMS must be box or flops" >&2; exit 2 ;;
+  macro | box | flops) ;;
+  *) echo "SYNTH_RAMS must be macro, box or flops" >&2; exit 2 ;;
 esac
 
 # PDK FILES
@@ -47,6 +48,16 @@ lefs=(
   "$platform/lef/asap7_tech_1x_201209.lef"
   "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
 )
+
+# The macro Liberty is in ns and pF, so it must come after the cells, whose
+# first file sets the units. It has one corner only (TT, 0.7 V, 25 C).
+ram_macros=(fakeram7_2048x39)
+if [ "$rams" = macro ]; then
+  for macro in "${ram_macros[@]}"; do
+    libs+=("$platform/lib/NLDM/$macro.lib")
+    lefs+=("$platform/lef/$macro.lef")
+  done
+fi
 for file in "${libs[@]}" "${lefs[@]}" "$file_list" "$sdc"; do
   if [ ! -f "$file" ]; then
     echo "$file not found" >&2
@@ -67,7 +78,7 @@ rm -f "$record"
 # RUN SCRIPT
 # read_rtl has no -f, so the script expands the file list itself.
 cat >"$script" <<'EOF'
-lassign $argv top define rams effort path_count threads file_list sdc out_dir libs lefs
+lassign $argv top define rams effort path_count threads file_list sdc out_dir libs lefs stages
 
 set sources {}
 set list_file [open $file_list]
@@ -94,10 +105,16 @@ if {$define ne ""} {
 }
 # A box without a timing model has its outputs valid at 0.4 of the cycle and
 # its inputs due at 0.6, which is slower than any PDK RAM macro.
-if {$rams eq "box"} {
-  lappend rtl_options -blackbox dtau_ram_1p
-} else {
-  set_memory_limit 1000000
+switch $rams {
+  box {
+    lappend rtl_options -blackbox dtau_ram_1p
+  }
+  macro {
+    lappend rtl_options -define DTAU_RAM_MACROS
+  }
+  flops {
+    set_memory_limit 1000000
+  }
 }
 read_rtl {*}$rtl_options $sources
 
@@ -105,7 +122,11 @@ read_rtl {*}$rtl_options $sources
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize -effort $effort
+if {$stages} {
+  synthesize -effort $effort -stages $out_dir/stages
+} else {
+  synthesize -effort $effort
+}
 
 report_results > $out_dir/results.txt
 report_checks -path_count $path_count > $out_dir/paths.txt
@@ -114,6 +135,11 @@ report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -path_count $path_count > $out_dir/internal.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -to [all_registers -async_pins] -path_count 5 > $out_dir/recovery.txt
+if {$rams eq "macro"} {
+  set macros [get_cells -hierarchical *u_macro]
+  report_checks -from $macros -path_count $path_count > $out_dir/macro_out.txt
+  report_checks -to $macros -path_count $path_count > $out_dir/macro_in.txt
+}
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 write_netlist $out_dir/$top.v
@@ -124,7 +150,7 @@ start=$(date +%s)
 status=0
 gatesyn --run-record "$record" "$script" \
   "$top" "$define" "$rams" "$effort" "$path_count" "$threads" \
-  "$file_list" "$sdc" "$out_dir" "${libs[*]}" "${lefs[*]}" \
+  "$file_list" "$sdc" "$out_dir" "${libs[*]}" "${lefs[*]}" "$stages" \
   >"$log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 

@@ -11,3 +11,13 @@ ELAB_CHECK = tools/elab_check.sh
 # SYNTHESIS
 
 SYNTH = tools/synth.sh
+
+# LAYOUT
+# The stock flow runs on the router, which takes OpenROAD's commands.
+FLOW_HOME ?= /opt/orfs/flow
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+
+# EQUIVALENCE AND GATE LEVEL
+
+EQUIV = tools/equiv.sh
+GATE_SIM = tools/gate_sim.sh
