@@ -82,6 +82,58 @@ $(SYNTH_TARGETS): synth-%: $(RTL_LIST)
 $(SYNTH_UNIT_TARGETS): synth-unit-%: $(RTL_LIST)
 	$(SYNTH) dtau_$* $(BUILD) $(BUILD_DIR)/synth/unit/$*
 
+# LAYOUT
+# The reduced top is laid out whole, and any unit can be laid out alone in any
+# build. A release run also synthesizes the whole top and runs it at gate level.
+PNR_THREADS ?= 4
+PNR_PIECES = top-reduced
+PNR_DIR = $(CURDIR)/$(BUILD_DIR)/pnr
+PNR_SDC = $(CURDIR)/syn/dtau.sdc
+.PHONY: pnr
+
+pnr: $(addprefix pnr-,$(PNR_PIECES))
+	$(MAKE) synth gate
+
+# top, piece name
+pnr_vars = DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_DIR)/$(2) \
+  PNR_TOP=$(1) PNR_NAME=$(2) PNR_NETLIST=$(PNR_DIR)/$(2)/synth/$(1).v PNR_SDC=$(PNR_SDC) \
+  NUM_CORES=$(PNR_THREADS)
+
+# top or unit, build, piece name
+define pnr_piece
+	SYNTH_STAGES=1 SYNTH_THREADS=$(PNR_THREADS) $(SYNTH) $(1) $(2) $(PNR_DIR)/$(3)/synth
+	$(PNR_FLOW) $(call pnr_vars,$(1),$(3))
+	$(PNR_FLOW) $(call pnr_vars,$(1),$(3)) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl
+	python3 pnr/check_reports.py $(PNR_DIR)/$(3) $(3)
+	$(call equiv_piece,$(1),$(2),$(3))
+endef
+
+# The routed netlist against the RTL, guided by the stages of its synthesis
+define equiv_piece
+	$(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
+	  $(PNR_DIR)/$(3)/synth/stages $(PNR_DIR)/$(3)/equiv
+endef
+
+pnr-top-%: $(RTL_LIST)
+	$(call pnr_piece,$(TOP),$*,top_$*)
+
+pnr-unit-%: $(RTL_LIST)
+	$(call pnr_piece,dtau_$*,$(BUILD),$*_$(BUILD))
+
+equiv-top-%:
+	$(call equiv_piece,$(TOP),$*,top_$*)
+
+equiv-unit-%:
+	$(call equiv_piece,dtau_$*,$(BUILD),$*_$(BUILD))
+
+# GATE LEVEL
+# The netlist of make synth in the same build, started from an unknown state
+GATE_CASE ?= good_crossing
+.PHONY: gate
+
+gate:
+	$(GATE_SIM) $(BUILD) $(BUILD_DIR)/synth/$(BUILD)/$(TOP).v $(GATE_CASE) $(BUILD_DIR)/gate/$(BUILD)
+
 $(RTL_LIST):
 	@echo "$(RTL_LIST) is missing" >&2
 	@false
