@@ -79,6 +79,10 @@ if [ $status -ne 0 ]; then
 fi
 
 # JOB
+# The pulse rule on clears finds no partner in the reference for the last
+# flop of the reset synchronizer, even on a netlist of that block alone. It
+# is replaced by controls: plain, which requires every clock to pass buffers
+# alone and every clear to come from one input or a synchronizer.
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat >"$out_dir/job.yaml" <<JOB
 input_paths:
@@ -91,6 +95,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
+control_rule: off
+controls: plain
 hints: ['in/stages']
 threads: $threads
 budget_wall_s: $wall
