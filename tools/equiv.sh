@@ -5,6 +5,7 @@ usage() {
   echo "usage: $0 TOP BUILD NETLIST STAGES_DIR OUT_DIR" >&2
   echo "  proves NETLIST (synthesized or routed) equal to the RTL of TOP in BUILD;" >&2
   echo "  STAGES_DIR is the stages folder of the synthesis run; run from the repository root" >&2
+  echo "  environment: EQUIV_MODE=replace|reset EQUIV_WALL_S=N EQUIV_THREADS=N EQUIV_FILE_LIST=FILE" >&2
   exit 2
 }
 
@@ -17,6 +18,13 @@ out_dir=$5
 file_list=${EQUIV_FILE_LIST:-rtl/dtau.f}
 wall=${EQUIV_WALL_S:-1800}
 threads=${EQUIV_THREADS:-4}
+mode=${EQUIV_MODE:-replace}
+
+case "$mode" in
+  replace) mode_keys="mode: replace" ;;
+  reset) mode_keys=$'mode: reset\nreset: {rst_ni: 0}\nreset_cycles: 3' ;;
+  *) echo "EQUIV_MODE must be replace or reset" >&2; exit 2 ;;
+esac
 
 case "$build" in
   full) defines=(-D DTAU_RAM_MACROS) ;;
@@ -91,7 +99,7 @@ input_paths:
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
-mode: replace
+$mode_keys
 golden_x: free
 coarse_cells: true
 clock: ['clk_i']
@@ -113,7 +121,7 @@ status=0
 seconds=$(($(date +%s) - start))
 tail -5 "$out_dir/run.log"
 case $status in
-  0) echo "equiv $top ($build): equivalent after ${seconds} s ($out_dir)" ;;
+  0) echo "equiv $top ($build, mode $mode): equivalent after ${seconds} s ($out_dir)" ;;
   1) echo "equiv $top ($build): NOT equivalent ($out_dir)" ;;
   *) echo "equiv $top ($build): no proof, exit $status after ${seconds} s ($out_dir)" ;;
 esac
