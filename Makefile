@@ -108,9 +108,13 @@ define pnr_piece
 	$(call equiv_piece,$(1),$(2),$(3))
 endef
 
-# The routed netlist against the RTL, guided by the stages of its synthesis
+# The routed netlist against the RTL, guided by the stages of its synthesis.
+# The registers that synthesis merged in dtau_csr agree only after a reset, so
+# that unit is compared from reset.
+equiv_mode_dtau_csr = reset
+
 define equiv_piece
-	$(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
+	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) $(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
 	  $(PNR_DIR)/$(3)/synth/stages $(PNR_DIR)/$(3)/equiv
 endef
 
