@@ -44,6 +44,7 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/fakeram7_2048x39.lib"
+  "$lib_dir/fakeram7_256x256.lib"
 )
 for file in "${libs[@]}" "$file_list" "$netlist"; do
   if [ ! -f "$file" ]; then

@@ -49,9 +49,9 @@ lefs=(
   "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
 )
 
-# The macro Liberty is in ns and pF, so it must come after the cells, whose
-# first file sets the units. It has one corner only (TT, 0.7 V, 25 C).
-ram_macros=(fakeram7_2048x39)
+# The macro Liberty files are in ns and pF, so they must come after the cells,
+# whose first file sets the units. They have one corner only (TT, 0.7 V, 25 C).
+ram_macros=(fakeram7_2048x39 fakeram7_256x256)
 if [ "$rams" = macro ]; then
   for macro in "${ram_macros[@]}"; do
     libs+=("$platform/lib/NLDM/$macro.lib")
