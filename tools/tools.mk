@@ -12,6 +12,16 @@ ELAB_CHECK = tools/elab_check.sh
 
 SYNTH = tools/synth.sh
 
+# LAYOUT
+# The stock flow runs on the router, which takes OpenROAD's commands.
+FLOW_HOME ?= /opt/orfs/flow
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v laypnr)
+
+# EQUIVALENCE AND GATE LEVEL
+
+EQUIV = tools/equiv.sh
+GATE_SIM = tools/gate_sim.sh
+
 # EQUIVALENCE OF MUTANTS FROM RESET
 
 EQUIV_RESET = tools/equiv_reset.sh
