@@ -44,6 +44,8 @@ module tb_row_pipe;
   // CROSSINGS IN FLIGHT
   // ---------------------------------------------------------------------------
 
+  row_ref model = new();
+
   int release_cycle[Slots];
   bit in_use[Slots];
   int grid_et[Slots][Rows][Cols];
@@ -67,52 +69,53 @@ module tb_row_pipe;
   // Invalid links as the grid sees them, one or two columns per link
   function automatic void invalidate_link(int link);
     int per_link = Cols * Rows / Cfg.NumLinks / Rows;
-    for (int k = 0; k < per_link; k++) invalidate_column(link * per_link + k);
+    for (int k = 0; k < per_link; k++) model.invalidate_column(link * per_link + k);
   endfunction
 
   function automatic void make_grid(int mode);
     case (mode)
-      0: random_grid(EtMax, 50);
-      1: random_grid(3, 30);
-      2: random_grid(EtMax, 0);
+      0: model.random_grid(EtMax, 50);
+      1: model.random_grid(3, 30);
+      2: model.random_grid(EtMax, 0);
       3: begin
         for (int r = 0; r < Rows; r++) begin
           for (int c = 0; c < Cols; c++) begin
-            et[r][c] = EtMax;
-            valid[r][c] = 1'b1;
+            model.et[r][c] = EtMax;
+            model.valid[r][c] = 1'b1;
           end
         end
       end
-      4: random_grid(EtMax, 85);
+      4: model.random_grid(EtMax, 85);
       // Isolated deposits on a low floor, close enough to form chains
       7: begin
-        random_grid(EtMax / 16, 50);
+        model.random_grid(EtMax / 16, 50);
         repeat ($urandom_range(
             Rows * Cols / 8, Rows * Cols / 3
         )) begin
-          et[$urandom_range(Rows-1)][$urandom_range(Cols-1)] = $urandom_range(EtMax / 4, EtMax);
+          model.et[$urandom_range(Rows-1)][$urandom_range(Cols-1)] =
+              $urandom_range(EtMax / 4, EtMax);
         end
       end
       // Peaks every second row and column, so most windows hold several maxima
       8: begin
-        random_grid(EtMax / 16, 30);
+        model.random_grid(EtMax / 16, 30);
         for (int r = $urandom_range(1); r < Rows; r += 2) begin
           for (int c = $urandom_range(1); c < Cols; c += 2) begin
-            if ($urandom_range(5) != 0) et[r][c] = $urandom_range(EtMax / 8, EtMax);
+            if ($urandom_range(5) != 0) model.et[r][c] = $urandom_range(EtMax / 8, EtMax);
           end
         end
       end
       5: begin
-        random_grid(EtMax / 2, 40);
+        model.random_grid(EtMax / 2, 40);
         repeat ($urandom_range(1, 3)) invalidate_link($urandom_range(Cfg.NumLinks - 1));
       end
       // Single towers flagged invalid with their ET kept, which the grid never
       // produces, so that the core quality bit is exercised.
       default: begin
-        random_grid(EtMax, 60);
+        model.random_grid(EtMax, 60);
         for (int r = 0; r < Rows; r++) begin
           for (int c = 0; c < Cols; c++) begin
-            if ($urandom_range(9) == 0) valid[r][c] = 1'b0;
+            if ($urandom_range(9) == 0) model.valid[r][c] = 1'b0;
           end
         end
       end
@@ -129,12 +132,12 @@ module tb_row_pipe;
   // The reference itself is held to hand-computed results on these grids.
   task automatic expect_seed(string name, int r, int c, int raw, bit merged);
     dtau_cluster_t cl;
-    if (!is_seed(DirectedThr, r, c)) begin
+    if (!model.is_seed(DirectedThr, r, c)) begin
       errors++;
       $display("REFERENCE %s: (%0d,%0d) expected to be a seed", name, r, c);
       return;
     end
-    cl = cluster(r, c);
+    cl = model.cluster(r, c);
     if (cl.raw_et != raw || cl.shape[1] != merged) begin
       errors++;
       $display("REFERENCE %s: (%0d,%0d) expected raw %0d merged %0d, model has %0d %0d", name, r,
@@ -143,7 +146,7 @@ module tb_row_pipe;
   endtask
 
   task automatic expect_no_seed(string name, int r, int c);
-    if (is_seed(DirectedThr, r, c)) begin
+    if (model.is_seed(DirectedThr, r, c)) begin
       errors++;
       $display("REFERENCE %s: (%0d,%0d) expected not to be a seed", name, r, c);
     end
@@ -151,7 +154,7 @@ module tb_row_pipe;
 
   task automatic expect_unmerged(string name, int count);
     int total = 0;
-    for (int r = HaloRows; r < Rows - HaloRows; r++) total += row_unmerged(DirectedThr, r);
+    for (int r = HaloRows; r < Rows - HaloRows; r++) total += model.row_unmerged(DirectedThr, r);
     if (total != count) begin
       errors++;
       $display("REFERENCE %s: expected %0d unmerged, model has %0d", name, count, total);
@@ -159,45 +162,45 @@ module tb_row_pipe;
   endtask
 
   task automatic directed_grid(int index);
-    clear_grid();
+    model.clear_grid();
     case (index)
       0: begin
-        et[4][10] = 200;
-        et[6][10] = 180;
-        et[8][10] = 160;
-        resolve();
+        model.et[4][10] = 200;
+        model.et[6][10] = 180;
+        model.et[8][10] = 160;
+        model.resolve();
         expect_seed("chain", 4, 10, 380, 1'b1);
         expect_no_seed("chain", 6, 10);
         expect_seed("chain", 8, 10, 160, 1'b0);
         expect_unmerged("chain", 0);
       end
       1: begin
-        et[7][15] = 150;
-        et[7][16] = 20;
-        et[5][14] = 90;
-        resolve();
+        model.et[7][15] = 150;
+        model.et[7][16] = 20;
+        model.et[5][14] = 90;
+        model.resolve();
         expect_seed("secondary", 7, 15, 260, 1'b1);
         expect_no_seed("secondary", 5, 14);
         expect_unmerged("secondary", 0);
       end
       2: begin
-        et[9][20]  = 300;
-        et[7][19]  = 100;
-        et[11][21] = 120;
-        resolve();
+        model.et[9][20]  = 300;
+        model.et[7][19]  = 100;
+        model.et[11][21] = 120;
+        model.resolve();
         expect_seed("two lesser", 9, 20, 520, 1'b1);
         expect_no_seed("two lesser", 7, 19);
         expect_no_seed("two lesser", 11, 21);
         expect_unmerged("two lesser", 0);
       end
       3: begin
-        et[4][25] = 200;
-        et[6][25] = 50;
-        et[8][25] = 220;
-        et[4][28] = 150;
-        et[6][29] = 40;
-        et[8][30] = 150;
-        resolve();
+        model.et[4][25] = 200;
+        model.et[6][25] = 50;
+        model.et[8][25] = 220;
+        model.et[4][28] = 150;
+        model.et[6][29] = 40;
+        model.et[8][30] = 150;
+        model.resolve();
         expect_seed("equidistant", 8, 25, 270, 1'b1);
         expect_seed("equidistant", 4, 25, 200, 1'b0);
         expect_seed("equidistant tie", 4, 28, 190, 1'b1);
@@ -205,15 +208,15 @@ module tb_row_pipe;
         expect_unmerged("equidistant", 0);
       end
       4: begin
-        et[2][12]  = 250;
-        et[4][12]  = 150;
-        et[9][3]   = 250;
-        et[11][4]  = 150;
-        et[13][20] = 300;
-        et[11][20] = 100;
-        et[2][24]  = 5;
-        et[4][24]  = 60;
-        resolve();
+        model.et[2][12]  = 250;
+        model.et[4][12]  = 150;
+        model.et[9][3]   = 250;
+        model.et[11][4]  = 150;
+        model.et[13][20] = 300;
+        model.et[11][20] = 100;
+        model.et[2][24]  = 5;
+        model.et[4][24]  = 60;
+        model.resolve();
         expect_no_seed("halo owner", 4, 12);
         expect_no_seed("halo owner", 11, 4);
         expect_no_seed("halo owner", 11, 20);
@@ -221,8 +224,8 @@ module tb_row_pipe;
         expect_unmerged("halo owner", 3);
       end
       default: begin
-        for (int j = 0; j < 8; j++) et[(j%2==0)?5 : 7][6+j] = 300 - 20 * j;
-        resolve();
+        for (int j = 0; j < 8; j++) model.et[(j%2==0)?5 : 7][6+j] = 300 - 20 * j;
+        model.resolve();
         expect_seed("long chain", 5, 6, 580, 1'b1);
         expect_no_seed("long chain", 7, 7);
         expect_seed("long chain", 5, 8, 500, 1'b1);
@@ -243,7 +246,7 @@ module tb_row_pipe;
       thr = DirectedThr;
     end else begin
       make_grid(mode);
-      resolve();
+      model.resolve();
       thr = (mode == 1) ? $urandom_range(1) : $urandom_range(EtMax / 3);
       if ($urandom_range(19) == 0) thr = EtMax;
     end
@@ -257,11 +260,11 @@ module tb_row_pipe;
     xing_sent[slot].tag.lut_ready = 1'b1;
     for (int r = 0; r < Rows; r++) begin
       for (int c = 0; c < Cols; c++) begin
-        grid_et[slot][r][c] = et[r][c];
-        grid_valid[slot][r][c] = valid[r][c];
+        grid_et[slot][r][c] = model.et[r][c];
+        grid_valid[slot][r][c] = model.valid[r][c];
       end
     end
-    for (int i = 0; i < CoreRows; i++) expected[slot][i] = row_result(thr, HaloRows + i);
+    for (int i = 0; i < CoreRows; i++) expected[slot][i] = model.row_result(thr, HaloRows + i);
     threshold[slot] = thr;
   endtask
 
