@@ -11,6 +11,8 @@ module tb_isolation;
   localparam int SumLatency = 2;
   localparam int IsoLatency = 5;
 
+  row_ref model = new();
+
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
   logic prime_i;
@@ -103,11 +105,11 @@ module tb_isolation;
       for (int p = 0; p < WinRows; p++) begin
         for (int c = 0; c < SumCols; c++) begin
           int row = r - Cfg.IsoHalfRows - 1 + p;
-          et_i[p][c] = (row < 0) ? '0 : Cfg.EtBits'(et[row][SumLo+c]);
+          et_i[p][c] = (row < 0) ? '0 : Cfg.EtBits'(model.et[row][SumLo+c]);
         end
       end
       for (int p = 0; p < IsoRows; p++) begin
-        for (int c = 0; c < SumCols; c++) valid_i[p][c] = valid[r-Cfg.IsoHalfRows+p][SumLo+c];
+        for (int c = 0; c < SumCols; c++) valid_i[p][c] = model.valid[r-Cfg.IsoHalfRows+p][SumLo+c];
       end
     end
     items.push_back(item);
@@ -127,14 +129,14 @@ module tb_isolation;
       item.active = 1'b1;
       item.name   = $sformatf("%s row %0d", name, r);
       for (int i = 0; i < CoreCols; i++) begin
-        item.core[i] = core_sum(r, HaloCols + i);
-        item.iso[i] = iso_sum(r, HaloCols + i);
-        item.q_window[i] = window_invalid(r, HaloCols + i);
+        item.core[i] = model.core_sum(r, HaloCols + i);
+        item.iso[i] = model.iso_sum(r, HaloCols + i);
+        item.q_window[i] = model.window_invalid(r, HaloCols + i);
       end
       for (int c = 0; c < SumCols; c++) begin
         item.col_sum[c] = 0;
         for (int dr = -Cfg.IsoHalfRows; dr <= int'(Cfg.IsoHalfRows); dr++) begin
-          item.col_sum[c] += et[r+dr][SumLo+c];
+          item.col_sum[c] += model.et[r+dr][SumLo+c];
         end
       end
       cycle(item, j == 0, r);
@@ -145,8 +147,8 @@ module tb_isolation;
   function automatic void uniform_grid(int value);
     for (int r = 0; r < Rows; r++) begin
       for (int c = 0; c < Cols; c++) begin
-        et[r][c] = value;
-        valid[r][c] = 1'b1;
+        model.et[r][c] = value;
+        model.valid[r][c] = 1'b1;
       end
     end
   endfunction
@@ -179,35 +181,35 @@ module tb_isolation;
       uniform_grid(EdgeEt + 1);
       run_crossing("just above limit");
       for (int k = 0; k < 6; k++) begin
-        random_grid(2, 0);
+        model.random_grid(2, 0);
         for (int r = 0; r < Rows; r++) begin
-          for (int c = 0; c < Cols; c++) et[r][c] += EdgeEt - 1;
+          for (int c = 0; c < Cols; c++) model.et[r][c] += EdgeEt - 1;
         end
         run_crossing($sformatf("near limit %0d", k));
       end
     end
 
     uniform_grid(EtMax);
-    invalidate_column(HaloCols + 1);
+    model.invalidate_column(HaloCols + 1);
     run_crossing("invalid core column");
-    random_grid(EtMax / 4, 20);
-    invalidate_column(HaloCols - Cfg.IsoHalfCols);
-    invalidate_column(Cols - HaloCols + Cfg.IsoHalfCols - 1);
+    model.random_grid(EtMax / 4, 20);
+    model.invalidate_column(HaloCols - Cfg.IsoHalfCols);
+    model.invalidate_column(Cols - HaloCols + Cfg.IsoHalfCols - 1);
     run_crossing("invalid window edge columns");
     if (HaloCols > Cfg.IsoHalfCols) begin
-      random_grid(EtMax / 4, 20);
-      invalidate_column(HaloCols - Cfg.IsoHalfCols - 1);
+      model.random_grid(EtMax / 4, 20);
+      model.invalidate_column(HaloCols - Cfg.IsoHalfCols - 1);
       run_crossing("invalid column outside every window");
     end
 
     // Random grids back to back, with and without the two idle cycles
     for (int k = 0; k < 60; k++) begin
       case (k % 3)
-        0: random_grid(EtMax / 8, 10);
-        1: random_grid(EtMax, 40);
-        default: random_grid(EtMax / 3, 0);
+        0: model.random_grid(EtMax / 8, 10);
+        1: model.random_grid(EtMax, 40);
+        default: model.random_grid(EtMax / 3, 0);
       endcase
-      if (k % 7 == 3) invalidate_column($urandom_range(Cols - 1));
+      if (k % 7 == 3) model.invalidate_column($urandom_range(Cols - 1));
       run_crossing($sformatf("random %0d", k), (k % 4 == 1) ? 0 : 2);
     end
     idle(IsoLatency + 1);

@@ -6,6 +6,8 @@ module tb_seed_finder;
   localparam int CountBits = $clog2(CoreCols + 1);
   localparam int SelLatency = 3;
 
+  row_ref model = new();
+
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
   logic core_i;
@@ -66,9 +68,9 @@ module tb_seed_finder;
     e.sel = '0;
     e.seeds = 0;
     e.overflow = 0;
-    for (int c = 0; c < Cols; c++) e.maxima[c] = is_max(r, c);
+    for (int c = 0; c < Cols; c++) e.maxima[c] = model.is_max(r, c);
     if (r >= HaloRows && r < Rows - HaloRows) begin
-      res = row_result(thr, r);
+      res = model.row_result(thr, r);
       e.seeds = res.seeds;
       e.overflow = res.overflow;
       for (int k = 0; k < RowKeep; k++) begin
@@ -109,21 +111,22 @@ module tb_seed_finder;
     @(negedge clk_i);
     check_outputs();
     for (int c = 0; c < Cols; c++) begin
-      et_above_i[c]  = Cfg.EtBits'(et[r-1][c]);
-      et_centre_i[c] = Cfg.EtBits'(et[r][c]);
-      et_below_i[c]  = Cfg.EtBits'(et[r+1][c]);
+      et_above_i[c]  = Cfg.EtBits'(model.et[r-1][c]);
+      et_centre_i[c] = Cfg.EtBits'(model.et[r][c]);
+      et_below_i[c]  = Cfg.EtBits'(model.et[r+1][c]);
     end
-    for (int i = 0; i < CoreCols; i++) survivor_i[i] = (veto[r][HaloCols+i] == Survivor);
+    for (int i = 0; i < CoreCols; i++) survivor_i[i] = (model.veto[r][HaloCols+i] == Survivor);
     core_i = (r >= HaloRows && r < Rows - HaloRows);
     thr_i  = ThrBits'(thr);
-    for (int i = 0; i < CoreCols; i++) vetoed_seen += core_i && (veto[r][HaloCols+i] == Suppressed);
+    for (int i = 0; i < CoreCols; i++)
+      vetoed_seen += core_i && (model.veto[r][HaloCols+i] == Suppressed);
     expected.push_back(expect_row($sformatf("%s row %0d", name, r), thr, r));
   endtask
 
   // Every row where the 3x3 fits, then one idle cycle. Survivors come from
   // the reference veto, so suppressed maxima must not become seeds.
   task automatic run_grid(string name, int thr);
-    resolve();
+    model.resolve();
     for (int r = 1; r < Rows - 1; r++) drive_row(name, thr, r);
     @(negedge clk_i);
     check_outputs();
@@ -143,21 +146,21 @@ module tb_seed_finder;
   function automatic void background(int top);
     for (int r = 0; r < Rows; r++) begin
       for (int c = 0; c < Cols; c++) begin
-        et[r][c] = $urandom_range(top);
-        valid[r][c] = 1'b1;
+        model.et[r][c] = $urandom_range(top);
+        model.valid[r][c] = 1'b1;
       end
     end
   endfunction
 
   function automatic void plateau(int r0, int c0, int value);
     for (int r = r0; r < r0 + 2; r++) begin
-      for (int c = c0; c < c0 + 2; c++) et[r][c] = value;
+      for (int c = c0; c < c0 + 2; c++) model.et[r][c] = value;
     end
   endfunction
 
   task automatic check_max_at(string name, int r, int c, bit want);
     checks++;
-    if (is_max(r, c) != want) begin
+    if (model.is_max(r, c) != want) begin
       errors++;
       $display("MISMATCH %s reference maximum at (%0d,%0d): expected %0d", name, r, c, want);
     end
@@ -201,10 +204,10 @@ module tb_seed_finder;
     int r = HaloRows + 1;
     int c = HaloCols + 1;
     background(Low);
-    et[r][c]   = Plateau;
-    et[r][c+2] = Plateau;
-    for (int k = 0; k < 3; k++) et[r+1][c+k] = Plateau;
-    et[r][c+1] = Plateau - 1;
+    model.et[r][c]   = Plateau;
+    model.et[r][c+2] = Plateau;
+    for (int k = 0; k < 3; k++) model.et[r+1][c+k] = Plateau;
+    model.et[r][c+1] = Plateau - 1;
     check_max_at("u-shape", r, c, 1'b1);
     check_max_at("u-shape", r, c + 2, 1'b1);
     check_max_at("u-shape", r + 1, c + 1, 1'b0);
@@ -214,11 +217,11 @@ module tb_seed_finder;
   task automatic threshold_case();
     int thr = EtMax / 2;
     int r = HaloRows + 1;
-    clear_grid();
-    et[r][HaloCols+1]   = thr;
-    et[r][HaloCols+3]   = thr + 1;
-    et[r+2][HaloCols+1] = thr + 1;
-    et[r+2][HaloCols+3] = thr;
+    model.clear_grid();
+    model.et[r][HaloCols+1]   = thr;
+    model.et[r][HaloCols+3]   = thr + 1;
+    model.et[r+2][HaloCols+1] = thr + 1;
+    model.et[r+2][HaloCols+3] = thr;
     run_grid("threshold", thr);
     run_grid("threshold zero", 0);
   endtask
@@ -227,20 +230,20 @@ module tb_seed_finder;
   task automatic overflow_case();
     int r = HaloRows + CoreRows / 2;
     int n = 0;
-    clear_grid();
+    model.clear_grid();
     for (int c = HaloCols; c < Cols - HaloCols; c += 2) begin
-      et[r][c] = (n % 3 == 0) ? EtMax : EtMax - 1 - (n % 2);
+      model.et[r][c] = (n % 3 == 0) ? EtMax : EtMax - 1 - (n % 2);
       n++;
     end
     run_grid("overflow", 0);
   endtask
 
   task automatic edge_rows_case();
-    clear_grid();
-    et[1][2] = EtMax;
-    et[1][Cols-3] = 1;
-    et[Rows-2][3] = EtMax;
-    et[Rows-2][Cols-2] = 2;
+    model.clear_grid();
+    model.et[1][2] = EtMax;
+    model.et[1][Cols-3] = 1;
+    model.et[Rows-2][3] = EtMax;
+    model.et[Rows-2][Cols-2] = 2;
     check_max_at("edge rows", 1, 2, 1'b1);
     check_max_at("edge rows", Rows - 2, 3, 1'b1);
     run_grid("edge rows", 0);
@@ -268,7 +271,7 @@ module tb_seed_finder;
     overflow_case();
     edge_rows_case();
     for (int k = 0; k < 40; k++) begin
-      random_grid((k % 2) ? 3 : EtMax, 30);
+      model.random_grid((k % 2) ? 3 : EtMax, 30);
       run_grid($sformatf("random %0d", k), $urandom_range(EtMax / 3));
     end
     repeat (SelLatency + 1) begin
