@@ -11,3 +11,7 @@ ELAB_CHECK = tools/elab_check.sh
 # SYNTHESIS
 
 SYNTH = tools/synth.sh
+
+# COMMANDS THAT CI CHECKS FOR
+
+TOOL_COMMANDS = poppy gatesyn
