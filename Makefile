@@ -17,7 +17,7 @@ define_reduced = DTAU_BUILD_REDUCED
 LINT_TARGETS = $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
 ELAB_TARGETS = $(addprefix elab-,$(LINT_BUILDS))
 
-.PHONY: all lint test elab formal mutants synth synth-units clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: all lint test elab coverage formal mutants synth synth-units print-tools clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
 
@@ -40,6 +40,18 @@ $(filter lint-slang-%,$(LINT_TARGETS)): lint-slang-%: $(RTL_LIST)
 test:
 	python3 dv/run_tests.py --tests "$(TESTS)" --seed $(SEED) --build $(BUILD) \
 	  --sim $(SIM) --hook "$(SIM_HOOK)" --jobs $(JOBS) --out $(BUILD_DIR)/tests
+
+# COVERAGE
+
+COVER_DIR = $(BUILD_DIR)/coverage
+
+# The whole suite runs in Verilator with counters, and the report is written
+# even when a test fails.
+coverage:
+	rm -rf $(COVER_DIR)
+	python3 dv/run_tests.py --seed $(SEED) --build full --sim verilator --coverage \
+	  --jobs $(JOBS) --out $(COVER_DIR)/tests; tests=$$?; \
+	python3 dv/coverage/report.py $(COVER_DIR)/tests --out $(COVER_DIR) && test $$tests -eq 0
 
 # ELABORATION IN SYNTHESIS
 
@@ -86,5 +98,9 @@ $(RTL_LIST):
 	@echo "$(RTL_LIST) is missing" >&2
 	@false
 
+# Commands of the tool flow that CI looks for before it starts
+print-tools:
+	@echo $(TOOL_COMMANDS)
+
 clean:
-	rm -rf $(BUILD_DIR)/tests $(BUILD_DIR)/elab
+	rm -rf $(BUILD_DIR)/tests $(BUILD_DIR)/elab $(BUILD_DIR)/coverage

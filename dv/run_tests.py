@@ -23,6 +23,7 @@ KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 # Concurrent copies of the proof properties. Verilator refuses some of their
 # sequences, so only the team simulator runs them.
 PROOF_SVA_LIST = ROOT / "formal" / "sva.f"
+COVER_LIST = ROOT / "dv" / "coverage" / "files.f"
 
 TOP_BENCH = "dtau_tb"
 BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"], "reduced": ["DTAU_BUILD_REDUCED"]}
@@ -98,9 +99,10 @@ class Test:
         self.seconds = 0.0
 
 
-def discover(only, rtl_list, proof_sva=False):
+def discover(only, rtl_list, proof_sva=False, cover=False):
     benches = {}
     tests = []
+    extra = [COVER_LIST] if cover else []
 
     for unit in sorted(path for path in UNIT_DIR.glob("*") if path.is_dir()):
         name = unit.name
@@ -108,12 +110,12 @@ def discover(only, rtl_list, proof_sva=False):
         list_file = unit / "files.f"
         if not tb_file.is_file() and not list_file.is_file():
             continue
-        bench = Bench(f"tb_{name}", f"tb_{name}", [rtl_list, list_file])
+        bench = Bench(f"tb_{name}", f"tb_{name}", [rtl_list, list_file] + extra)
         benches[bench.name] = bench
         tests.append(Test(name, "unit", bench, unit))
 
     top_lists = [rtl_list, PROOF_SVA_LIST, TB_LIST] if proof_sva else [rtl_list, TB_LIST]
-    top_bench = Bench(TOP_BENCH, TOP_BENCH, top_lists)
+    top_bench = Bench(TOP_BENCH, TOP_BENCH, top_lists + extra)
     for case in sorted(CASE_DIR.glob("*.py")):
         benches[TOP_BENCH] = top_bench
         tests.append(Test(case.stem, "case", top_bench, case))
@@ -186,6 +188,9 @@ def run_logged(command, log, cwd, timeout, slots):
 
 
 class Verilator:
+    def __init__(self, coverage=False):
+        self.coverage = coverage
+
     def build(self, bench, file_list, defines, duts, directory, log, timeout, slots, threads):
         command = [
             "verilator", "--binary", "--timing", "--assert",
@@ -195,11 +200,15 @@ class Verilator:
             "-Mdir", directory / "obj", "-o", "sim",
             "-j", str(threads),
         ]
+        if self.coverage:
+            command += ["--coverage-line", "--coverage-user"]
         command += [f"+define+{define}" for define in defines]
         return run_logged(command, log, directory, timeout, slots)
 
     def run(self, directory, run_dir, seed, plusargs, log, timeout, slots):
         command = [directory / "obj" / "sim", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        if self.coverage:
+            command.append(f"+verilator+coverage+file+{run_dir / 'coverage.dat'}")
         return run_logged(command + plusargs, log, run_dir, timeout, slots)
 
 
@@ -366,13 +375,18 @@ def main():
     parser.add_argument("--timeout", type=int, default=600, help="seconds per case generation or run")
     parser.add_argument("--build-timeout", type=int, default=2400)
     parser.add_argument("--rtl-list", default=str(RTL_LIST), help="RTL file list in place of rtl/dtau.f")
+    parser.add_argument("--coverage", action="store_true", help="Verilator only, with line and cover point counts")
     args = parser.parse_args()
 
+    if args.coverage and (args.sim != "verilator" or args.hook):
+        sys.exit("error: coverage is counted in Verilator only")
     if args.sim != "verilator" and not args.hook:
         sys.exit(f"error: no hook for simulator '{args.sim}'")
-    simulator = Hook(args.hook) if args.hook else Verilator()
+    simulator = Hook(args.hook) if args.hook else Verilator(args.coverage)
 
-    benches, tests, missing = discover(args.tests.split(), Path(args.rtl_list).resolve(), args.sim != "verilator")
+    benches, tests, missing = discover(
+        args.tests.split(), Path(args.rtl_list).resolve(), args.sim != "verilator", args.coverage,
+    )
     known = read_known_failures(args.build)
     runner = Runner(args, simulator)
 

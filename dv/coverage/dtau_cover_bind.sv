@@ -1,0 +1,81 @@
+// Binds the test plan cover points into the design.
+bind dtau_link_fsm dtau_cover_link_fsm u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .last_i       (last),
+    .load_i       (load_o),
+    .align_check_i(align_check),
+    .in_window_i  (in_window_i),
+    .drop_i       (drop_i),
+    .state_i      (state_q),
+    .state_next_i (state_d),
+    .frame_class_i(frame_class)
+);
+
+bind dtau_lut dtau_cover_lut #(
+    .Ports(Ports)
+) u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .active_bank_i(active_bank_i),
+    .read_valid_i (read_valid_q),
+    .read_cand_i  (read_cand_q),
+    .read_init_i  (read_init_q),
+    .read_bank_i  (read_bank_q),
+    .word_sec_i   (word_sec),
+    .word_ded_i   (word_ded),
+    .scrub_check_i(scrub_check_q)
+);
+
+bind dtau_csr dtau_cover_csr u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .commit_busy_i(commit_busy),
+    .refused_i    (write_taken && write_error && commit_busy)
+);
+
+bind dtau_seed_finder dtau_cover_seed_finder #(
+    .GridCols(GridCols),
+    .EtBits  (EtBits)
+) u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .core_i     (core_i),
+    .max_i      (is_max),
+    .et_centre_i(et_centre_i),
+    .et_below_i (et_below_i)
+);
+
+bind dtau_veto dtau_cover_veto #(
+    .Rows    (Rows),
+    .Cols    (Cols),
+    .WinSlots(WinSlots)
+) u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .finish_i    (finish_q),
+    .max_i       (max_q),
+    .survivor_i  (survivor_q),
+    .suppressed_i(suppressed_q),
+    .outranked_i (outranked),
+    .owner_i     (owner)
+);
+
+bind dtau_row_pipe dtau_cover_row_pipe #(
+    .RowKeep(RowKeep)
+) u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .row_valid_i(row_valid_o),
+    .row_index_i(row_index_o),
+    .last_row_i (row_index_o == 3'(CoreRows - 1)),
+    .clus_i     (clus_o),
+    .xing_i     (xing_o)
+);
+
+bind dtau_sorter dtau_cover_sorter u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .sorted_valid_i (sorted_valid_o),
+    .sort_overflow_i(sort_overflow_o)
+);

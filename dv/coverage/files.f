@@ -1,0 +1,8 @@
+dv/coverage/dtau_cover_link_fsm.sv
+dv/coverage/dtau_cover_lut.sv
+dv/coverage/dtau_cover_csr.sv
+dv/coverage/dtau_cover_seed_finder.sv
+dv/coverage/dtau_cover_veto.sv
+dv/coverage/dtau_cover_row_pipe.sv
+dv/coverage/dtau_cover_sorter.sv
+dv/coverage/dtau_cover_bind.sv
