@@ -57,8 +57,7 @@ bind dtau_veto dtau_cover_veto #(
     .max_i       (max_q),
     .survivor_i  (survivor_q),
     .suppressed_i(suppressed_q),
-    .outranked_i (outranked),
-    .owner_i     (owner)
+    .outranked_i (outranked)
 );
 
 bind dtau_row_pipe dtau_cover_row_pipe #(
@@ -67,7 +66,6 @@ bind dtau_row_pipe dtau_cover_row_pipe #(
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .row_valid_i(row_valid_o),
-    .row_index_i(row_index_o),
     .last_row_i (row_index_o == 3'(CoreRows - 1)),
     .clus_i     (clus_o),
     .xing_i     (xing_o)
