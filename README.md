@@ -63,23 +63,35 @@ the block, and the specification decides any disagreement.
 
 ## Running
 
-CI runs
+CI (`.ci/run`) installs what a fresh machine lacks, checks that the
+simulators, synthesis and proof tools are on the path, and runs
 
 ```
-make lint test elab mutants
+make lint
+make test
+make test BUILD=min
+make elab
+make coverage
+make formal
+make mutants
 ```
+
+so every unit test and top-level case runs in both simulators: `make test`
+runs them in the team simulator and `make coverage` runs them again in
+Verilator. CI stops at the first target that fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall --lint-only` and slang on `dtau_top` in each build, fails on any warning not waived in `lint/` |
 | `make test` | every unit test in `dv/unit/` and every top-level case in `dv/tests/cases/`, in parallel |
 | `make elab` | synthesis reads the whole design in each build and refuses latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | the whole suite of the full build in Verilator with line, branch and cover point counts, report in `build/coverage/report.txt`, fails below 90% of lines or branches of `rtl/` or on a cover point never hit |
 | `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the test that must catch it |
-| `make formal` | SymbiYosys proofs on the reduced build |
+| `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
 
-`make test` takes these options:
+`make test` takes these options (`make coverage` takes `SEED` and `JOBS`):
 
 | Option | Default | Meaning |
 |---|---|---|
@@ -90,12 +102,13 @@ make lint test elab mutants
 | `JOBS` | core count | builds and runs at a time |
 
 Every run starts with assertions on and every flop of the design in a random
-state. The top-level tests also run the proof properties as concurrent
-assertions. The last line is `N passed, M failed`. A test listed in
-`dv/tests/known_failures.txt` is reported as a known failure and is not
-counted, and if it passes it counts as failed so that the list stays
-current. Python 3.11 with NumPy is needed for the model. `.ci/run` installs
-what a fresh machine lacks and then runs the line above.
+state. In the team simulator the top-level tests also run the proof
+properties as concurrent assertions. Each simulator model is built once per
+bench and build, and every case runs on it. The last line is
+`N passed, M failed`. A test listed in `dv/tests/known_failures.txt` is
+reported as a known failure and is not counted, and if it passes it counts
+as failed so that the list stays current. Python 3.11 with NumPy is needed
+for the model.
 
 The Interface specification (`doc/interface.rst`) defines the ports and
 registers and decides any disagreement. The Microarchitecture notes, the
@@ -134,10 +147,6 @@ Full build, seed 1, on an 8-core machine.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
-- The Verilator build of the `row_pipe` unit testbench in the full build did
-  not finish within 38 minutes, because the veto logic is fully unrolled. The
-  top-level testbench builds in Verilator in about 4 minutes. `make test
-  SIM=verilator` therefore cannot complete the full unit suite yet.
 - The concurrent copies of the proof properties (`formal/sva.f`) run only in
   the team simulator, because Verilator refuses one of their sequences.
 - The reduced build has unit tests and proofs but no top-level cases, since
