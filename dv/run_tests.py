@@ -199,6 +199,9 @@ class Verilator:
             "-f", file_list,
             "-Mdir", directory / "obj", "-o", "sim",
             "-j", str(threads),
+            # The C++ compile is most of a build and a run takes seconds, so
+            # the model is compiled without optimization.
+            "-MAKEFLAGS", "OPT_FAST=-O0",
         ]
         if self.coverage:
             command += ["--coverage-line", "--coverage-user"]
