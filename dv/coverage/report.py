@@ -85,8 +85,13 @@ def main():
             if "u_cover" not in hier:
                 continue
             index = hier.index("u_cover")
-            owner = hier[index - 1] if page == "v_user/dtau_cover_lut" else page.split("/", 1)[1]
-            name = ".".join([owner] + hier[index + 1:])
+            module = re.sub(r"__\w+$", "", page.split("/", 1)[1])
+            if module == "dtau_cover_lut":
+                # Each LUT counts on its own, named by the instance above it
+                tables = [re.match(r"u_(cal|iso|pu)", part) for part in reversed(hier[:index])]
+                tables = [match.group(1) for match in tables if match]
+                module += f"[{tables[0] if tables else hier[index - 1]}]"
+            name = ".".join([module] + hier[index + 1:])
             cover_hits[name] += count
             continue
 
