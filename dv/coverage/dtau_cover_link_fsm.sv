@@ -14,17 +14,68 @@ module dtau_cover_link_fsm (
 
   import dtau_pkg::*;
 
-  localparam int NumStates = 3;
-  localparam int NumClasses = 5;
-
   // STATE AND FRAME CLASS
-  for (genvar s = 0; s < NumStates; s++) begin : g_state
-    for (genvar k = 0; k < NumClasses; k++) begin : g_class
-      c_frame :
-      cover property (@(posedge clk_i) disable iff (!rst_ni)
-          last_i && state_i == dtau_link_state_e'(s) && frame_class_i == dtau_frame_class_e'(k));
-    end
-  end
+  // Written out one by one, because Verilator counts every pass of a
+  // generate loop as one cover point.
+  c_down_good :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkDown && frame_class_i == FrameGood);
+
+  c_down_framing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkDown && frame_class_i == FrameFraming);
+
+  c_down_crc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkDown && frame_class_i == FrameCrc);
+
+  c_down_id :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkDown && frame_class_i == FrameId);
+
+  c_down_bx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkDown && frame_class_i == FrameBx);
+
+  c_aligning_good :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkAligning && frame_class_i == FrameGood);
+
+  c_aligning_framing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkAligning && frame_class_i == FrameFraming);
+
+  c_aligning_crc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkAligning && frame_class_i == FrameCrc);
+
+  c_aligning_id :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkAligning && frame_class_i == FrameId);
+
+  c_aligning_bx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkAligning && frame_class_i == FrameBx);
+
+  c_up_good :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkUp && frame_class_i == FrameGood);
+
+  c_up_framing :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkUp && frame_class_i == FrameFraming);
+
+  c_up_crc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkUp && frame_class_i == FrameCrc);
+
+  c_up_id :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkUp && frame_class_i == FrameId);
+
+  c_up_bx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      last_i && state_i == LinkUp && frame_class_i == FrameBx);
 
   // TRANSITIONS
   c_down_to_aligning :
