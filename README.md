@@ -123,8 +123,10 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 33 passed, 0 failed, 2 known failures | | `make test` |
+| Top-level and unit tests, full build | 34 passed, 0 failed, 2 known failures, and `lane_state_errors`, added after that run, passed alone | | `make test` |
 | Top-level and unit tests, min build | 35 passed, 0 failed | | `make test BUILD=min` |
+| Unit tests in Verilator, full build | 11 passed, 0 failed, with coverage counters, in three runs of the runner | | `make coverage` (unit part) |
+| Line and branch coverage of `rtl/`, unit tests only | lines 99.9% (1,613 of 1,615), branches 99.1% (438 of 442), 15 exclusions with reasons, 44 of 49 cover points hit | 90% of lines and of branches, every cover point | `make coverage` (unit part, see Known issues) |
 | Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
@@ -147,14 +149,40 @@ Full build, seed 1, on an 8-core machine.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
+- Coverage has not yet been measured over the top-level cases. On the
+  shared machine, loaded to a load average of 40 to 110, the Verilator build
+  of the top-level bench with counters did not finish in the time we had, so
+  the figures above count the unit tests only and `make coverage` has not
+  passed as a whole. `dtau_top` and `dtau_rst_sync`, which only the
+  top-level bench reaches, are not in them.
+- Five state and frame class cover points of the link state machine are not
+  hit by the unit tests: ID, framing and BX frames on an ALIGNING lane, CRC
+  and ID frames on a DOWN lane. The case `lane_state_errors` was written for
+  them and passes in the team simulator, but its coverage was not counted.
+- Four branches and two lines stay unhit in the unit tests.
+  `dtau_csr_link_count` never sees an event, a clear without an event or an
+  ID event in the cycle of a clear, and the drop count is never cleared. The
+  top-level cases `sticky_irq` and `row_overflow` write both registers but
+  were not counted.
+- `make test SIM=verilator` and `make test SIM=verilator BUILD=min` were not
+  run to the end on that machine, so the top-level cases have not run in
+  Verilator after these changes. The Tool flow notes give the earlier run,
+  in which both simulators passed and failed the same tests. Every unit
+  bench of the full build built and passed in Verilator with counters, the
+  `row_pipe` bench included.
+- The CI time has not been measured end to end. A run of `.ci/run` on a
+  clean clone with an empty HOME was stopped during lint because of the
+  machine load. Each tool was run on its own with an empty HOME
+  (`make test TESTS=good_crossing`, `make formal-secded`, `make
+  elab-reduced`, `make lint-slang-reduced`) and passed.
 - The concurrent copies of the proof properties (`formal/sva.f`) run only in
   the team simulator, because Verilator refuses one of their sequences.
 - The reduced build has unit tests and proofs but no top-level cases, since
   the model generates cases for the full and min builds only.
 - `cand_count` covers one crossing with the row pipeline replaced by its
   contract, and `lane_recovery` covers one lane alone with an orbit of 16.
-- Line and branch coverage is not measured yet. Layout, equivalence checking
-  of the netlist and gate-level simulation have not been run.
+- Layout, equivalence checking of the netlist and gate-level simulation have
+  not been run.
 - The RAM wrapper maps the LUT arrays to the PDK's 2048 x 39 macro under
   `DTAU_RAM_MACROS`, but synthesis has only been run with the RAMs as black
   boxes.
