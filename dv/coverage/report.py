@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage files of a test run and check line, branch and cover point targets."""
 import argparse
 import re
 import subprocess
