@@ -7,9 +7,9 @@ stalls. Only the AXI4-Lite slave has backpressure.
 
 .. code-block:: text
 
-   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_grid -> dtau_row_pipe
-                    (rx, CRC, elastic      (double     (maxima, clusters,
-                     buffer, link FSM)      buffer)     isolation, pre-sort)
+   link_rx_i[36] -> dtau_link_lane x 36 -> dtau_spy -> dtau_grid -> dtau_pileup -> dtau_row_pipe
+                    (rx, CRC, elastic      (capture,   (double     (LUT and      (maxima, clusters,
+                     buffer, link FSM)      playback)   buffer)     subtraction)  isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
                         -> dtau_out_framer -> link_tx_o[2]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
@@ -33,16 +33,31 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + p
      - entry p of the frame is read from every elastic buffer (combinational
        read at the pointer)
+   * - R + i
+     - playback reads spy RAM row i of the crossing (i = 0 to 7), and row
+       data is registered at R + 1 + i
    * - R + 2 + i
      - payload word i reaches the grid and is written into the buffer of the
-       crossing's parity
+       crossing's parity. The spy selects the replayed word in the same cycle
+       or writes the released word into its RAM
+   * - R + 8
+     - playback reads the stored link validity of the crossing
    * - R + 10
-     - frame class, tower validity and link state update
+     - frame class, tower validity and link state update. The spy stores or
+       replaces the validity
    * - R + 11 to R + 13
      - nTT column groups, total and compressed value
    * - R + 12
-     - the read side selects the buffer, then four register stages (one
-       read stage and the three-stage slot kept for pile-up subtraction)
+     - the read side selects the buffer, gated towers into the read
+       register
+   * - R + 13
+     - the grid shows every row of the crossing with its summary, and
+       ``dtau_pileup`` reads the 18 entries of the crossing's nTT bin from
+       the bank of its tag
+   * - R + 14
+     - the 18 entries are decoded and corrected, pile-up SEC and DED flags
+   * - R + 15
+     - every tower less the entry of its |ieta| bin, floored at 0
    * - R + 16 (GridPresent)
      - the grid shows every row of the crossing, gated, with nTT and the
        valid mask, until R + 25
@@ -93,26 +108,48 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   (``col_valid_o`` with ``col_valid_strobe_o``) and ``status_o``
   (``dtau_lane_status_t``).
 
+``dtau_spy``
+  Built where ``Cfg.HasSpy`` is set. Inputs ``rel_i``, the lanes' words and
+  validity with their strobes, and the spy window request from the register
+  block. Outputs the words and validity for the grid and the window
+  response. Without the spy the top connects the lanes to the grid directly
+  and the window answers with an error.
+
 ``dtau_grid``
-  Inputs ``rel_i``, the lanes' words and validity, and ``ntt_thr_i[2]``.
+  Inputs ``rel_i``, the words and validity from the spy, and
+  ``ntt_thr_i[2]``.
   Outputs ``et_o[GridRows][GridCols]`` and ``valid_o[GridRows][GridCols]``,
   gated, and ``xing_valid_o`` with ``xing_o`` (``dtau_xing_t``: tag, nTT,
-  compressed nTT and link-valid mask) at R + 16.
+  compressed nTT and link-valid mask) at R + 13.
+
+``dtau_pileup``
+  Three register stages between the grid and the row pipeline in every
+  build, so all builds keep the same latency. Inputs the grid outputs, the
+  active bank and the pile-up window request. Outputs the subtracted grid
+  and ``xing_o`` with ``pu_sec`` and ``pu_ded`` at GridPresent, the window
+  response, and the LUT init-done flag, event counts and capture, which
+  ``dtau_cand_path`` merges into the LUT status. In builds with pile-up it
+  contains ``dtau_pileup_lut``. In the min build the stages are plain
+  registers and the window answers with an error.
 
 ``dtau_row_pipe``
   Contains ``dtau_veto`` (maxima, resolution passes and owners over the
   whole grid), ``dtau_seed_finder``, ``dtau_clusterer`` and
-  ``dtau_isolation``. Inputs the grid outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
+  ``dtau_isolation``. Inputs the pile-up stage outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
   ``row_index_o``, ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted) and
   ``xing_o``, which is valid in every row cycle and has its seed, pre-sort
   overflow and unmerged counts final in the last row cycle.
 
 ``dtau_cand_path``
   Calibration, sort, isolation decision, output framer and their LUTs.
-  Inputs the row pipeline outputs and the calibration and isolation window
-  requests (``dtau_win_req_t``). Outputs ``link_tx_o[2]``, the window
-  responses, ``lut_status_o`` (``dtau_lut_status_t``) and ``drop_o``
-  (``dtau_drop_t``).
+  Inputs the row pipeline outputs, the calibration and isolation window
+  requests (``dtau_win_req_t``) and the pile-up LUT status. Outputs
+  ``link_tx_o[2]``, the window responses, ``lut_status_o``
+  (``dtau_lut_status_t``) and ``drop_o`` (``dtau_drop_t``). The LUT status
+  sums the events of all three LUTs, and its capture takes calibration
+  first, then isolation, then pile-up. The isolation decision sets the LUT
+  quality bit of every candidate of a crossing with ``pu_ded``, and the
+  framer copies ``pu_sec`` and ``pu_ded`` into the summary word.
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
@@ -123,8 +160,9 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 RAMs and wrappers
 -----------------
 
-Each LUT bank has one replica per read port (calibration 4, isolation 2),
-each a ``dtau_ram_1p`` that holds SECDED codewords. The port of a replica
+Each calibration and isolation LUT bank has one replica per read port
+(calibration 4, isolation 2), each a ``dtau_ram_1p`` that holds SECDED
+codewords. The port of a replica
 serves, in priority order, the init pass, lookups, a scrub write-back, window
 accesses and scrub reads. Calibration and isolation tell the LUT one cycle
 ahead which bank they will read, so a scrub pair never meets a lookup. A
@@ -132,7 +170,91 @@ testbench reaches a stored word at
 ``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``)
 below the candidate path, for bank B, replica R and address A.
 
+.. list-table::
+   :header-rows: 1
+
+   * - LUT
+     - Words per bank
+     - Code bits
+     - Replicas
+     - Storage
+   * - calibration
+     - 1,024 (256 reduced)
+     - 15
+     - 4
+     - ``dtau_ram_1p``
+   * - isolation
+     - 2,048 (512 reduced)
+     - 24
+     - 2
+     - ``dtau_ram_1p``
+   * - pile-up
+     - 8 x 18 (8 x 4 reduced)
+     - 13
+     - 1
+     - flops in ``dtau_pileup_lut``
+
+The pile-up LUT is read a whole nTT bin (234 code bits in the full build)
+at a time, so its 8 x 234 bits per bank are held in flops and not in a RAM.
+A lookup, a scrub read and a window read each have their own multiplexer,
+so they never wait for one another. The init pass writes one bin of both
+banks per cycle and ends 8 cycles after reset. The scrubber runs a pair in
+each bank every other cycle, a registered read of one entry and then the
+write-back of the corrected word, so a pass over one bank takes
+2 x 8 x 18 = 288 cycles (64 in the reduced build). A window access waits
+while a pair is open in its bank and a pair never starts beside a window
+access, so the wait is at most one cycle after init.
+
+A testbench reaches the pile-up codeword of bank B, nTT bin b and |ieta|
+bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the top. The
+array is written only by the init pass, scrub write-backs and window
+writes, so bits can be flipped into it between clock edges.
+
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
-simulation and maps arrays over 4,096 bits to the PDK's RAM macros.
+simulation and, with ``DTAU_RAM_MACROS`` defined, maps arrays over 4,096
+bits to the PDK's one-port macros. An array up to 39 bits wide takes one
+2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
+address bits selecting a row of tiles and a registered copy of them choosing
+the read data.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
 clock edge.
+
+Spy RAM
+-------
+
+The spy sits on the released words, so it sees one payload word of every
+link per cycle from R + 2 to R + 9 and the link validity at R + 10. A RAM
+row is therefore one payload word index of one crossing across all links,
+and one access per cycle serves capture and playback alike. Capture writes
+the row of word i at R + 2 + i. Playback reads it at R + i and registers it,
+so the replayed word leaves a flop in the cycle the released word would
+pass, and the grid sees the same timing in every build. The validity of a
+crossing is a second, narrow RAM with its own port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits, full build
+     - Reduced build
+     - With ``DTAU_RAM_MACROS``
+   * - payload, row 8x + w
+     - 512 x 1,152
+     - 512 x 128
+     - 256 x 256 macros, 2 rows of 5 (of 1 in the reduced build)
+   * - validity, row x
+     - 64 x 36
+     - 64 x 4
+     - flops
+
+Only one of capture, playback and the window uses the RAM in any crossing,
+because window accesses are refused while SPY_CTRL.BUSY is set and a
+crossing is either captured or played. The window reaches one 32-bit word of
+a 1,152-bit row, and the macros have no write mask, so a window write reads
+the row, merges the word into the playback register and writes the row back
+two cycles later. The choice of mode is made at the release start of each
+crossing and kept until R + 10, so a crossing is never split between modes.
+
+In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
+from 256 x 128 macros would save that half column, but one tile shape keeps
+the wrapper simple, and the payload RAM is the only user.

@@ -12,6 +12,10 @@ ELAB_CHECK = tools/elab_check.sh
 
 SYNTH = tools/synth.sh
 
+# EQUIVALENCE OF MUTANTS FROM RESET
+
+EQUIV_RESET = tools/equiv_reset.sh
+
 # COMMANDS THAT CI CHECKS FOR
 
 TOOL_COMMANDS = poppy gatesyn

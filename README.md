@@ -47,6 +47,12 @@ the block, and the specification decides any disagreement.
   bad frame, a lane not UP or a masked link read as ET 0 everywhere and set
   the quality bits of the candidates they touch.
 - Double-buffered grid with the nTT pile-up count.
+- Pile-up subtraction in the full and reduced builds. Every tower, halo
+  included, loses the LUT entry of its |ieta| bin in the crossing's
+  compressed-nTT bin, floored at 0. The 8 x 18 entries of each bank are
+  separate SECDED words in flops, scrubbed, committed with the other LUTs,
+  and an uncorrectable entry subtracts 0 and marks every candidate of its
+  crossing.
 - Row pipeline: asymmetric 3 x 3 local maxima, veto and merge of secondary
   maxima resolved in six parallel passes, 2 x 1 clusters, running 9-row
   isolation sums with sticky 13-bit saturation, and a row pre-sort.
@@ -86,7 +92,7 @@ Verilator. CI stops at the first target that fails.
 | `make test` | every unit test in `dv/unit/` and every top-level case in `dv/tests/cases/`, in parallel |
 | `make elab` | synthesis reads the whole design in each build and refuses latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | the whole suite of the full build in Verilator with line, branch and cover point counts, report in `build/coverage/report.txt`, fails below 90% of lines or branches of `rtl/` or on a cover point never hit |
-| `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the test that must catch it |
+| `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
 | `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
@@ -123,29 +129,35 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 34 passed, 0 failed, 2 known failures, and `lane_state_errors`, added after that run, passed alone | | `make test` |
-| Top-level and unit tests, min build | 35 passed, 0 failed | | `make test BUILD=min` |
-| Unit tests in Verilator, full build | 11 passed, 0 failed, with coverage counters, in three runs of the runner | | `make coverage` (unit part) |
-| Line and branch coverage of `rtl/`, unit tests only | lines 99.9% (1,613 of 1,615), branches 99.1% (438 of 442), 15 exclusions with reasons, 44 of 49 cover points hit | 90% of lines and of branches, every cover point | `make coverage` (unit part, see Known issues) |
-| Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
+| Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure, before the cases `commit_refused_write` and `lane_state_errors` were added (each passed alone before the merge of the pile-up and spy units) | | `make test` |
+| Top-level and unit tests, min build | 36 passed, 0 failed, before the same two cases were added | | `make test BUILD=min` |
+| Unit tests in Verilator, full build, before the merge of the pile-up and spy units | 11 passed, 0 failed, with coverage counters, in three runs of the runner | | `make coverage` (unit part) |
+| Line and branch coverage of `rtl/`, unit tests only, before that merge | lines 99.9% (1,613 of 1,615), branches 99.1% (438 of 442), 15 exclusions with reasons, 44 of 49 cover points hit | 90% of lines and of branches, every cover point | `make coverage` (unit part, see Known issues) |
+| Mutants | 36 rows: 22 of the first 30 killed by their tests, 7 proved equivalent from reset, 1 waived (M10); the six rows of the pile-up and spy units not yet run in this form | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +61 ps with ideal clocks and +7 ps by the layout estimate, 395,279 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +3 ps with ideal clocks and +2 ps by the layout estimate, 425,716 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
 
 ## Known issues
 
 - Spy/playback is not built. In the full build SPY_CTRL and the spy window
   answer SLVERR, so the case `register_map` fails there (known failure). It
   passes in the min build.
-- Pile-up subtraction is not built. The grid keeps its three-cycle slot as
-  plain registers, and in the full build the pile-up windows answer SLVERR,
-  so the case `lut_windows` fails there (known failure). The pile-up SEC and
-  DED bits of the summary word are always 0.
-- Eight of the 30 mutants survive (listed in `dv/mutants/open.txt`). Each
-  changes the reset value of a register that, by our reading of the RTL, is
-  written before it is read. No equivalence proof or killing test exists yet,
-  and the requirement allows at most two waivers.
+- Mutant M10 (reset value of the elastic buffer write pointer) is waived.
+  It changes only `word_o` of a lane that has not aligned since reset, and
+  the grid reads every tower of such a lane as invalid. An equivalence check
+  at the ports of the reduced top, with the LUT RAMs as black boxes, gave no
+  answer within 1500 s.
+- The equivalence checks of the mutants in the grid and the row pipeline run
+  in the reduced build only. The full grid gave no answer within 900 s.
+- No top-level case injects pile-up LUT upsets yet. Entry errors, their
+  counts, capture and quality bits are covered by the `pileup` and
+  `cand_path` unit tests only.
+- The `cand_path` unit test fails in the reduced build with seed 1 and with
+  seed 6 (isolation bits of one candidate during the upset phase). Seed 6
+  fails in the same way without the pile-up changes, and the reduced build
+  of that test is not part of `make test`.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
@@ -154,7 +166,8 @@ Full build, seed 1, on an 8-core machine.
   of the top-level bench with counters did not finish in the time we had, so
   the figures above count the unit tests only and `make coverage` has not
   passed as a whole. `dtau_top` and `dtau_rst_sync`, which only the
-  top-level bench reaches, are not in them.
+  top-level bench reaches, are not in them, and neither are the pile-up and
+  spy units, which were merged after that run.
 - Five state and frame class cover points of the link state machine are not
   hit by the unit tests: ID, framing and BX frames on an ALIGNING lane, CRC
   and ID frames on a DOWN lane. The case `lane_state_errors` was written for
