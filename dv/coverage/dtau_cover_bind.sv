@@ -77,3 +77,17 @@ bind dtau_sorter dtau_cover_sorter u_cover (
     .sorted_valid_i (sorted_valid_o),
     .sort_overflow_i(sort_overflow_o)
 );
+
+bind dtau_pileup_lut dtau_cover_pileup_lut #(
+    .Entries(Entries)
+) u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .active_bank_i (active_bank_i),
+    .lookup_valid_i(lookup_valid_o),
+    .lookup_sec_i  (lookup_sec_o),
+    .lookup_ded_i  (lookup_ded_o),
+    .scrub_check_i (scrub_check_q),
+    .scrub_sec_i   (scrub_sec),
+    .scrub_ded_i   (scrub_ded)
+);

@@ -1,5 +1,6 @@
 dv/coverage/dtau_cover_link_fsm.sv
 dv/coverage/dtau_cover_lut.sv
+dv/coverage/dtau_cover_pileup_lut.sv
 dv/coverage/dtau_cover_csr.sv
 dv/coverage/dtau_cover_seed_finder.sv
 dv/coverage/dtau_cover_veto.sv
