@@ -18,4 +18,4 @@ EQUIV_RESET = tools/equiv_reset.sh
 
 # COMMANDS THAT CI CHECKS FOR
 
-TOOL_COMMANDS = poppy gatesyn
+TOOL_COMMANDS = poppy gatesyn eqcheck
