@@ -25,3 +25,7 @@ GATE_SIM = tools/gate_sim.sh
 # EQUIVALENCE OF MUTANTS FROM RESET
 
 EQUIV_RESET = tools/equiv_reset.sh
+
+# COMMANDS THAT CI CHECKS FOR
+
+TOOL_COMMANDS = poppy gatesyn eqcheck

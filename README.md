@@ -74,23 +74,35 @@ the block, and the specification decides any disagreement.
 
 ## Running
 
-CI runs
+CI (`.ci/run`) installs what a fresh machine lacks, checks that the
+simulators, synthesis and proof tools are on the path, and runs
 
 ```
-make lint test elab mutants
+make lint
+make test
+make test BUILD=min
+make elab
+make coverage
+make formal
+make mutants
 ```
+
+so every unit test and top-level case runs in both simulators: `make test`
+runs them in the team simulator and `make coverage` runs them again in
+Verilator. CI stops at the first target that fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall --lint-only` and slang on `dtau_top` in each build, fails on any warning not waived in `lint/` |
 | `make test` | every unit test in `dv/unit/` and every top-level case in `dv/tests/cases/`, in parallel |
 | `make elab` | synthesis reads the whole design in each build and refuses latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | the whole suite of the full build in Verilator with line, branch and cover point counts, report in `build/coverage/report.txt`, fails below 90% of lines or branches of `rtl/` or on a cover point never hit |
 | `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
-| `make formal` | SymbiYosys proofs on the reduced build |
+| `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
 
-`make test` takes these options:
+`make test` takes these options (`make coverage` takes `SEED` and `JOBS`):
 
 | Option | Default | Meaning |
 |---|---|---|
@@ -101,12 +113,13 @@ make lint test elab mutants
 | `JOBS` | core count | builds and runs at a time |
 
 Every run starts with assertions on and every flop of the design in a random
-state. The top-level tests also run the proof properties as concurrent
-assertions. The last line is `N passed, M failed`. A test listed in
-`dv/tests/known_failures.txt` is reported as a known failure and is not
-counted, and if it passes it counts as failed so that the list stays
-current. Python 3.11 with NumPy is needed for the model. `.ci/run` installs
-what a fresh machine lacks and then runs the line above.
+state. In the team simulator the top-level tests also run the proof
+properties as concurrent assertions. Each simulator model is built once per
+bench and build, and every case runs on it. The last line is
+`N passed, M failed`. A test listed in `dv/tests/known_failures.txt` is
+reported as a known failure and is not counted, and if it passes it counts
+as failed so that the list stays current. Python 3.11 with NumPy is needed
+for the model.
 
 The Interface specification (`doc/interface.rst`) defines the ports and
 registers and decides any disagreement. The Microarchitecture notes, the
@@ -121,8 +134,10 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
-| Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
+| Top-level and unit tests, full build | 39 passed, 0 failed | | `make test` |
+| Top-level and unit tests, min build | 39 passed, 0 failed | | `make test BUILD=min` |
+| Unit tests in Verilator, full build, before the merge of the pile-up and spy units | 11 passed, 0 failed, with coverage counters, in three runs of the runner | | `make coverage` (unit part) |
+| Line and branch coverage of `rtl/`, unit tests only, before that merge | lines 99.9% (1,613 of 1,615), branches 99.1% (438 of 442), 15 exclusions with reasons, 44 of 49 cover points hit | 90% of lines and of branches, every cover point | `make coverage` (unit part, see Known issues) |
 | Mutants | 36 rows: 22 of the first 30 killed by their tests, 7 proved equivalent from reset, 1 waived (M10); the six rows of the pile-up and spy units not yet run in this form | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 14 proof tasks, each passed in a run before the pile-up and spy merge except `lane_recovery` (time-out on a loaded machine), depths and times in the Verification notes | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
@@ -146,10 +161,33 @@ Full build, seed 1, on an 8-core machine.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
-- The Verilator build of the `row_pipe` unit testbench in the full build did
-  not finish within 38 minutes, because the veto logic is fully unrolled. The
-  top-level testbench builds in Verilator in about 4 minutes. `make test
-  SIM=verilator` therefore cannot complete the full unit suite yet.
+- Coverage has not yet been measured over the top-level cases. On the
+  shared machine, loaded to a load average of 40 to 110, the Verilator build
+  of the top-level bench with counters did not finish in the time we had, so
+  the figures above count the unit tests only and `make coverage` has not
+  passed as a whole. `dtau_top` and `dtau_rst_sync`, which only the
+  top-level bench reaches, are not in them, and neither are the pile-up and
+  spy units, which were merged after that run.
+- Five state and frame class cover points of the link state machine are not
+  hit by the unit tests: ID, framing and BX frames on an ALIGNING lane, CRC
+  and ID frames on a DOWN lane. The case `lane_state_errors` was written for
+  them and passes in the team simulator, but its coverage was not counted.
+- Four branches and two lines stay unhit in the unit tests.
+  `dtau_csr_link_count` never sees an event, a clear without an event or an
+  ID event in the cycle of a clear, and the drop count is never cleared. The
+  top-level cases `sticky_irq` and `row_overflow` write both registers but
+  were not counted.
+- `make test SIM=verilator` and `make test SIM=verilator BUILD=min` were not
+  run to the end on that machine, so the top-level cases have not run in
+  Verilator after these changes. The Tool flow notes give the earlier run,
+  in which both simulators passed and failed the same tests. Every unit
+  bench of the full build built and passed in Verilator with counters, the
+  `row_pipe` bench included.
+- The CI time has not been measured end to end. A run of `.ci/run` on a
+  clean clone with an empty HOME was stopped during lint because of the
+  machine load. Each tool was run on its own with an empty HOME
+  (`make test TESTS=good_crossing`, `make formal-secded`, `make
+  elab-reduced`, `make lint-slang-reduced`) and passed.
 - The concurrent copies of the proof properties (`formal/sva.f`) run only in
   the team simulator, because Verilator refuses one of their sequences.
 - The reduced build has unit tests and proofs but no top-level cases, since
