@@ -8,7 +8,7 @@ import numpy as np
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames  # noqa: E402
+from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames, secded  # noqa: E402
 from dtau_model.algorithm import Candidate  # noqa: E402
 
 CASES = HERE.parent / "tests" / "cases"
@@ -36,6 +36,44 @@ def run(cfg, et, seed_thr=0, cal=None, lut_ready=True):
     pileup = np.zeros((8, cfg.pileup_bins), dtype=np.int64)
     valid = np.ones(et.shape, dtype=bool)
     return algorithm.process(cfg, et, valid, seed_thr, 0, cal, iso, pileup, lut_ready)
+
+
+# SECDED
+
+def test_secded_widths_and_default():
+    assert [secded.code_bits(bits) for bits in (8, 10, 18)] == [13, 15, 24]
+    assert secded.encode(256, 10) == 0x2112
+    assert secded.encode(0, 18) == 0 and secded.encode(0, 8) == 0
+
+
+def test_secded_check_bits_cover_their_positions():
+    for bits in (8, 10, 18):
+        width = secded.code_bits(bits)
+        for index, position in enumerate(secded.data_positions(bits)):
+            code = secded.encode(1 << index, bits)
+            checks = [k for k in range(5) if code >> (1 << k) & 1]
+            assert sum(1 << k for k in checks) == position
+            assert code >> position & 1 and bin(code).count("1") % 2 == 0
+            assert position < width
+
+
+def test_secded_every_single_and_double_error():
+    rng = np.random.default_rng(3)
+    for bits in (8, 10, 18):
+        width = secded.code_bits(bits)
+        for data in [0, (1 << bits) - 1] + [int(v) for v in rng.integers(0, 1 << bits, 6)]:
+            code = secded.encode(data, bits)
+            assert secded.decode(code, bits) == (data, secded.OK)
+            for i in range(width):
+                assert secded.decode(code ^ 1 << i, bits) == (data, secded.CORRECTED)
+                for j in range(i + 1, width):
+                    assert secded.decode(code ^ 1 << i ^ 1 << j, bits)[1] == secded.UNCORRECTABLE
+
+
+def test_secded_syndrome_beyond_the_word():
+    # 13-bit word: odd parity with syndrome 13, 14 or 15 names no bit
+    assert secded.decode(1 | 1 << 5 | 1 << 8, 8)[1] == secded.UNCORRECTABLE
+    assert secded.decode(1 << 3 | 1 << 4 | 1 << 8, 8)[1] == secded.UNCORRECTABLE
 
 
 # CRC
