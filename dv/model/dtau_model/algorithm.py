@@ -60,6 +60,7 @@ class CrossingResult:
     sent: list
     maxima: list = field(default_factory=list)
     grid: np.ndarray = None
+    lut_flags: int = 0
 
 
 def compress_et(value):

@@ -6,6 +6,7 @@ import numpy as np
 from . import algorithm
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, output_frames, payload_slots, tower_position
+from .lut_errors import LutErrors
 
 DOWN, ALIGNING, UP = 0, 1, 2
 GOOD, FRAMING, CRC, LINK_ID, BX = "good", "framing", "crc", "id", "bx"
@@ -119,6 +120,7 @@ class Block:
         self.hw_reads = []
         self.lock_count = 0
         self.reset_release = 10
+        self.lut_errors = LutErrors(self)
         self._internal_reset()
         self._receive()
 
@@ -237,9 +239,11 @@ class Block:
             if self.in_reset[cycle]:
                 continue
             self._init_pass(cycle)
+            self.lut_errors.step(cycle)
             self._timing(cycle)
             self._commit_timer(cycle)
             self._axi(cycle)
+        self.lut_errors.finish(stim.end)
         if self.axi_index < len(stim.axi):
             op = stim.axi[self.axi_index]
             self.fail(f"AXI command at cycle {op.cycle} ({op.note or hex(op.addr)}) not done by END")
@@ -261,6 +265,7 @@ class Block:
         for t in self.touches:
             t.hi = min(t.hi, cycle)
         self._internal_reset()
+        self.lut_errors.reset(cycle)
         self.reset_release = cycle + length
 
     def _init_pass(self, cycle):
@@ -376,10 +381,13 @@ class Block:
                 et[row, col] = (slots[slot] & cfg.et_mask) if valids[link] else 0
         xing.et = et
         xing.valid = valid_grid
+        cal, iso, pileup = self.lut_errors.effective(bank, cycle)
         xing.result = algorithm.process(
-            cfg, et, valid_grid, self.seed_thr[bank], self.ntt_thr[bank], self.cal[bank],
-            self.iso[bank], self.pileup[bank], bool(lut_ready))
+            cfg, et, valid_grid, self.seed_thr[bank], self.ntt_thr[bank], cal, iso, pileup,
+            bool(lut_ready))
         result = xing.result
+        listed = cycle + OUTPUT_OFFSET <= self.stim.end and lut_ready is not None
+        self.lut_errors.after_lookup(xing, result, cycle, cycle + OUTPUT_OFFSET if listed else None)
         if result.presort_overflow or result.sort_overflow:
             lo, hi = cycle + DROP_EVENT[0], cycle + DROP_EVENT[1]
             self.set_sticky(ERR_OVERFLOW, lo, hi, f"overflow in crossing at {cycle}")
@@ -404,6 +412,7 @@ class Block:
 
     def _swap(self, cycle):
         self.active_bank ^= 1
+        self.lut_errors.swap(cycle)
         self.commit_request = False
         self.commit_clear_at = cycle + COMMIT_HOLD
         self.touch(REG_LUT_STATUS, 4, 4, cycle - 2, cycle + 4, "bank swap")
@@ -619,7 +628,13 @@ class Block:
 
     def _read(self, op, cycle, interval):
         addr = op.addr & ADDR_MASK
+        if addr in (REG_LUT_ERR_COUNT, REG_LUT_ERR_CAPTURE):
+            return self._read_lut_errors(op, addr, interval)
         value, resp = self._read_value(addr)
+        win = self._window(addr) if resp == OKAY else None
+        if win is not None and win[0] in ("cal", "iso", "pu"):
+            if not self.lut_errors.window_read(win[0], win[1], win[2], interval[0]):
+                value, resp = 0, SLVERR
         if resp != OKAY:
             op.mask = 0
             value = 0
@@ -675,6 +690,7 @@ class Block:
                 self.link_mask[shadow] = self.link_mask[shadow] & 0xFFFFFFFF | (data & 0xF) << 32
             return OKAY
         if addr == REG_ERR_STICKY:
+            self.lut_errors.clear_sticky(lo, hi, data)
             regs[addr] &= ~data
             clear(addr, data & 0x1FF)
             return OKAY
@@ -689,7 +705,11 @@ class Block:
             self.commit_pending = True
             self.touch(addr, 0, 0xFFFFFFFF, lo, hi, source)
             return OKAY
-        if addr in (REG_LUT_ERR_COUNT, REG_LUT_ERR_CAPTURE):
+        if addr == REG_LUT_ERR_COUNT:
+            self.lut_errors.clear_count(lo, hi)
+            return OKAY
+        if addr == REG_LUT_ERR_CAPTURE:
+            self.lut_errors.clear_capture(lo, hi)
             return OKAY
         if addr == REG_DROP_COUNT:
             self.presort_drops = self.sort_drops = 0
@@ -723,6 +743,13 @@ class Block:
             self.iso[bank][index] = data & 0x3FFFF
         else:
             self.pileup[bank][index // 32, index % 32] = data & 0xFF
+        self.lut_errors.window_write(op, kind, bank, index)
+        return OKAY
+
+    def _read_lut_errors(self, op, addr, interval):
+        # Counts and capture depend on events up to the end of the read, so they are
+        # settled once the run is over.
+        self.lut_errors.defer_read(op, addr, interval)
         return OKAY
 
     def _relock(self, lo, hi):

@@ -94,7 +94,8 @@ def output_frames(cfg, xing, result):
                        | result.ntt_comp << 27)
         else:
             invalid = cfg.num_links - bin(mask).count("1")
-            summary = (xing.bank << 6 | invalid << 7 | min(result.unmerged, 127) << 13)
+            summary = (result.lut_flags | xing.bank << 6 | invalid << 7
+                       | min(result.unmerged, 127) << 13)
         words.append(summary)
         words.append(crc32_words(words))
         assert len(words) == FRAME_WORDS

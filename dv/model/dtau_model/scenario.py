@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import algorithm, generators
+from . import algorithm, generators, lut_errors
 from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
                     Stimulus)
 from .config import *  # noqa: F401,F403
@@ -318,6 +318,7 @@ class Scenario:
         data, valid, sof = self._render()
         stim = Stimulus(self.cfg, self.end_cycle, data, valid, sof, self._bc0_cycles(),
                         self.resets, self.axi)
+        lut_errors.attach(self, stim)
         self.stim = stim
         self.model = Block(stim).run()
         for function in self.checks:
@@ -341,9 +342,12 @@ class Scenario:
                 text = f"{op.cycle} W {op.addr:08x} {op.data & 0xFFFFFFFF:08x} {op.resp}"
             elif op.kind == "R":
                 text = f"{op.cycle} R {op.addr:08x} {op.data:08x} {op.mask:08x} {op.resp}"
+            elif op.kind == "N":
+                text = f"{op.cycle} N {op.addr:08x} {op.data:08x} {op.mask:08x} {op.resp}"
             else:
                 text = f"{op.cycle} P {op.addr:08x} {op.data:08x} {op.mask:08x} {op.tries}"
             events.append((op.cycle, 2 + order, text))
+        events += lut_errors.drive_events(self)
         events.sort(key=lambda e: (e[0], e[1]))
         lines = [text for _, _, text in events]
         lines.append(f"{self.end_cycle} END")
@@ -356,7 +360,7 @@ class Scenario:
             if cycle > self.end_cycle:
                 continue
             for link, (word, first) in sorted(model.outputs[cycle].items()):
-                lines.append(f"{cycle} O {link} {word:08x} {first}")
+                lines.append(lut_errors.expect_line(model, cycle, link, word, first))
         for cycle, bx, ref in model.x_lines:
             if cycle <= self.end_cycle:
                 lines.append(f"{cycle} X {bx} {ref}")

@@ -1,0 +1,530 @@
+from dataclasses import dataclass, field
+
+from . import secded
+from .config import (CAL_DEFAULT, COMMIT_HOLD, CYCLES_PER_BX, ERR_LUT_DED, FRAME_WORDS,
+                     OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
+                     REG_LUT_ERR_COUNT)
+
+CAL, ISO, PILEUP = 0, 1, 2
+KIND_OF = {"cal": CAL, "iso": ISO, "pu": PILEUP}
+DATA_BITS = {CAL: 10, ISO: 18, PILEUP: 8}
+REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1}
+DEFAULT = {CAL: CAL_DEFAULT, ISO: 0, PILEUP: 0}
+SEC_FLAG = {CAL: 1 << 0, ISO: 1 << 2, PILEUP: 1 << 4}
+DED_FLAG = {CAL: 1 << 1, ISO: 1 << 3, PILEUP: 1 << 5}
+
+# Every lookup of a crossing is made between its release and its first output word,
+# and its count, capture and sticky bit are visible a few cycles later.
+LOOKUP_SPAN = OUTPUT_OFFSET
+REPORT_DELAY = 8
+NEVER = 1 << 40
+
+
+@dataclass
+class Upset:
+    number: int
+    cycle: int
+    lut: int
+    bank: int
+    replica: int
+    addr: int
+    mask: int
+    code: int = None
+    gone_lo: int = NEVER      # earliest cycle at which the word may have been rewritten
+    gone_hi: int = NEVER      # cycle by which it has surely been rewritten
+    reported_by: int = NEVER  # uncorrectable words: surely reported by this cycle
+
+    @property
+    def single(self):
+        return bin(self.mask).count("1") == 1
+
+    @property
+    def key(self):
+        return (self.lut, self.bank, self.addr)
+
+
+@dataclass
+class Event:
+    uncorrectable: bool
+    lo: int
+    hi: int
+    certain: bool
+    count: int
+    capture: tuple = None     # (lut, bank, replica or None, addr)
+
+
+@dataclass
+class OpenWord:
+    mask: int                 # bits that must match in every case
+    upsets: list = field(default_factory=list)
+
+
+def scrub_pass_cycles(cfg, lut):
+    words = {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins}[lut]
+    return words * CYCLES_PER_BX
+
+
+def lut_words(cfg, lut):
+    return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins}[lut]
+
+
+class LutErrors:
+    """Upsets injected by the testbench and what the specification says they cause."""
+
+    def __init__(self, block):
+        self.block = block
+        self.cfg = block.cfg
+        stim = block.stim
+        self.planned = sorted(getattr(stim, "upsets", []), key=lambda u: u.number)
+        self.irq_checks = dict(getattr(stim, "irq_checks", {}))
+        self.by_word = {}         # (lut, bank, addr) -> every upset of that word
+        self.ded_keys = set()
+        self.cycle = 0
+        self.uncorrectable = []   # every uncorrectable upset, for the scrub reports
+        self.events = []
+        self.count_clear = (-1, -1)
+        self.capture_clear = (-1, -1)
+        self.word_checks = {}     # cycle -> [(lut, bank, replica, addr, note)]
+        self.k_lines = []         # (cycle, lut, bank, replica, addr, code)
+        self.open_words = {}      # (cycle, link) -> OpenWord or "crc"
+        self.pending_writes = []  # (op, lut, bank, addr)
+        self.swaps = []
+        self.deferred = []        # LUT_ERR_COUNT and LUT_ERR_CAPTURE reads
+        self.irq_seen = []
+
+    # STORED WORDS
+
+    def data(self, lut, bank, addr):
+        block = self.block
+        if lut == CAL:
+            return int(block.cal[bank][addr])
+        if lut == ISO:
+            return int(block.iso[bank][addr])
+        return int(block.pileup[bank][addr // 32, addr % 32])
+
+    def clean_code(self, lut, bank, addr):
+        return secded.encode(self.data(lut, bank, addr), DATA_BITS[lut])
+
+    def upsets_on(self, lut, bank, addr, replica=None):
+        """Upsets of a word that may still be in place."""
+        return [u for u in self.by_word.get((lut, bank, addr), [])
+                if u.gone_hi > self.cycle and (replica is None or u.replica == replica)]
+
+    def active(self):
+        return [u for words in self.by_word.values() for u in words if u.gone_hi > self.cycle]
+
+    # MAIN LOOP
+
+    def step(self, cycle):
+        self.cycle = cycle
+        for op, lut, bank, addr in [w for w in self.pending_writes if w[0].end is not None]:
+            self._write_landed(op, lut, bank, addr)
+        self.pending_writes = [w for w in self.pending_writes if w[0].end is None]
+        while self.planned and self.planned[0].cycle == cycle:
+            self._inject(self.planned.pop(0), cycle)
+        for check in self.word_checks.pop(cycle, []):
+            self._word_check(cycle, *check)
+        if cycle in self.irq_checks:
+            self._irq_check(cycle, self.irq_checks.pop(cycle))
+
+    def _inject(self, upset, cycle):
+        cfg = self.cfg
+        if upset.lut == PILEUP and not cfg.has_pileup:
+            self.block.fail(f"upset {upset.number}: no pile-up LUT in the {cfg.name} build")
+            return
+        if not self.block.init_done:
+            self.block.fail(f"upset {upset.number} at {cycle} before the LUT init pass is done")
+            return
+        if self.upsets_on(upset.lut, upset.bank, upset.addr, upset.replica):
+            self.block.fail(f"upset {upset.number} at {cycle} meets an earlier upset of its word")
+            return
+        clean = self.clean_code(upset.lut, upset.bank, upset.addr)
+        self.k_lines.append((cycle, upset.lut, upset.bank, upset.replica, upset.addr, clean))
+        upset.code = clean ^ upset.mask
+        status = secded.decode(upset.code, DATA_BITS[upset.lut])[1]
+        if status == secded.OK:
+            self.block.fail(f"upset {upset.number}: mask {upset.mask:#x} leaves a valid codeword")
+            return
+        if upset.single != (status == secded.CORRECTED):
+            self.block.fail(f"upset {upset.number}: mask {upset.mask:#x} decodes as {status}")
+            return
+        bound = scrub_pass_cycles(cfg, upset.lut)
+        if upset.single:
+            upset.gone_lo = cycle + 1
+            upset.gone_hi = cycle + bound
+            self._check_word_at(upset.gone_hi + 1, upset, "rewritten within one scrub pass")
+            self.events.append(Event(False, cycle, upset.gone_hi + REPORT_DELAY, False, 1))
+        else:
+            upset.reported_by = cycle + bound + REPORT_DELAY
+            self.uncorrectable.append(upset)
+            self.ded_keys.add(upset.key)
+            self.block.set_sticky(ERR_LUT_DED, cycle, upset.reported_by,
+                                  f"scrub of upset {upset.number}")
+            upset.touch = self.block.touches[-1]
+        self.by_word.setdefault(upset.key, []).append(upset)
+
+    def _check_word_at(self, cycle, upset, note):
+        item = (upset.lut, upset.bank, upset.replica, upset.addr, note)
+        self.word_checks.setdefault(cycle, []).append(item)
+        upset.check = (cycle, item)
+
+    def _word_check(self, cycle, lut, bank, replica, addr, note):
+        if cycle > self.block.stim.end:
+            return
+        upsets = self.upsets_on(lut, bank, addr, replica)
+        if any(u.gone_lo <= cycle < u.gone_hi for u in upsets) or any(
+                w[1:] == (lut, bank, addr) for w in self.pending_writes):
+            self.block.fail(f"word check at {cycle} ({note}) is open to the scrubber or a write")
+            return
+        ded = [u for u in upsets if not u.single and u.gone_lo > cycle]
+        code = ded[0].code if ded else self.clean_code(lut, bank, addr)
+        self.k_lines.append((cycle, lut, bank, replica, addr, code))
+
+    def defer_read(self, op, addr, interval):
+        self.deferred.append((op, addr, interval, self.count_clear, self.capture_clear))
+
+    def finish(self, end):
+        for op, addr, (lo, hi), count_clear, capture_clear in self.deferred:
+            if addr == REG_LUT_ERR_COUNT:
+                low, high = self.count_range(lo, hi, count_clear)
+                op.kind = "N"
+                op.data = low[0] | low[1] << 16
+                op.mask = high[0] | high[1] << 16
+                continue
+            capture = self.capture_value(lo, hi, capture_clear)
+            if capture is None:
+                self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_CAPTURE depends on timing")
+                continue
+            op.data, op.mask = capture[0] & capture[1], capture[1]
+            if op.expect_data is not None and (op.expect_data & op.mask) != op.data:
+                self.block.fail(f"R {addr:#x} at {op.cycle}: case expects "
+                                f"{op.expect_data:#010x}, model gives {capture[0]:#010x} "
+                                f"mask {op.mask:#010x}")
+        for cycle, value, seen in self.irq_seen:
+            self._irq_races(cycle)
+            if seen != value:
+                self.block.fail(f"irq check at {cycle}: case expects {value}, model gives {seen}")
+        for upset in self.active():
+            if not upset.single and upset.gone_lo > end:
+                self.k_lines.append((end, upset.lut, upset.bank, upset.replica, upset.addr,
+                                     upset.code))
+        for upset in self.planned:
+            self.block.fail(f"upset {upset.number} at {upset.cycle} is after END or in reset")
+
+    def reset(self, cycle):
+        if self.active():
+            self.block.fail(f"reset at {cycle} with upsets in place")
+        self.by_word = {}
+        self.ded_keys = set()
+        self.events = []
+        self.count_clear = self.capture_clear = (cycle, cycle)
+
+    # SWAP
+
+    def swap(self, cycle):
+        self.swaps.append(cycle)
+        for upset in self.active():
+            if upset.single and upset.gone_hi >= cycle:
+                # The scrub of either bank may start its pass again at the swap.
+                bound = scrub_pass_cycles(self.cfg, upset.lut)
+                upset.gone_hi = max(upset.gone_hi, cycle + COMMIT_HOLD + bound)
+                at, item = upset.check
+                self.word_checks[at].remove(item)
+                self._check_word_at(upset.gone_hi + 1, upset, "rewritten after the swap")
+
+    # WINDOW ACCESSES
+
+    def window_write(self, op, kind, bank, index):
+        lut = KIND_OF[kind]
+        self.pending_writes.append((op, lut, bank, index))
+        for upset in self.upsets_on(lut, bank, index):
+            if not upset.single and upset.reported_by > op.start[0]:
+                self.block.fail(f"window write at {op.cycle} may remove upset {upset.number} "
+                                f"before it is surely reported")
+            upset.gone_lo = min(upset.gone_lo, op.start[0])
+
+    def _write_landed(self, op, lut, bank, addr):
+        for upset in self.upsets_on(lut, bank, addr):
+            upset.gone_hi = min(upset.gone_hi, op.end[1])
+        for replica in range(REPLICAS[lut]):
+            self.word_checks.setdefault(op.end[1] + 1, []).append(
+                (lut, bank, replica, addr, f"window write at {op.cycle}"))
+
+    def window_read(self, kind, bank, index, start):
+        """Response of a window read: SLVERR when replica 0 holds an uncorrectable word."""
+        lut = KIND_OF[kind]
+        for upset in self.upsets_on(lut, bank, index, 0):
+            if upset.single:
+                continue
+            if upset.cycle > start - 4:
+                self.block.fail(f"window read at {start} too close to upset {upset.number}")
+            # Whether a window read reports the word is left open, so it may count.
+            self.events.append(Event(True, start, start + 80 + REPORT_DELAY, False, 1,
+                                     (lut, bank, 0, index)))
+            return False
+        return True
+
+    # LOOKUPS OF ONE CROSSING
+
+    def effective(self, bank, release):
+        """LUT contents that the lookups of a crossing released at release return."""
+        block = self.block
+        cal = block.cal[bank].copy()
+        iso = block.iso[bank].copy()
+        pileup = block.pileup[bank].copy()
+        for key in [k for k in self.ded_keys if k[1] == bank]:
+            if self._uncorrectable(key, release) == "all":
+                lut, _, addr = key
+                if lut == CAL:
+                    cal[addr] = DEFAULT[CAL]
+                elif lut == PILEUP:
+                    pileup[addr // 32, addr % 32] = 0
+        return cal, iso, pileup
+
+    def _uncorrectable(self, key, release):
+        """"all" when every replica surely holds an uncorrectable word during the lookups,
+        "none" when no replica can, and "mixed" otherwise."""
+        lut, bank, addr = key
+        end = release + LOOKUP_SPAN
+        sure = set()
+        maybe = set()
+        for upset in self.upsets_on(lut, bank, addr):
+            if upset.single:
+                continue
+            if upset.cycle <= release and upset.gone_lo > end:
+                sure.add(upset.replica)
+            elif upset.cycle <= end and upset.gone_hi >= release:
+                maybe.add(upset.replica)
+        if len(sure) == REPLICAS[lut]:
+            return "all"
+        if not sure and not maybe:
+            return "none"
+        return "mixed"
+
+    def _correctable(self, key, release):
+        """(possible, upsets) for single-bit upsets a lookup may meet. upsets is the list that,
+        all still in place at the output, proves that the lookup met one of them."""
+        lut, bank, addr = key
+        end = release + LOOKUP_SPAN
+        possible = [u for u in self.upsets_on(lut, bank, addr)
+                    if u.single and u.cycle <= end and u.gone_hi >= release]
+        if not possible:
+            return False, []
+        sure = [u for u in possible if u.cycle <= release]
+        if len({u.replica for u in sure}) == REPLICAS[lut] and len(sure) == len(possible):
+            return True, sure
+        return True, []
+
+    def after_lookup(self, xing, result, release, first_word):
+        cfg = self.cfg
+        bank = xing.bank
+        flags = 0
+        open_bits = 0
+        proof = []
+        proof_ok = True
+
+        def lookups(lut, addresses):
+            nonlocal flags, open_bits, proof_ok
+            counts = {}
+            for addr in addresses:
+                counts[addr] = counts.get(addr, 0) + 1
+            for addr, count in counts.items():
+                key = (lut, bank, addr)
+                state = self._uncorrectable(key, release)
+                if state == "mixed":
+                    self.block.fail(f"crossing at {release}: lookup of LUT {lut} bank {bank} "
+                                    f"address {addr} depends on the read port or the time")
+                elif state == "all":
+                    flags |= DED_FLAG[lut]
+                    self.events.append(Event(True, release, release + LOOKUP_SPAN + REPORT_DELAY,
+                                             True, count, (lut, bank, None, addr)))
+                    reported = release + LOOKUP_SPAN + REPORT_DELAY
+                    self.block.set_sticky(ERR_LUT_DED, release, reported,
+                                          f"lookup in crossing at {release}")
+                    for upset in self.upsets_on(lut, bank, addr):
+                        upset.reported_by = min(upset.reported_by, reported)
+                        if hasattr(upset, "touch"):
+                            upset.touch.hi = min(upset.touch.hi, reported)
+                    yield addr
+                possible, sure = self._correctable(key, release)
+                if possible:
+                    open_bits |= SEC_FLAG[lut]
+                    flags |= SEC_FLAG[lut]
+                    self.events.append(Event(False, release, release + LOOKUP_SPAN + REPORT_DELAY,
+                                             False, count))
+                    if sure:
+                        proof.extend(u.number for u in sure)
+                    else:
+                        proof_ok = False
+
+        if xing.lut_ready:
+            cal_bad = set(lookups(CAL, [c.cal_addr for c in result.kept]))
+            for cand in result.kept:
+                if cand.cal_addr in cal_bad:
+                    cand.q_lut = True
+            iso_bad = set(lookups(ISO, [c.iso_addr for c in result.sent]))
+            for cand in result.sent:
+                if cand.iso_addr in iso_bad:
+                    cand.q_lut = True
+                    cand.tight = cand.loose = False
+            if cfg.has_pileup:
+                row = 32 * result.ntt_comp
+                if list(lookups(PILEUP, [row + i for i in range(cfg.pileup_bins)])):
+                    for cand in result.sent:
+                        cand.q_lut = True
+        result.lut_flags = flags
+        if open_bits and first_word is not None:
+            summary = first_word + FRAME_WORDS - 2
+            self.open_words[(summary, 1)] = OpenWord(0xFFFFFFFF & ~open_bits,
+                                                     sorted(set(proof)) if proof_ok else [])
+            self.open_words[(summary + 1, 1)] = "crc"
+
+    # REGISTERS
+
+    def _sources(self):
+        """Uncorrectable words that the scrubber reports again on every pass."""
+        return [(u, u.cycle, u.gone_lo, u.gone_hi) for u in self.uncorrectable]
+
+    def count_range(self, lo, hi, clear):
+        clear_lo, clear_hi = clear
+        low = [0, 0]
+        high = [0, 0]
+        for event in self.events:
+            field_index = int(event.uncorrectable)
+            if event.certain and event.lo > clear_hi and event.hi < lo:
+                low[field_index] += event.count
+            if event.hi >= clear_lo and event.lo <= hi:
+                high[field_index] += event.count
+        for upset, start, gone_lo, gone_hi in self._sources():
+            bound = scrub_pass_cycles(self.cfg, upset.lut)
+            words = lut_words(self.cfg, upset.lut)
+            first, last = max(start, clear_hi + 1), min(gone_lo, lo - REPORT_DELAY)
+            if last > first:
+                low[1] += (last - first) // bound
+            first, last = max(start, clear_lo), min(gone_hi, hi)
+            if last >= first:
+                high[1] += 1 + (last - first) // words
+        return [min(v, 0xFFFF) for v in low], [min(v, 0xFFFF) for v in high]
+
+    def capture_value(self, lo, hi, clear):
+        """(value, mask) of LUT_ERR_CAPTURE for a read in [lo, hi], or None if open."""
+        clear_lo, clear_hi = clear
+        found = []   # (earliest, surely_by, capture)
+        for event in self.events:
+            if event.uncorrectable and event.hi >= clear_lo and event.lo <= hi:
+                surely = event.hi if event.certain and event.lo > clear_hi else NEVER
+                found.append((event.lo, surely, event.capture))
+        for upset, start, gone_lo, gone_hi in self._sources():
+            if gone_hi < clear_lo or start > hi:
+                continue
+            bound = scrub_pass_cycles(self.cfg, upset.lut)
+            surely = max(start, clear_hi + 1) + bound + REPORT_DELAY
+            if surely > gone_lo:
+                surely = NEVER
+            found.append((start, surely, (upset.lut, upset.bank, upset.replica, upset.addr)))
+        if not found:
+            return 0, 0xFFFFFFFF
+        first = min(found, key=lambda f: f[1])
+        if first[1] >= lo:
+            return None
+        rivals = [f for f in found if f[0] <= first[1]]
+        keys = {(f[2][0], f[2][1], f[2][3]) for f in rivals}
+        if len(keys) != 1:
+            return None
+        lut, bank, _, addr = first[2]
+        replicas = {f[2][2] for f in rivals}
+        value = 1 << 31 | lut << 29 | bank << 28 | addr
+        mask = 0xFFFFFFFF
+        if len(replicas) == 1 and None not in replicas:
+            value |= replicas.pop() << 26
+        else:
+            mask &= ~(3 << 26)
+        return value, mask
+
+    def clear_count(self, lo, hi):
+        self.count_clear = (lo, hi)
+
+    def clear_capture(self, lo, hi):
+        for upset, start, gone_lo, gone_hi in self._sources():
+            if gone_hi >= lo:
+                self.block.fail(f"LUT_ERR_CAPTURE cleared at {lo} while upset {upset.number} "
+                                f"is still reported")
+        self.capture_clear = (lo, hi)
+
+    def clear_sticky(self, lo, hi, bits):
+        if bits >> ERR_LUT_DED & 1:
+            for upset, start, gone_lo, gone_hi in self._sources():
+                if gone_hi >= lo:
+                    self.block.fail(f"LUT sticky bit cleared at {lo} while upset {upset.number} "
+                                    f"is still reported")
+
+    def _irq_check(self, cycle, value):
+        block = self.block
+        seen = int(block.regs[REG_ERR_STICKY] & block.regs[REG_IRQ_ENABLE] != 0)
+        self.irq_seen.append((cycle, value, seen))
+
+    def _irq_races(self, cycle):
+        block = self.block
+        for t in block.touches:
+            if t.key in (REG_ERR_STICKY, REG_IRQ_ENABLE) and t.lo - 2 <= cycle <= t.hi + 4:
+                block.fail(f"irq check at {cycle} races {t.source}")
+                return
+        for op in block.stim.axi:
+            if op.addr in (REG_ERR_STICKY, REG_IRQ_ENABLE) and op.kind == "W" and op.start:
+                end = op.end[1] if op.end else NEVER
+                if op.start[0] - 2 <= cycle <= end + 4:
+                    block.fail(f"irq check at {cycle} races the write at {op.cycle}")
+                    return
+
+
+# SCENARIO SIDE
+
+def upset(sc, lut, bank, replica, addr, bits):
+    """Flips the given codeword bits of one stored word at the current cycle."""
+    lut = KIND_OF.get(lut, lut)
+    mask = 0
+    for bit in bits:
+        mask ^= 1 << bit
+    sc.__dict__.setdefault("upset_list", []).append(
+        Upset(None, sc.now, lut, bank, replica, addr, mask))
+
+
+def upset_all_replicas(sc, lut, bank, addr, bits):
+    lut = KIND_OF.get(lut, lut)
+    for replica in range(REPLICAS[lut]):
+        upset(sc, lut, bank, replica, addr, bits)
+
+
+def check_irq(sc, value):
+    sc.__dict__.setdefault("irq_list", {})[sc.now] = value
+
+
+def attach(sc, stim):
+    upsets = sorted(getattr(sc, "upset_list", []), key=lambda u: u.cycle)
+    for number, item in enumerate(upsets):
+        item.number = number
+    stim.upsets = upsets
+    stim.irq_checks = dict(getattr(sc, "irq_list", {}))
+
+
+def drive_events(sc):
+    model = sc.model
+    events = []
+    for cycle, lut, bank, replica, addr, code in model.lut_errors.k_lines:
+        events.append((cycle, 0, f"{cycle} K {lut} {bank} {replica} {addr} {code:x}"))
+    for item in sc.stim.upsets:
+        events.append((item.cycle, 1, f"{item.cycle} U {item.lut} {item.bank} {item.replica} "
+                                      f"{item.addr} {item.mask:x}"))
+    for cycle, value in sc.stim.irq_checks.items():
+        events.append((cycle, 0, f"{cycle} IRQ {value}"))
+    return events
+
+
+def expect_line(model, cycle, link, word, first):
+    opened = model.lut_errors.open_words.get((cycle, link))
+    if opened is None:
+        return f"{cycle} O {link} {word:08x} {first}"
+    if opened == "crc":
+        return f"{cycle} C {link} {first}"
+    proof = "".join(f" {number}" for number in opened.upsets)
+    return f"{cycle} M {link} {word:08x} {opened.mask:08x} {first}{proof}"
