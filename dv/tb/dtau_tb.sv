@@ -32,7 +32,8 @@ module dtau_tb;
   typedef enum {
     AxiWrite,
     AxiRead,
-    AxiPoll
+    AxiPoll,
+    AxiRange
   } axi_kind_e;
 
   typedef struct {
@@ -55,6 +56,33 @@ module dtau_tb;
     int cycle;
     int bx;
   } frame_start_t;
+
+  typedef struct {
+    int          cycle;
+    int          lut;
+    int          bank;
+    int          replica;
+    int          addr;
+    logic [31:0] mask;
+    logic [31:0] injected;
+    bit          applied;
+    bit          every_cycle;
+    int          gone;       // edge by which the word was rewritten, -1 while in place
+  } upset_t;
+
+  typedef struct {
+    int          cycle;
+    int          lut;
+    int          bank;
+    int          replica;
+    int          addr;
+    logic [31:0] code;
+  } word_check_t;
+
+  typedef struct {
+    int   cycle;
+    logic value;
+  } irq_check_t;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -111,8 +139,16 @@ module dtau_tb;
   reset_pulse_t resets     [$];
   axi_cmd_t     axi_cmds   [$];
   int           end_cycle;
+  upset_t       upsets     [$];
+  word_check_t  word_checks[$];
+  irq_check_t   irq_checks [$];
 
   logic [32:0]  expected   [longint];  // {sof, data} by cycle * 2 + link
+  logic [31:0]  open_mask  [longint];  // bits that may differ unless the proof holds
+  int           proof_first[longint];
+  int           proof_count[longint];
+  int           proof_ids  [$];
+  bit           crc_word   [longint];
   crossing_t    crossings  [$];
   frame_start_t frame_starts[$];
 
@@ -125,6 +161,14 @@ module dtau_tb;
   int           axi_held_cycles;
   int           axi_finish_cycle;
   logic         axi_idle;
+  int           upset_index;
+  int           word_check_index;
+  int           irq_check_index;
+  int           open_words;
+  int           proved_words;
+  int           crc_words;
+  logic [31:0]  tx_frame   [2][FrameWords];
+  int           tx_index   [2];
 
   // ---------------------------------------------------------------------------
   // REPORTING
@@ -191,6 +235,11 @@ module dtau_tb;
     logic [31:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    int          lut;
+    int          bank;
+    int          replica;
+    int          word;
+    int          value;
     why = "";
     if (tokens.size() < 2 || !parse_dec(tokens[0], at)) begin
       why = "expected <cycle> <kind>";
@@ -253,6 +302,34 @@ module dtau_tb;
         end
         axi_cmds.push_back('{AxiPoll, at, addr, data, mask, AxiOkay, tries});
       end
+      "N": begin
+        if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
+            !parse_hex(tokens[4], mask) || !parse_dec(tokens[5], resp) || resp > 3) begin
+          why = "bad range read line";
+          return 0;
+        end
+        axi_cmds.push_back('{AxiRange, at, addr, data, mask, resp[1:0], 1});
+      end
+      "U", "K": begin
+        if (tokens.size() != 7 || !parse_dec(tokens[2], lut) || !parse_dec(tokens[3], bank) ||
+            !parse_dec(tokens[4], replica) || !parse_dec(tokens[5], word) ||
+            !parse_hex(tokens[6], mask) || !lut_word_exists(lut, bank, replica, word)) begin
+          why = {"bad LUT word line or word out of reach of this build: ", tokens[1]};
+          return 0;
+        end
+        if (tokens[1] == "U") begin
+          upsets.push_back('{at, lut, bank, replica, word, mask, '0, 0, 0, -1});
+        end else begin
+          word_checks.push_back('{at, lut, bank, replica, word, mask});
+        end
+      end
+      "IRQ": begin
+        if (tokens.size() != 3 || !parse_dec(tokens[2], value) || value > 1) begin
+          why = "bad irq line";
+          return 0;
+        end
+        irq_checks.push_back('{at, value[0]});
+      end
       "END": begin
         if (tokens.size() != 2 || at < 1) begin
           why = "bad END line";
@@ -310,6 +387,7 @@ module dtau_tb;
     int          bx;
     int          ref_cycle;
     logic [31:0] data;
+    logic [31:0] mask;
     string       line;
     token_q_t    tokens;
     bit          ok;
@@ -332,6 +410,32 @@ module dtau_tb;
           expected[longint'(at)*2+longint'(link)] = {sof[0], data};
           expected_words++;
         end
+      end else if (ok && tokens[1] == "M") begin
+        ok = tokens.size() >= 6 && parse_dec(tokens[2], link) && parse_hex(tokens[3], data) &&
+            parse_hex(tokens[4], mask) && parse_dec(tokens[5], sof) && link <= 1 && sof <= 1 &&
+            !expected.exists(longint'(at) * 2 + longint'(link));
+        if (ok) begin
+          longint key = longint'(at) * 2 + longint'(link);
+          expected[key]    = {sof[0], data};
+          open_mask[key]   = mask;
+          proof_first[key] = proof_ids.size();
+          proof_count[key] = tokens.size() - 6;
+          for (int i = 6; i < tokens.size(); i++) begin
+            int number;
+            ok &= parse_dec(tokens[i], number) && number < upsets.size();
+            proof_ids.push_back(number);
+            if (ok) upsets[number].every_cycle = 1;
+          end
+          expected_words++;
+        end
+      end else if (ok && tokens[1] == "C") begin
+        ok = tokens.size() == 4 && parse_dec(tokens[2], link) && parse_dec(tokens[3], sof) &&
+            link <= 1 && sof == 0 && !expected.exists(longint'(at) * 2 + longint'(link));
+        if (ok) begin
+          expected[longint'(at)*2+longint'(link)] = '0;
+          crc_word[longint'(at)*2+longint'(link)] = 1;
+          expected_words++;
+        end
       end else if (ok && tokens[1] == "X") begin
         ok = tokens.size() == 4 && parse_dec(tokens[2], bx) && parse_dec(tokens[3], ref_cycle);
         if (ok) crossings.push_back('{bx, ref_cycle, at});
@@ -346,6 +450,162 @@ module dtau_tb;
     $fclose(fd);
     crossings.sort() with (item.cycle);
   endtask
+
+
+  // ---------------------------------------------------------------------------
+  // LUT BACKDOOR
+  // ---------------------------------------------------------------------------
+
+  // Generate scopes take constant indices only, so every bank and replica has its own line.
+`define DTAU_TB_CAL(b, r) dut.u_cand_path.u_cal_lut.gen_bank[b].gen_replica[r].u_ram.mem
+`define DTAU_TB_ISO(b, r) dut.u_cand_path.u_iso_lut.gen_bank[b].gen_replica[r].u_ram.mem
+
+  localparam int LutCal = 0;
+  localparam int LutIso = 1;
+  localparam int LutPileup = 2;
+  localparam int CalCodeBits = 15;
+  localparam int IsoCodeBits = 24;
+  localparam int PileupCodeBits = 13;
+
+  function automatic int lut_replicas(int lut);
+    case (lut)
+      LutCal:    return 4;
+      LutIso:    return 2;
+      LutPileup: return 1;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic int lut_depth(int lut);
+    case (lut)
+      LutCal: return $size(`DTAU_TB_CAL(0, 0));
+      LutIso: return $size(`DTAU_TB_ISO(0, 0));
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit lut_word_exists(int lut, int bank, int replica, int addr);
+    return bank >= 0 && bank <= 1 && replica >= 0 && replica < lut_replicas(lut) &&
+        addr >= 0 && addr < lut_depth(lut);
+  endfunction
+
+  function automatic logic [31:0] lut_peek(int lut, int bank, int replica, int addr);
+    case (lut * 8 + bank * 4 + replica)
+      0:  return 32'(`DTAU_TB_CAL(0, 0)[addr]);
+      1:  return 32'(`DTAU_TB_CAL(0, 1)[addr]);
+      2:  return 32'(`DTAU_TB_CAL(0, 2)[addr]);
+      3:  return 32'(`DTAU_TB_CAL(0, 3)[addr]);
+      4:  return 32'(`DTAU_TB_CAL(1, 0)[addr]);
+      5:  return 32'(`DTAU_TB_CAL(1, 1)[addr]);
+      6:  return 32'(`DTAU_TB_CAL(1, 2)[addr]);
+      7:  return 32'(`DTAU_TB_CAL(1, 3)[addr]);
+      8:  return 32'(`DTAU_TB_ISO(0, 0)[addr]);
+      9:  return 32'(`DTAU_TB_ISO(0, 1)[addr]);
+      12: return 32'(`DTAU_TB_ISO(1, 0)[addr]);
+      13: return 32'(`DTAU_TB_ISO(1, 1)[addr]);
+      default: return 'x;
+    endcase
+  endfunction
+
+  function automatic void lut_poke(int lut, int bank, int replica, int addr, logic [31:0] code);
+    case (lut * 8 + bank * 4 + replica)
+      0:  `DTAU_TB_CAL(0, 0)[addr] = CalCodeBits'(code);
+      1:  `DTAU_TB_CAL(0, 1)[addr] = CalCodeBits'(code);
+      2:  `DTAU_TB_CAL(0, 2)[addr] = CalCodeBits'(code);
+      3:  `DTAU_TB_CAL(0, 3)[addr] = CalCodeBits'(code);
+      4:  `DTAU_TB_CAL(1, 0)[addr] = CalCodeBits'(code);
+      5:  `DTAU_TB_CAL(1, 1)[addr] = CalCodeBits'(code);
+      6:  `DTAU_TB_CAL(1, 2)[addr] = CalCodeBits'(code);
+      7:  `DTAU_TB_CAL(1, 3)[addr] = CalCodeBits'(code);
+      8:  `DTAU_TB_ISO(0, 0)[addr] = IsoCodeBits'(code);
+      9:  `DTAU_TB_ISO(0, 1)[addr] = IsoCodeBits'(code);
+      12: `DTAU_TB_ISO(1, 0)[addr] = IsoCodeBits'(code);
+      13: `DTAU_TB_ISO(1, 1)[addr] = IsoCodeBits'(code);
+      default: report_error($sformatf("LUT %0d bank %0d replica %0d out of reach", lut, bank,
+                                      replica));
+    endcase
+  endfunction
+
+  // Word checks come before the upsets of the same cycle, so a check can see the word that
+  // an upset is about to hit.
+  function automatic void lut_backdoor(int at);
+    while (word_check_index < word_checks.size() && word_checks[word_check_index].cycle <= at) begin
+      word_check_t check = word_checks[word_check_index];
+      logic [31:0] seen = lut_peek(check.lut, check.bank, check.replica, check.addr);
+      word_check_index++;
+      if (seen !== check.code) begin
+        report_mismatch(at, $sformatf(
+                        "LUT %0d bank %0d replica %0d word %0d: expected code %0h, seen %0h",
+                        check.lut,
+                        check.bank,
+                        check.replica,
+                        check.addr,
+                        check.code,
+                        seen
+                        ));
+      end
+    end
+    while (upset_index < upsets.size() && upsets[upset_index].cycle <= at) begin
+      upset_t item = upsets[upset_index];
+      item.injected = lut_peek(item.lut, item.bank, item.replica, item.addr) ^ item.mask;
+      item.applied = 1;
+      lut_poke(item.lut, item.bank, item.replica, item.addr, item.injected);
+      upsets[upset_index] = item;
+      upset_index++;
+    end
+  endfunction
+
+  // An upset is gone once its word no longer holds the injected code. Proofs of masked
+  // output words need the exact edge, the pass length only the crossing.
+  function automatic void watch_upsets(int at);
+    for (int i = 0; i < upset_index; i++) begin
+      if (upsets[i].gone >= 0 || !(upsets[i].every_cycle || at % CyclesPerBx == 0)) continue;
+      if (lut_peek(upsets[i].lut, upsets[i].bank, upsets[i].replica, upsets[i].addr) !==
+          upsets[i].injected)
+        upsets[i].gone = at - 1;
+    end
+  endfunction
+
+  function automatic void report_scrub();
+    for (int lut = 0; lut < 3; lut++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        int singles = 0;
+        int rewritten = 0;
+        int longest = 0;
+        int doubles = 0;
+        int kept = 0;
+        foreach (upsets[i]) begin
+          upset_t item = upsets[i];
+          if (item.lut != lut || item.bank != bank || !item.applied) continue;
+          if ($countones(item.mask) == 1) begin
+            singles++;
+            if (item.gone >= 0) begin
+              rewritten++;
+              int crossings = (item.gone - item.cycle + CyclesPerBx - 1) / CyclesPerBx;
+              if (crossings > longest) longest = crossings;
+            end
+          end else begin
+            doubles++;
+            if (item.gone < 0) kept++;
+          end
+        end
+        if (singles + doubles > 0) begin
+          $display("scrub: LUT %0d bank %0d: %0d of %0d single-bit upsets rewritten, longest %0d crossings; %0d of %0d double-bit upsets left in place",
+                   lut, bank, rewritten, singles, longest, kept, doubles);
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] crc32_words(logic [31:0] words[FrameWords], int count);
+    logic [31:0] crc = '1;
+    for (int w = 0; w < count; w++) begin
+      for (int b = 0; b < 32; b++) begin
+        crc = (crc[0] ^ words[w][b]) ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // LINK AND CONTROL DRIVER
@@ -363,6 +623,8 @@ module dtau_tb;
 
   function automatic void drive_cycle(int at);
     bit in_reset = reset_low(at);
+    watch_upsets(at);
+    lut_backdoor(at);
     rst_ni = !in_reset;
     bc0    = 1'b0;
     while (bc0_index < bc0_cycles.size() && bc0_cycles[bc0_index] <= at) begin
@@ -535,6 +797,26 @@ module dtau_tb;
                     ));
   endtask
 
+  task automatic axil_range(input logic [31:0] addr, input logic [31:0] low,
+                            input logic [31:0] high, input logic [1:0] exp_resp);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          done;
+    read_transfer(addr, data, resp, done);
+    if (done && (resp !== exp_resp || data[15:0] < low[15:0] || data[15:0] > high[15:0] ||
+                 data[31:16] < low[31:16] || data[31:16] > high[31:16])) begin
+      report_mismatch(axi_finish_cycle, $sformatf(
+                      "AXI read %08h: expected halves from %08h to %08h resp %0d, seen data %08h resp %0d",
+                      addr,
+                      low,
+                      high,
+                      exp_resp,
+                      data,
+                      resp
+                      ));
+    end
+  endtask
+
   task automatic axi_runner();
     foreach (axi_cmds[i]) begin
       axi_cmd_t cmd = axi_cmds[i];
@@ -542,6 +824,7 @@ module dtau_tb;
       case (cmd.kind)
         AxiWrite: axil_write(cmd.addr, cmd.data, cmd.resp);
         AxiRead:  axil_read(cmd.addr, cmd.data, cmd.mask, cmd.resp);
+        AxiRange: axil_range(cmd.addr, cmd.data, cmd.mask, cmd.resp);
         default:  axil_poll(cmd.addr, cmd.data, cmd.mask, cmd.tries);
       endcase
       axi_done_count++;
@@ -553,13 +836,52 @@ module dtau_tb;
   // OUTPUT CHECK
   // ---------------------------------------------------------------------------
 
+  // An open word must match under its mask, and in full when every upset of its proof was
+  // still in place at the edge before, because its lookups then met one of them.
+  function automatic logic [31:0] care_mask(longint key, int at);
+    bit proved = 1;
+    if (!open_mask.exists(key)) return '1;
+    open_words++;
+    if (proof_count[key] == 0) return open_mask[key];
+    for (int i = 0; i < proof_count[key]; i++) begin
+      int gone = upsets[proof_ids[proof_first[key]+i]].gone;
+      if (gone >= 0 && gone < at) proved = 0;
+    end
+    if (!proved) return open_mask[key];
+    proved_words++;
+    return '1;
+  endfunction
+
   function automatic void check_outputs(int at);
     for (int j = 0; j < 2; j++) begin
       longint key = longint'(at) * 2 + longint'(j);
-      if (expected.exists(key)) begin
-        logic [32:0] word = expected[key];
+      if (link_tx[j].valid === 1'b1 && link_tx[j].sof === 1'b1) tx_index[j] = 0;
+      if (link_tx[j].valid === 1'b1 && tx_index[j] < FrameWords) begin
+        tx_frame[j][tx_index[j]] = link_tx[j].data;
+        tx_index[j]++;
+      end else begin
+        tx_index[j] = FrameWords;
+      end
+      if (crc_word.exists(key)) begin
+        logic [31:0] crc = crc32_words(tx_frame[j], FrameWords - 1);
         checked_words++;
-        if (link_tx[j].valid !== 1'b1 || link_tx[j].data !== word[31:0] ||
+        crc_words++;
+        if (link_tx[j].valid !== 1'b1 || tx_index[j] != FrameWords || link_tx[j].data !== crc ||
+            link_tx[j].sof !== 1'b0) begin
+          report_mismatch(at, $sformatf(
+                          "link %0d: expected CRC word %08h of the frame, seen valid %b data %08h sof %b",
+                          j,
+                          crc,
+                          link_tx[j].valid,
+                          link_tx[j].data,
+                          link_tx[j].sof
+                          ));
+        end
+      end else if (expected.exists(key)) begin
+        logic [32:0] word = expected[key];
+        logic [31:0] care = care_mask(key, at);
+        checked_words++;
+        if (link_tx[j].valid !== 1'b1 || (link_tx[j].data & care) !== (word[31:0] & care) ||
             link_tx[j].sof !== word[32]) begin
           report_mismatch(at, $sformatf(
                           "link %0d: expected valid 1 data %08h sof %0d, seen valid %b data %08h sof %b",
@@ -630,6 +952,16 @@ module dtau_tb;
     else $display("latency: min %0d max %0d over %0d crossings", lowest, highest, measured);
   endfunction
 
+  function automatic void check_irq(int at);
+    while (irq_check_index < irq_checks.size() && irq_checks[irq_check_index].cycle <= at) begin
+      irq_check_t check = irq_checks[irq_check_index];
+      irq_check_index++;
+      if (irq !== check.value) begin
+        report_mismatch(at, $sformatf("irq: expected %b, seen %b", check.value, irq));
+      end
+    end
+  endfunction
+
   function automatic int abs_diff(int a, int b);
     return (a > b) ? a - b : b - a;
   endfunction
@@ -645,6 +977,17 @@ module dtau_tb;
 
   task automatic finish_test(bit measure);
     if (measure) measure_latency();
+    report_scrub();
+    if (open_words + crc_words > 0) begin
+      $display("open words: %0d masked, %0d of them proved in full, %0d CRC words rebuilt",
+               open_words, proved_words, crc_words);
+    end
+    if (word_check_index != word_checks.size() || upset_index != upsets.size() ||
+        irq_check_index != irq_checks.size()) begin
+      report_error($sformatf("LUT word checks %0d of %0d, upsets %0d of %0d, irq checks %0d of %0d done",
+                             word_check_index, word_checks.size(), upset_index, upsets.size(),
+                             irq_check_index, irq_checks.size()));
+    end
     $display("checked %0d of %0d expected words, %0d of %0d AXI commands done, %0d response cycles held",
              checked_words, expected_words, axi_done_count, axi_cmds.size(), axi_held_cycles);
     if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
@@ -672,6 +1015,7 @@ module dtau_tb;
     forever begin
       @(posedge clk);
       if (cycle <= end_cycle && armed) check_outputs(cycle);
+      check_irq(cycle);
       if (mismatches + int'(assert_failures) >= MaxMismatches) begin
         $display("stopping after %0d mismatches", MaxMismatches);
         return;
@@ -715,6 +1059,13 @@ module dtau_tb;
     axi_idle         = 1'b0;
     link_index       = 0;
     bc0_index        = 0;
+    upset_index      = 0;
+    word_check_index = 0;
+    irq_check_index  = 0;
+    open_words       = 0;
+    proved_words     = 0;
+    crc_words        = 0;
+    tx_index         = '{FrameWords, FrameWords};
     complete         = 0;
     axil_idle_request();
 
