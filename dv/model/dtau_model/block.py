@@ -632,6 +632,8 @@ class Block:
             return self._read_lut_errors(op, addr, interval)
         value, resp = self._read_value(addr)
         win = self._window(addr) if resp == OKAY else None
+        if win is not None:
+            self.lut_errors.window_reads.append((interval, op.cycle))
         if win is not None and win[0] in ("cal", "iso", "pu"):
             if not self.lut_errors.window_read(win[0], win[1], win[2], interval[0]):
                 value, resp = 0, SLVERR
@@ -678,7 +680,7 @@ class Block:
             self.touch(addr, 0, 0x3FF, lo, hi, source)
             return OKAY
         if addr in (REG_SEED_THR, REG_NTT_THR, REG_LINK_MASK0, REG_LINK_MASK1):
-            if self.commit_pending:
+            if self._pending(lo, hi, source):
                 return SLVERR
             if addr == REG_SEED_THR:
                 self.seed_thr[shadow] = data & 0x1FF
@@ -698,7 +700,7 @@ class Block:
             regs[addr] = data & 0x1FF
             return OKAY
         if addr == REG_LUT_COMMIT:
-            if self.commit_pending:
+            if self._pending(lo, hi, source):
                 return SLVERR
             regs[addr] = data
             self.commit_request = True
@@ -735,7 +737,7 @@ class Block:
                 return SLVERR
             self.spy[index] = data
             return OKAY
-        if self.commit_pending:
+        if self._pending(lo, hi, source):
             return SLVERR
         if kind == "cal":
             self.cal[bank][index] = data & 0x3FF
@@ -745,6 +747,12 @@ class Block:
             self.pileup[bank][index // 32, index % 32] = data & 0xFF
         self.lut_errors.window_write(op, kind, bank, index)
         return OKAY
+
+    def _pending(self, lo, hi, source):
+        """Commit pending for a write taken in [lo, hi], which must not meet its end."""
+        if self.commit_pending and self.commit_clear_at is not None and self.commit_clear_at <= hi + 1:
+            self.fail(f"{source} in [{lo}, {hi}] meets the end of the commit at {self.commit_clear_at}")
+        return self.commit_pending
 
     def _read_lut_errors(self, op, addr, interval):
         # Counts and capture depend on events up to the end of the read, so they are

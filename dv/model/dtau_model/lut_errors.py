@@ -90,6 +90,7 @@ class LutErrors:
         self.pending_writes = []  # (op, lut, bank, addr)
         self.swaps = []
         self.deferred = []        # LUT_ERR_COUNT and LUT_ERR_CAPTURE reads
+        self.window_reads = []    # ((lo, hi), cycle) of every window read
         self.irq_seen = []
 
     # STORED WORDS
@@ -117,11 +118,12 @@ class LutErrors:
 
     def step(self, cycle):
         self.cycle = cycle
-        for op, lut, bank, addr in [w for w in self.pending_writes if w[0].end is not None]:
-            self._write_landed(op, lut, bank, addr)
-        self.pending_writes = [w for w in self.pending_writes if w[0].end is None]
+        self._settle()
+        injected = []
         while self.planned and self.planned[0].cycle == cycle:
-            self._inject(self.planned.pop(0), cycle)
+            injected.append(self.planned.pop(0))
+            self._inject(injected[-1], cycle)
+        self._poisoned(injected, cycle)
         for check in self.word_checks.pop(cycle, []):
             self._word_check(cycle, *check)
         if cycle in self.irq_checks:
@@ -163,6 +165,21 @@ class LutErrors:
             upset.touch = self.block.touches[-1]
         self.by_word.setdefault(upset.key, []).append(upset)
 
+    def _poisoned(self, injected, cycle):
+        """A replica of the active bank with every word uncorrectable is reported at the
+        first scrub read, which comes within the next crossing."""
+        groups = {}
+        for item in injected:
+            if not item.single and item.code is not None:
+                groups.setdefault((item.lut, item.bank, item.replica), []).append(item)
+        for (lut, bank, replica), items in groups.items():
+            if len(items) < lut_words(self.cfg, lut) or bank != self.block.active_bank:
+                continue
+            first = cycle + 2 * CYCLES_PER_BX + REPORT_DELAY
+            for item in items:
+                item.group_reported_by = first
+                item.touch.hi = min(item.touch.hi, first)
+
     def _check_word_at(self, cycle, upset, note):
         item = (upset.lut, upset.bank, upset.replica, upset.addr, note)
         self.word_checks.setdefault(cycle, []).append(item)
@@ -200,6 +217,11 @@ class LutErrors:
                 self.block.fail(f"R {addr:#x} at {op.cycle}: case expects "
                                 f"{op.expect_data:#010x}, model gives {capture[0]:#010x} "
                                 f"mask {op.mask:#010x}")
+        for (lo, hi), queued in self.window_reads:
+            for swap in self.swaps:
+                if lo - 2 <= swap <= hi + 2:
+                    self.block.fail(f"window read at {queued} in [{lo}, {hi}] meets the swap "
+                                    f"at {swap}")
         for cycle, value, seen in self.irq_seen:
             self._irq_races(cycle)
             if seen != value:
@@ -242,6 +264,11 @@ class LutErrors:
                 self.block.fail(f"window write at {op.cycle} may remove upset {upset.number} "
                                 f"before it is surely reported")
             upset.gone_lo = min(upset.gone_lo, op.start[0])
+
+    def _settle(self):
+        for op, lut, bank, addr in [w for w in self.pending_writes if w[0].end is not None]:
+            self._write_landed(op, lut, bank, addr)
+        self.pending_writes = [w for w in self.pending_writes if w[0].end is None]
 
     def _write_landed(self, op, lut, bank, addr):
         for upset in self.upsets_on(lut, bank, addr):
@@ -419,6 +446,8 @@ class LutErrors:
                 continue
             bound = scrub_pass_cycles(self.cfg, upset.lut)
             surely = max(start, clear_hi + 1) + bound + REPORT_DELAY
+            if clear_hi < start and hasattr(upset, "group_reported_by"):
+                surely = upset.group_reported_by
             if surely > gone_lo:
                 surely = NEVER
             found.append((start, surely, (upset.lut, upset.bank, upset.replica, upset.addr)))
@@ -427,24 +456,26 @@ class LutErrors:
         first = min(found, key=lambda f: f[1])
         if first[1] >= lo:
             return None
-        rivals = [f for f in found if f[0] <= first[1]]
-        keys = {(f[2][0], f[2][1], f[2][3]) for f in rivals}
-        if len(keys) != 1:
-            return None
-        lut, bank, _, addr = first[2]
-        replicas = {f[2][2] for f in rivals}
-        value = 1 << 31 | lut << 29 | bank << 28 | addr
+        rivals = [f[2] for f in found if f[0] <= first[1]]
+
+        # fields that differ between the possible first reports are left open
+        value = 1 << 31
         mask = 0xFFFFFFFF
-        if len(replicas) == 1 and None not in replicas:
-            value |= replicas.pop() << 26
-        else:
-            mask &= ~(3 << 26)
+        for index, (lsb, width) in enumerate(((29, 2), (28, 1), (26, 2), (0, 11))):
+            values = {r[index] for r in rivals}
+            if len(values) == 1 and None not in values:
+                value |= values.pop() << lsb
+            else:
+                mask &= ~(((1 << width) - 1) << lsb)
+        if ((mask >> 28) & 7) != 7:
+            return None
         return value, mask
 
     def clear_count(self, lo, hi):
         self.count_clear = (lo, hi)
 
     def clear_capture(self, lo, hi):
+        self._settle()
         for upset, start, gone_lo, gone_hi in self._sources():
             if gone_hi >= lo:
                 self.block.fail(f"LUT_ERR_CAPTURE cleared at {lo} while upset {upset.number} "
@@ -452,6 +483,7 @@ class LutErrors:
         self.capture_clear = (lo, hi)
 
     def clear_sticky(self, lo, hi, bits):
+        self._settle()
         if bits >> ERR_LUT_DED & 1:
             for upset, start, gone_lo, gone_hi in self._sources():
                 if gone_hi >= lo:
