@@ -556,13 +556,20 @@ module dtau_tb;
   endfunction
 
   // An upset is gone once its word no longer holds the injected code. Proofs of masked
-  // output words need the exact edge, the pass length only the crossing.
+  // output words need the exact edge, the pass length only the crossing, so other upsets
+  // are sampled once every ten cycles from their own injection.
   function automatic void watch_upsets(int at);
     for (int i = 0; i < upset_index; i++) begin
-      if (upsets[i].gone >= 0 || !(upsets[i].every_cycle || at % CyclesPerBx == 0)) continue;
+      if (upsets[i].gone >= 0) continue;
+      if (!upsets[i].every_cycle && (at - upsets[i].cycle) % CyclesPerBx != 0) continue;
       if (lut_peek(upsets[i].lut, upsets[i].bank, upsets[i].replica, upsets[i].addr) !==
-          upsets[i].injected)
+          upsets[i].injected) begin
         upsets[i].gone = at - 1;
+        if ($countones(upsets[i].mask) > 1) begin
+          $display("upset %0d: double-bit word of LUT %0d bank %0d replica %0d address %0d rewritten by edge %0d",
+                   i, upsets[i].lut, upsets[i].bank, upsets[i].replica, upsets[i].addr, at - 1);
+        end
+      end
     end
   endfunction
 
@@ -580,8 +587,8 @@ module dtau_tb;
           if ($countones(item.mask) == 1) begin
             singles++;
             if (item.gone >= 0) begin
-              rewritten++;
               int crossings = (item.gone - item.cycle + CyclesPerBx - 1) / CyclesPerBx;
+              rewritten++;
               if (crossings > longest) longest = crossings;
             end
           end else begin

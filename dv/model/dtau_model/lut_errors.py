@@ -89,6 +89,10 @@ class LutErrors:
         self.open_words = {}      # (cycle, link) -> OpenWord or "crc"
         self.pending_writes = []  # (op, lut, bank, addr)
         self.swaps = []
+        for item in self.planned:
+            self.by_word.setdefault(item.key, []).append(item)
+            if not item.single:
+                self.ded_keys.add(item.key)
         self.deferred = []        # LUT_ERR_COUNT and LUT_ERR_CAPTURE reads
         self.window_reads = []    # ((lo, hi), cycle) of every window read
         self.irq_seen = []
@@ -106,13 +110,15 @@ class LutErrors:
     def clean_code(self, lut, bank, addr):
         return secded.encode(self.data(lut, bank, addr), DATA_BITS[lut])
 
-    def upsets_on(self, lut, bank, addr, replica=None):
-        """Upsets of a word that may still be in place."""
+    def upsets_on(self, lut, bank, addr, replica=None, planned=False):
+        """Upsets of a word that may still be in place, and those still to come if planned."""
         return [u for u in self.by_word.get((lut, bank, addr), [])
-                if u.gone_hi > self.cycle and (replica is None or u.replica == replica)]
+                if u.gone_hi > self.cycle and (replica is None or u.replica == replica)
+                and (planned or u.cycle < self.cycle or u.code is not None)]
 
     def active(self):
-        return [u for words in self.by_word.values() for u in words if u.gone_hi > self.cycle]
+        return [u for words in self.by_word.values() for u in words
+                if u.gone_hi > self.cycle and u.code is not None]
 
     # MAIN LOOP
 
@@ -137,7 +143,8 @@ class LutErrors:
         if not self.block.init_done:
             self.block.fail(f"upset {upset.number} at {cycle} before the LUT init pass is done")
             return
-        if self.upsets_on(upset.lut, upset.bank, upset.addr, upset.replica):
+        if [u for u in self.upsets_on(upset.lut, upset.bank, upset.addr, upset.replica)
+                if u is not upset]:
             self.block.fail(f"upset {upset.number} at {cycle} meets an earlier upset of its word")
             return
         clean = self.clean_code(upset.lut, upset.bank, upset.addr)
@@ -163,7 +170,6 @@ class LutErrors:
             self.block.set_sticky(ERR_LUT_DED, cycle, upset.reported_by,
                                   f"scrub of upset {upset.number}")
             upset.touch = self.block.touches[-1]
-        self.by_word.setdefault(upset.key, []).append(upset)
 
     def _poisoned(self, injected, cycle):
         """A replica of the active bank with every word uncorrectable is reported at the
@@ -260,9 +266,13 @@ class LutErrors:
         lut = KIND_OF[kind]
         self.pending_writes.append((op, lut, bank, index))
         for upset in self.upsets_on(lut, bank, index):
-            if not upset.single and upset.reported_by > op.start[0]:
-                self.block.fail(f"window write at {op.cycle} may remove upset {upset.number} "
-                                f"before it is surely reported")
+            if not upset.single:
+                if upset.reported_by > op.start[0]:
+                    self.block.fail(f"window write at {op.cycle} may remove upset "
+                                    f"{upset.number} before it is surely reported")
+                # still the uncorrectable word, never written back, up to the write
+                self.k_lines.append((op.start[0] - 1, lut, bank, upset.replica, index,
+                                     upset.code))
             upset.gone_lo = min(upset.gone_lo, op.start[0])
 
     def _settle(self):
@@ -281,7 +291,7 @@ class LutErrors:
         """Response of a window read: SLVERR when replica 0 holds an uncorrectable word."""
         lut = KIND_OF[kind]
         for upset in self.upsets_on(lut, bank, index, 0):
-            if upset.single:
+            if upset.single or upset.gone_lo <= start:
                 continue
             if upset.cycle > start - 4:
                 self.block.fail(f"window read at {start} too close to upset {upset.number}")
@@ -315,7 +325,7 @@ class LutErrors:
         end = release + LOOKUP_SPAN
         sure = set()
         maybe = set()
-        for upset in self.upsets_on(lut, bank, addr):
+        for upset in self.upsets_on(lut, bank, addr, planned=True):
             if upset.single:
                 continue
             if upset.cycle <= release and upset.gone_lo > end:
@@ -333,7 +343,7 @@ class LutErrors:
         all still in place at the output, proves that the lookup met one of them."""
         lut, bank, addr = key
         end = release + LOOKUP_SPAN
-        possible = [u for u in self.upsets_on(lut, bank, addr)
+        possible = [u for u in self.upsets_on(lut, bank, addr, planned=True)
                     if u.single and u.cycle <= end and u.gone_hi >= release]
         if not possible:
             return False, []

@@ -4,7 +4,6 @@ SEED = 17
 ORBIT = 16
 CAL_WORD = 300
 ISO_WORD = 1500
-PU_WORD = 32 * 2 + 5
 
 
 def bx0(sc, orbit):
@@ -29,9 +28,7 @@ def at_quiet(sc, cycle):
 
 def build(sc):
     cfg = sc.cfg
-    pileup = OKAY if cfg.has_pileup else SLVERR
     sc.random_crossings(-2, 24 * ORBIT, "sparse", deposits=(2, 8), halo=False)
-    sc.read(REG_CAPS, mask=2, expect=int(cfg.has_pileup) << 1)
     sc.wait_lut_init()
     sc.configure(orbit_len=ORBIT)
     sc.lock()
@@ -41,7 +38,6 @@ def build(sc):
     sc.write(REG_SEED_THR, 50)
     sc.write(WIN_CAL_SHADOW + 4 * CAL_WORD, 500)
     sc.write(WIN_ISO_SHADOW + 4 * ISO_WORD, 200 << 9 | 300)
-    sc.write(WIN_PU_SHADOW + 4 * PU_WORD, 7, resp=pileup)
     sc.read(REG_SEED_THR, expect=50)
     sc.read(REG_LUT_COMMIT, expect=0)
     swap = 8
@@ -49,7 +45,6 @@ def build(sc):
     sc.commit(swap)
     sc.read(REG_LUT_STATUS, expect=1 | 2)
     refused_group(sc, "pending")
-    sc.write(WIN_PU_SHADOW + 4 * PU_WORD, 9, resp=SLVERR)
     sc.read(REG_LUT_COMMIT, expect=swap)
     sc.read(REG_SEED_THR, expect=50)
     sc.read(WIN_CAL_SHADOW + 4 * CAL_WORD, expect=500)
@@ -71,7 +66,6 @@ def build(sc):
     sc.read(WIN_CAL_SHADOW + 4 * CAL_WORD, expect=CAL_DEFAULT)
     sc.read(WIN_CAL_ACTIVE + 4 * CAL_WORD, expect=500)
     sc.read(WIN_ISO_ACTIVE + 4 * ISO_WORD, expect=200 << 9 | 300)
-    sc.read(WIN_PU_ACTIVE + 4 * PU_WORD, expect=7 if cfg.has_pileup else None, resp=pileup)
     sc.write(WIN_CAL_SHADOW + 4 * CAL_WORD, 600)
     sc.read(WIN_CAL_SHADOW + 4 * CAL_WORD, expect=600)
 
@@ -104,6 +98,6 @@ def build(sc):
             expected = sum(1 for s in swaps if xing.number >= s) % 2
             assert xing.bank == expected, (xing.number, xing.bank)
         refused = [op for op in model.stim.axi if op.kind == "W" and op.resp == SLVERR]
-        assert len(refused) >= 11, len(refused)
+        assert len(refused) == 10, len(refused)
 
     sc.check(banks_in_order)

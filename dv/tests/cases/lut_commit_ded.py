@@ -29,7 +29,8 @@ def build(sc):
     for number in (FIRST_SWAP - 1, FIRST_SWAP, SECOND_SWAP, SECOND_SWAP + 1):
         sc.towers(number, generators.empty(cfg))
         sc.deposit(number, 7, 10, 180)
-    for number in range(SECOND_SWAP - 5, SECOND_SWAP):
+    for number in list(range(FIRST_SWAP - 5, FIRST_SWAP - 1)) + list(range(SECOND_SWAP - 5,
+                                                                        SECOND_SWAP)):
         sc.towers(number, generators.empty(cfg))
     addr = cal_address(cfg, sc.content[FIRST_SWAP])
 
