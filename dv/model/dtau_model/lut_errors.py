@@ -368,7 +368,14 @@ class LutErrors:
             for addr, count in counts.items():
                 key = (lut, bank, addr)
                 state = self._uncorrectable(key, release)
-                if state == "mixed":
+                if state == "mixed" and lut == PILEUP and not result.grid.any():
+                    # Every crossing reads the pile-up LUT, so one in flight at the upset may
+                    # or may not meet it. With no tower its only trace is the flag.
+                    open_bits |= DED_FLAG[lut]
+                    proof_ok = False
+                    self.events.append(Event(True, release, release + LOOKUP_SPAN + REPORT_DELAY,
+                                             False, count, (lut, bank, 0, addr)))
+                elif state == "mixed":
                     self.block.fail(f"crossing at {release}: lookup of LUT {lut} bank {bank} "
                                     f"address {addr} depends on the read port or the time")
                 elif state == "all":
@@ -508,7 +515,8 @@ class LutErrors:
     def _irq_races(self, cycle):
         block = self.block
         for t in block.touches:
-            if t.key in (REG_ERR_STICKY, REG_IRQ_ENABLE) and t.lo - 2 <= cycle <= t.hi + 4:
+            if t.key in (REG_ERR_STICKY, REG_IRQ_ENABLE) and t.changed and \
+                    t.lo - 2 <= cycle <= t.hi + 4:
                 block.fail(f"irq check at {cycle} races {t.source}")
                 return
         for op in block.stim.axi:
