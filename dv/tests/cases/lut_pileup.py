@@ -49,9 +49,13 @@ def build(sc):
     sc.write(REG_IRQ_ENABLE, 1 << ERR_LUT_DED)
     sc.configure(orbit_len=ORBIT)
     sc.commit(0)
+    sc.write(WIN_PU_SHADOW + 4 * single, 1, resp=SLVERR, note="pending")
     sc.sync()
     sc.lock()
 
+    sc.run_to(10)
+    sc.read(WIN_PU_SHADOW + 4 * single, expect=0)
+    sc.read(WIN_PU_ACTIVE + 4 * (32 * 5 + single), expect=3 + single)
     sc.run_to(SINGLE_AT, -3)
     upset(sc, PILEUP, ACTIVE, 0, single, [int(rng.integers(0, 13))])
     sc.run_to(DOUBLE_AT, -12)
