@@ -105,6 +105,8 @@ def build(sc):
             assert not model.crossing(number).result.kept
         back = model.crossing(SECOND_SWAP).result
         assert back.lut_flags == 0 and back.sent[0].cal_et == 180 and not back.sent[0].q_lut
+        counts = [op for op in model.stim.axi if op.kind == "N"]
+        assert counts[0].data >> 16 >= 1 and counts[1].mask == 0
         capture = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE and op.kind == "R"]
         assert capture[-1].data == 1 << 31 | 1 << 28 and capture[-1].mask == 0xFFFFF800
 

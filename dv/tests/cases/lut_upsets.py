@@ -105,7 +105,7 @@ def build(sc):
     sc.read(REG_LUT_ERR_CAPTURE)
     sc.read(REG_LUT_ERR_COUNT)
     sc.write(REG_LUT_ERR_COUNT, 0)
-    sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, ISO) + 60)
+    sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, ISO) + 200)
     sc.read(REG_LUT_ERR_COUNT)
     sc.read(WIN_CAL_SHADOW + 4 * shadow_double, expect=CAL_DEFAULT)
     sc.read(WIN_ISO_ACTIVE + 4 * addresses[24], resp=SLVERR)
@@ -124,6 +124,8 @@ def build(sc):
             cand = model.crossing(number).result.sent[0]
             assert not cand.q_lut and cand.tight and cand.loose
         assert model.crossing(12).result.sent[0].cal_et == (120 * int(cal[addresses[12]])) >> 8
+        counts = [op for op in model.stim.axi if op.kind == "N"]
+        assert counts[-1].data >> 16 >= 5, "uncorrectable words not surely reported again"
         opened = [w for w in model.lut_errors.open_words.values() if w != "crc"]
         assert sum(1 for w in opened if w.upsets) >= 3
         assert sum(1 for x in model.crossings if x.result.lut_flags & 5) > 20
