@@ -112,6 +112,8 @@ Full build, seed 1, on an 8-core machine.
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | Top-level and unit tests, full build | 33 passed, 0 failed, 2 known failures | | `make test` |
 | Top-level and unit tests, min build | 35 passed, 0 failed | | `make test BUILD=min` |
+| LUT single-bit upsets | every one corrected and rewritten, longest 1,024 crossings in the active banks of both LUTs, 205 (calibration) and 410 (isolation) in the shadow banks | within one scrub pass (1,024 or 2,048 crossings) | `make test TESTS=lut_upsets` |
+| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded"` |
 | Mutants | 22 killed, 8 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
@@ -127,6 +129,9 @@ Full build, seed 1, on an 8-core machine.
   plain registers, and in the full build the pile-up windows answer SLVERR,
   so the case `lut_windows` fails there (known failure). The pile-up SEC and
   DED bits of the summary word are always 0.
+- The case `lut_pileup` fails in the full build (known failure), because
+  the testbench cannot reach the pile-up LUT until that unit is built. It
+  passes in the min build, where it checks that the option is absent.
 - Eight of the 30 mutants survive (listed in `dv/mutants/open.txt`). Each
   changes the reset value of a register that, by our reading of the RTL, is
   written before it is read. No equivalence proof or killing test exists yet,
