@@ -59,13 +59,13 @@ class OpenWord:
     upsets: list = field(default_factory=list)
 
 
-def scrub_pass_cycles(cfg, lut):
-    words = {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins}[lut]
-    return words * CYCLES_PER_BX
-
-
 def lut_words(cfg, lut):
     return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins}[lut]
+
+
+def scrub_pass_cycles(cfg, lut):
+    """One address of every replica at least once per crossing."""
+    return lut_words(cfg, lut) * CYCLES_PER_BX
 
 
 class LutErrors:
@@ -89,13 +89,15 @@ class LutErrors:
         self.open_words = {}      # (cycle, link) -> OpenWord or "crc"
         self.pending_writes = []  # (op, lut, bank, addr)
         self.swaps = []
+        self.deferred = []        # LUT_ERR_COUNT and LUT_ERR_CAPTURE reads
+        self.window_reads = []    # ((lo, hi), cycle) of every window read
+        self.irq_seen = []
+
+        # Lookups look ahead, so upsets are known from the start and count from their cycle.
         for item in self.planned:
             self.by_word.setdefault(item.key, []).append(item)
             if not item.single:
                 self.ded_keys.add(item.key)
-        self.deferred = []        # LUT_ERR_COUNT and LUT_ERR_CAPTURE reads
-        self.window_reads = []    # ((lo, hi), cycle) of every window read
-        self.irq_seen = []
 
     # STORED WORDS
 
