@@ -557,11 +557,12 @@ module dtau_tb;
 
   // An upset is gone once its word no longer holds the injected code. Proofs of masked
   // output words need the exact edge, the pass length only the crossing, so other upsets
-  // are sampled once every ten cycles from their own injection.
+  // are sampled once every ten cycles, each time after the edge that ends a crossing
+  // counted from their own injection.
   function automatic void watch_upsets(int at);
     for (int i = 0; i < upset_index; i++) begin
       if (upsets[i].gone >= 0) continue;
-      if (!upsets[i].every_cycle && (at - upsets[i].cycle) % CyclesPerBx != 0) continue;
+      if (!upsets[i].every_cycle && (at - upsets[i].cycle) % CyclesPerBx != 1) continue;
       if (lut_peek(upsets[i].lut, upsets[i].bank, upsets[i].replica, upsets[i].addr) !==
           upsets[i].injected) begin
         upsets[i].gone = at - 1;
