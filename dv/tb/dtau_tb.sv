@@ -459,6 +459,9 @@ module dtau_tb;
   // Generate scopes take constant indices only, so every bank and replica has its own line.
 `define DTAU_TB_CAL(b, r) dut.u_cand_path.u_cal_lut.gen_bank[b].gen_replica[r].u_ram.mem
 `define DTAU_TB_ISO(b, r) dut.u_cand_path.u_iso_lut.gen_bank[b].gen_replica[r].u_ram.mem
+`ifndef DTAU_BUILD_MIN
+`define DTAU_TB_PILEUP dut.u_pileup.gen_lut.u_lut.code_q
+`endif
 
   localparam int LutCal = 0;
   localparam int LutIso = 1;
@@ -466,6 +469,9 @@ module dtau_tb;
   localparam int CalCodeBits = 15;
   localparam int IsoCodeBits = 24;
   localparam int PileupCodeBits = 13;
+  localparam int PileupBins = 8;
+  localparam int PileupEntries = int'(Cfg.GridCols) / 2;
+  localparam int PileupStride = 32;  // window index of entry i in bin b is 32b + i
 
   function automatic int lut_replicas(int lut);
     case (lut)
@@ -485,8 +491,13 @@ module dtau_tb;
   endfunction
 
   function automatic bit lut_word_exists(int lut, int bank, int replica, int addr);
-    return bank >= 0 && bank <= 1 && replica >= 0 && replica < lut_replicas(lut) &&
-        addr >= 0 && addr < lut_depth(lut);
+    if (bank < 0 || bank > 1 || replica < 0 || replica >= lut_replicas(lut) || addr < 0) return 0;
+    if (lut != LutPileup) return addr < lut_depth(lut);
+`ifndef DTAU_BUILD_MIN
+    return addr / PileupStride < PileupBins && addr % PileupStride < PileupEntries;
+`else
+    return 0;
+`endif
   endfunction
 
   function automatic logic [31:0] lut_peek(int lut, int bank, int replica, int addr);
@@ -503,6 +514,10 @@ module dtau_tb;
       9:  return 32'(`DTAU_TB_ISO(0, 1)[addr]);
       12: return 32'(`DTAU_TB_ISO(1, 0)[addr]);
       13: return 32'(`DTAU_TB_ISO(1, 1)[addr]);
+`ifndef DTAU_BUILD_MIN
+      16: return 32'(`DTAU_TB_PILEUP[0][addr/PileupStride][addr%PileupStride]);
+      20: return 32'(`DTAU_TB_PILEUP[1][addr/PileupStride][addr%PileupStride]);
+`endif
       default: return 'x;
     endcase
   endfunction
@@ -521,6 +536,10 @@ module dtau_tb;
       9:  `DTAU_TB_ISO(0, 1)[addr] = IsoCodeBits'(code);
       12: `DTAU_TB_ISO(1, 0)[addr] = IsoCodeBits'(code);
       13: `DTAU_TB_ISO(1, 1)[addr] = IsoCodeBits'(code);
+`ifndef DTAU_BUILD_MIN
+      16: `DTAU_TB_PILEUP[0][addr/PileupStride][addr%PileupStride] = PileupCodeBits'(code);
+      20: `DTAU_TB_PILEUP[1][addr/PileupStride][addr%PileupStride] = PileupCodeBits'(code);
+`endif
       default: report_error($sformatf("LUT %0d bank %0d replica %0d out of reach", lut, bank,
                                       replica));
     endcase
