@@ -118,8 +118,8 @@ Full build, seed 1, on an 8-core machine.
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
 | Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
-| LUT single-bit upsets | every one corrected and rewritten, longest 1,024 crossings in the active banks of both LUTs, 205 (calibration) and 410 (isolation) in the shadow banks | within one scrub pass (1,024 or 2,048 crossings) | `make test TESTS=lut_upsets` |
-| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded"` |
+| LUT single-bit upsets | every one corrected and rewritten, longest 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 29 in either pile-up bank | within one scrub pass (1,024, 2,048 or 144 crossings) | `make test TESTS="lut_upsets lut_pileup"` |
+| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup"` |
 | Mutants | 24 of 33 killed, 9 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 6 of 6 pass, depths in the Verification notes, about 3 minutes on 6 cores | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
