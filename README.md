@@ -116,8 +116,8 @@ Full build, seed 1, on an 8-core machine.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 35 passed, 0 failed, 1 known failure | | `make test` |
-| Top-level and unit tests, min build | 36 passed, 0 failed | | `make test BUILD=min` |
+| Top-level and unit tests, full build | 42 passed, 0 failed | | `make test` |
+| Top-level and unit tests, min build | 42 passed, 0 failed | | `make test BUILD=min` |
 | LUT single-bit upsets | every one corrected and rewritten, longest 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 29 in either pile-up bank | within one scrub pass (1,024, 2,048 or 144 crossings) | `make test TESTS="lut_upsets lut_pileup"` |
 | LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup"` |
 | Mutants | 24 of 33 killed, 9 open survivors, none waived | 30 caught, at most 2 waived | `make mutants` |
