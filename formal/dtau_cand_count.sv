@@ -27,10 +27,16 @@ module dtau_cand_count #(
       .cal_win_req_i('0),
       .cal_win_rsp_o(),
       .iso_win_req_i('0),
-      .iso_win_rsp_o(),
-      .link_tx_o    (link_tx),
-      .lut_status_o (),
-      .drop_o       ()
+      .iso_win_rsp_o (),
+      .pu_init_done_i(1'b1),
+      .pu_sec_count_i('0),
+      .pu_ded_count_i('0),
+      .pu_cap_valid_i(1'b0),
+      .pu_cap_bank_i (1'b0),
+      .pu_cap_addr_i ('0),
+      .link_tx_o     (link_tx),
+      .lut_status_o  (),
+      .drop_o        ()
   );
 
   // ENVIRONMENT AND PROPERTIES
