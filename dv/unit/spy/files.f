@@ -1,3 +1,3 @@
 +define+DTAU_RAM_MACROS
-dv/unit/spy/fakeram7_256x256.sv
+dv/gate/fakeram7_256x256.sv
 dv/unit/spy/tb_spy.sv
