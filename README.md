@@ -8,21 +8,21 @@ bunch crossing, on a fixed schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
 ```
- link_rx_i[36]                                             link_tx_o[2]
-      |                                                         ^
-      v                                                         |
- +-----------------+   +-----------+   +---------------+   +----------------+
- | dtau_link_lane  |-->| dtau_grid |-->| dtau_row_pipe |-->| dtau_cand_path |
- | x 36            |   | two       |   | maxima,       |   | calibration,   |
- | rx, CRC,        |   | buffers,  |   | clusters,     |   | sort, iso      |
- | elastic buffer, |   | nTT       |   | isolation,    |   | decision,      |
- | link FSM        |   |           |   | pre-sort      |   | output framer  |
- +-----------------+   +-----------+   +---------------+   +----------------+
-          ^                  ^                 ^                   ^
-          |     release timeline and tag       |                   |
- bc0_i -->+------------------ dtau_timing -----+-------------------+
-                                                                   |
- axil_req_i/axil_rsp_o <--> dtau_csr (registers, counters, LUT windows) --> irq_o
+ link_rx_i[36]                                                                  link_tx_o[2]
+      |                                                                               ^
+      v                                                                               |
+ +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
+ | dtau_link_lane |->| dtau_spy |->|dtau_grid|->|dtau_     |->|dtau_row_  |->| dtau_cand_path |
+ | x 36           |  | capture, |  | two     |  |pileup    |  |pipe       |  | calibration,   |
+ | rx, CRC,       |  | playback |  | buffers,|  | LUT,     |  | maxima,   |  | sort, iso      |
+ | elastic buffer,|  | (option) |  | nTT     |  | subtract |  | clusters, |  | decision,      |
+ | link FSM       |  |          |  |         |  | (option) |  | isolation |  | output framer  |
+ +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
+         ^                ^            ^            ^              ^                  ^
+         |               release timeline and crossing tag         |                  |
+ bc0_i --+------------------------- dtau_timing ------------------+------------------+
+                                                                                      |
+ axil_req_i/axil_rsp_o <--> dtau_csr (registers, counters, LUT and spy windows) --> irq_o
 ```
 
 One RTL serves three builds, chosen by the configuration struct in
@@ -101,6 +101,9 @@ Verilator. CI stops at the first target that fails.
 | `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
+| `make pnr` | release run outside CI: synthesis and layout of the reduced top at the WC and BC corners, report check, equivalence of the routed netlist with its RTL, then `make synth gate` |
+| `make pnr-unit-<unit>` | the same layout, check and equivalence for one unit in `BUILD` |
+| `make gate` | the synthesized netlist of `make synth` runs a top-level case (`GATE_CASE`, default `good_crossing`) and a reset test from an unknown state |
 
 `make test` takes these options (`make coverage` takes `SEED` and `JOBS`):
 
@@ -127,90 +130,84 @@ Verification notes and the Design review are in `doc/` too.
 
 ## Measured results
 
-Full build, seed 1, on an 8-core machine.
+Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone
+unless the row says otherwise.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Latency, last input word to output word 0 | 40 cycles in every crossing of every case | at most 48, identical in every test | `make test` |
+| Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| Top-level and unit tests, full build | 39 passed, 0 failed | | `make test` |
-| Top-level and unit tests, min build | 39 passed, 0 failed | | `make test BUILD=min` |
-| Unit tests in Verilator, full build, before the merge of the pile-up and spy units | 11 passed, 0 failed, with coverage counters, in three runs of the runner | | `make coverage` (unit part) |
-| Line and branch coverage of `rtl/`, unit tests only, before that merge | lines 99.9% (1,613 of 1,615), branches 99.1% (438 of 442), 15 exclusions with reasons, 44 of 49 cover points hit | 90% of lines and of branches, every cover point | `make coverage` (unit part, see Known issues) |
-| Mutants | 36 rows: 22 of the first 30 killed by their tests, 7 proved equivalent from reset, 1 waived (M10); the six rows of the pile-up and spy units not yet run in this form | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 14 proof tasks, each passed in a run before the pile-up and spy merge except `lane_recovery` (time-out on a loaded machine), depths and times in the Verification notes | | `make formal` |
+| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 29 in either pile-up bank | within one scrub pass (1,024 or 2,048 crossings, 288 cycles for pile-up) | `make test TESTS="lut_upsets lut_pileup"` |
+| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup"` |
+| Unit tests and top-level cases, team simulator | 50 passed, 0 failed in the full build, 50 passed, 0 failed in the min build | | `make test`, `make test BUILD=min` |
+| Unit tests and top-level cases, Verilator, full build | 50 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.8% (1,890 of 1,894), branches 98.9% (554 of 560), 15 exclusions with reasons, 54 of 54 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 14 proof tasks pass on the reduced build, depths in the Verification notes, 202 s with four at a time | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, full build | met, worst slack +3 ps with ideal clocks and +2 ps by the layout estimate, 425,716 cells with the LUT RAMs as black boxes | no negative slack | `make synth` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build met by the layout estimate of synthesis, +33 ps (486,434 cells, 22 macros), -148 ps with ideal clocks before buffering; min build +2 ps and -90 ps | no negative slack | `make synth`, `make synth BUILD=min` |
+| Layout of the reduced top at WC and BC | every net routed, no router DRC violation, setup +274 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
+| Gate level, synthesized netlist of the full top | `good_crossing` passes with latency 40, and every control output is known from reset | pass | `make gate` |
+| CI, `.ci/run` on a clean clone with an empty HOME | lint, both builds of the tests, elab, coverage, formal and mutants passed in 21 min 41 s | about 30 minutes | `.ci/run` |
+
+Synthesis, layout, equivalence and gate-level figures were measured once on
+a loaded machine and are described with the unit layouts in the Synthesis
+and layout notes (`syn/README.rst`).
 
 ## Known issues
 
-- Mutant M10 (reset value of the elastic buffer write pointer) is waived.
-  It changes only `word_o` of a lane that has not aligned since reset, and
-  the grid reads every tower of such a lane as invalid. An equivalence check
-  at the ports of the reduced top, with the LUT RAMs as black boxes, gave no
-  answer within 1500 s.
-- The equivalence checks of the mutants in the grid and the row pipeline run
-  in the reduced build only. The full grid gave no answer within 900 s.
-- No top-level case injects pile-up LUT upsets yet. Entry errors, their
-  counts, capture and quality bits are covered by the `pileup` and
-  `cand_path` unit tests only.
-- `make test` runs one build per call, so the reduced-build unit tests
-  (`make test BUILD=reduced`) are not part of the default run.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
-- Coverage has not yet been measured over the top-level cases. On the
-  shared machine, loaded to a load average of 40 to 110, the Verilator build
-  of the top-level bench with counters did not finish in the time we had, so
-  the figures above count the unit tests only and `make coverage` has not
-  passed as a whole. `dtau_top` and `dtau_rst_sync`, which only the
-  top-level bench reaches, are not in them, and neither are the pile-up and
-  spy units, which were merged after that run.
-- Five state and frame class cover points of the link state machine are not
-  hit by the unit tests: ID, framing and BX frames on an ALIGNING lane, CRC
-  and ID frames on a DOWN lane. The case `lane_state_errors` was written for
-  them and passes in the team simulator, but its coverage was not counted.
-- Four branches and two lines stay unhit in the unit tests.
-  `dtau_csr_link_count` never sees an event, a clear without an event or an
-  ID event in the cycle of a clear, and the drop count is never cleared. The
-  top-level cases `sticky_irq` and `row_overflow` write both registers but
-  were not counted.
-- `make test SIM=verilator` and `make test SIM=verilator BUILD=min` were not
-  run to the end on that machine, so the top-level cases have not run in
-  Verilator after these changes. The Tool flow notes give the earlier run,
-  in which both simulators passed and failed the same tests. Every unit
-  bench of the full build built and passed in Verilator with counters, the
-  `row_pipe` bench included.
-- The CI time has not been measured end to end. A run of `.ci/run` on a
-  clean clone with an empty HOME was stopped during lint because of the
-  machine load. Each tool was run on its own with an empty HOME
-  (`make test TESTS=good_crossing`, `make formal-secded`, `make
-  elab-reduced`, `make lint-slang-reduced`) and passed.
+- Two mutants are waived, the most the requirements allow. M10 (reset value
+  of the elastic buffer write pointer) changes only `word_o` of a lane that
+  has not aligned since reset, which the grid reads as invalid; the check at
+  the ports of the reduced top gave no answer within 1,500 s. M36 (spy step
+  counter) takes the value 15 for one cycle after the last step of a
+  crossing that no release follows, when nothing reads it; the equivalence
+  check cannot synthesize the spy RAM and gave no answer with it as a black
+  box.
+- The equivalence checks of the mutants in the grid and the row pipeline run
+  in the reduced build only. The full grid gave no answer within 900 s.
+- The full top has not been laid out. The release fields of the timing unit
+  fan out to all 36 lanes, and that path misses by 148 ps with ideal clocks
+  before buffering. The layout estimate of synthesis meets it, but no layout
+  has timed it.
+- Unit layouts of the full build: `dtau_row_pipe` misses setup by 43 ps at
+  the WC corner (one attempt, worst path from input port `et_i` with half a
+  cycle of input budget), `dtau_pileup` stopped at pin placement (11,868
+  pins need a larger die), and `dtau_spy` was not laid out alone. The grid
+  and candidate path layouts were made before the pile-up and spy merge.
+  The reduced top, which contains every unit, passes.
+- The RAM macro Liberty files have a typical corner only, so the RAM paths
+  are not derated at the slow corner. Routed netlists were not simulated,
+  and there is no DRC beyond the router's own check and no LVS.
+- Seed conservation is proven in parts. The row pipeline's count is proven
+  on the reduced top over two back-to-back crossings (`seed_count`), the
+  path from the row pipeline to the output frame (`cand_count`) for one
+  crossing with the row pipeline replaced by its contract. A single proof
+  from grid to frame did not finish within 10 minutes. Every top-level test
+  checks the whole chain as a concurrent assertion.
+- The bank commit proof on the reduced top is bounded to 60 cycles (the
+  calibration and isolation LUT parts are unbounded). The pile-up LUT's own
+  read and write-back paths are covered by its unit testbench only.
+- `lane_recovery` proves the recovery bound for one lane alone with an orbit
+  of 16.
 - The concurrent copies of the proof properties (`formal/sva.f`) run only in
   the team simulator, because Verilator refuses one of their sequences.
-- The reduced build has unit tests and proofs but no top-level cases, since
-  the model generates cases for the full and min builds only.
-- Seed conservation is proven in parts. The row pipeline's count is proven
-  on the reduced top over two back-to-back crossings (`seed_count`), but
-  the path from the row pipeline to the output frame (`cand_count`) only
-  for one crossing with the row pipeline replaced by its contract, because
-  a single proof from grid to frame did not finish within 10 minutes.
-- The bank commit proof on the reduced top is bounded to 60 cycles (the
-  calibration and isolation LUT parts are unbounded). The pile-up lookup
-  is checked for its bank there, but the pile-up LUT's own read and
-  write-back paths have no proof.
-- `lane_recovery` covers one lane alone with an orbit of 16.
-- `make formal` has not passed as a whole yet. On the shared machine, at a
-  load average of 50 to 80, `lane_recovery` ran past its time-out of 15
-  minutes (now 30), and a run of the merged tree had not finished. Its
-  time on an idle machine is not measured.
-- Line and branch coverage is not measured yet. Layout, equivalence checking
-  of the netlist and gate-level simulation have not been run.
-- The RAM wrapper maps the LUT arrays to the PDK's 2048 x 39 macro under
-  `DTAU_RAM_MACROS`, but synthesis has only been run with the RAMs as black
-  boxes.
+- `make test` runs one build per call, so the reduced-build unit tests
+  (`make test BUILD=reduced`) are not part of CI, and the reduced build has
+  no top-level cases, since the model generates cases for the full and min
+  builds only.
+- The specification does not say whether the scrubber counts the
+  single-bit errors it rewrites, so the top-level cases check
+  LUT_ERR_COUNT's corrected count only within a range.
+- The spy capture case reads back a sample of the RAM (the validity of all
+  64 crossings, 12 links of one crossing and 160 random words), and the
+  bound on refused spy accesses is checked only through the timing of the
+  commands that follow them.
 
 ## Tool flow
 
