@@ -76,7 +76,7 @@ module tb_spy;
   logic xing_valid[MaxXings][Links];
   mode_e xing_mode[MaxXings];
   int xing_slot[MaxXings];
-  int xing_session[MaxXings];
+  int xing_capture_id[MaxXings];
   int xing_count = 0;
   int first_live = 0;  // crossings before this one were cut by a reset
 
@@ -92,7 +92,7 @@ module tb_spy;
   bit ref_done = 0;
   int ref_started = 0;  // crossings started by the current capture
   int ref_played = 0;  // crossings played since PLAYBACK was set
-  int ref_session = 0;
+  int ref_capture_id = 0;
   longint ref_busy_until = -1;  // last cycle of the last crossing captured or played
 
   function automatic bit ref_busy();
@@ -132,7 +132,7 @@ module tb_spy;
     // Decided with the state before this cycle's edge
     xing_mode[n] = Pass;
     xing_slot[n] = 0;
-    xing_session[n] = ref_session;
+    xing_capture_id[n] = ref_capture_id;
     if (ref_arm && ref_started < Crossings) begin
       xing_mode[n] = Capture;
       xing_slot[n] = ref_started;
@@ -271,7 +271,7 @@ module tb_spy;
           ram_valid[slot][k] = xing_valid[n][k];
           ram_valid_known[slot][k] = 1'b1;
         end
-        if (slot == Crossings - 1 && xing_session[n] == ref_session && ref_arm) begin
+        if (slot == Crossings - 1 && xing_capture_id[n] == ref_capture_id && ref_arm) begin
           ref_arm  = 1'b0;
           ref_done = 1'b1;
         end
@@ -289,7 +289,7 @@ module tb_spy;
         ref_arm = 1'b1;
         ref_done = 1'b0;
         ref_started = 0;
-        ref_session++;
+        ref_capture_id++;
       end else if (!ctrl_write_data[0]) begin
         ref_arm = 1'b0;
       end
