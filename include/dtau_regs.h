@@ -134,6 +134,8 @@
 #define DTAU_SPY_PLAYBACK_MASK      0x00000002u
 #define DTAU_SPY_DONE_SHIFT         2
 #define DTAU_SPY_DONE_MASK          0x00000004u
+#define DTAU_SPY_BUSY_SHIFT         3
+#define DTAU_SPY_BUSY_MASK          0x00000008u
 
 /* LINK_STATUS */
 #define DTAU_LINK_STATE_SHIFT       0
