@@ -35,14 +35,8 @@ esac
 
 # PDK FILES
 # The slow corner serves, as only the functions of the cells are read.
-platform=${PLATFORM_DIR:-${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7}
-lib_dir=$platform/lib/NLDM
-libs=(
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+source "$(dirname "$0")/asap7_cells.sh"
+libs+=(
   "$lib_dir/fakeram7_2048x39.lib"
   "$lib_dir/fakeram7_256x256.lib"
 )

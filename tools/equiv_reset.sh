@@ -25,15 +25,7 @@ case "$build" in
   *) echo "unknown build '$build'" >&2; exit 2 ;;
 esac
 
-platform=${PLATFORM_DIR:-${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7}
-lib_dir=$platform/lib/NLDM
-libs=(
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
+source "$(dirname "$0")/asap7_cells.sh"
 for file in "${libs[@]}" "$gold_list" "$gate_list"; do
   if [ ! -f "$file" ]; then
     echo "$file not found" >&2
