@@ -17,6 +17,7 @@ rtl/dtau_veto.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
+rtl/dtau_lut_window.sv
 rtl/dtau_lut.sv
 rtl/dtau_pileup_lut.sv
 rtl/dtau_pileup.sv

@@ -39,12 +39,6 @@ module dtau_lut #(
   localparam int unsigned Banks = 2;
   localparam int unsigned WinAddrBits = $bits(win_req_i.addr);
 
-  typedef enum logic [1:0] {
-    WinIdle,
-    WinRead,
-    WinAck
-  } win_state_e;
-
   // DEFAULT CODEWORD
   logic [CodeBits-1:0] default_code;
 
@@ -87,37 +81,19 @@ module dtau_lut #(
     end
   end
 
-  // WINDOW REQUEST DECODE
-  // Writes always go to the shadow bank. Reads pick the shadow or the active
-  // bank with the request's active bit.
-  win_state_e                win_state_q;
-  logic                      win_bad;
-  logic                      win_take;
-  logic                      win_bank;
-  logic                      win_issue;
-  logic                      win_bank_q;
-  logic       [   Banks-1:0] scrub_check_q;
-  logic       [CodeBits-1:0] win_code;
-
-  assign win_bad   = (32'(win_req_i.addr) >= Words) || (win_req_i.write && win_req_i.active);
-  assign win_take  = (win_state_q == WinIdle) && win_req_i.valid && init_done_q;
-  assign win_bank  = win_req_i.active ? active_bank_i : !active_bank_i;
-  assign win_issue = win_take && !win_bad && !bank_busy[win_bank] && !scrub_check_q[win_bank];
-
-  dtau_secded_enc #(
-      .Cfg     (Cfg),
-      .DataBits(Width)
-  ) u_win_enc (
-      .data_i(win_req_i.wdata[Width-1:0]),
-      .code_o(win_code)
-  );
+  // WINDOW ACCESS
+  // The window waits for a bank with no lookup and no scrub write-back.
+  logic                              win_issue;
+  logic                              win_bank;
+  logic [   Banks-1:0]               scrub_check_q;
+  logic [CodeBits-1:0]               win_code;
 
   // SCRUB SCHEDULE
   // A pair is a read and, one cycle later, the write-back of the corrected
   // word. It starts only when the bank has no lookup in either cycle, which
   // the lookahead guarantees, and never beside a window access to its bank.
-  logic [Banks-1:0]               scrub_start;
-  logic [Banks-1:0][AddrBits-1:0] scrub_addr_q;
+  logic [   Banks-1:0]               scrub_start;
+  logic [   Banks-1:0][AddrBits-1:0] scrub_addr_q;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -314,83 +290,45 @@ module dtau_lut #(
     cap_addr_o    <= cap_addr_d;
   end
 
-  // WINDOW ACCESS
-  // A read returns the corrected word of replica 0, or an error with data 0
-  // when the word is uncorrectable.
-  win_state_e        win_state_d;
-  logic              rsp_done_q;
-  logic              rsp_error_q;
-  logic       [31:0] rsp_rdata_q;
+  // REGISTER WINDOW
+  // A read returns the corrected word of replica 0.
+  logic [Banks-1:0][Width-1:0] win_read_data;
+  logic [Banks-1:0]            win_read_ded;
 
   always_comb begin
-    win_state_d = win_state_q;
-    unique case (win_state_q)
-      WinIdle: begin
-        if (win_take && win_bad) begin
-          win_state_d = WinAck;
-        end else if (win_issue) begin
-          win_state_d = win_req_i.write ? WinAck : WinRead;
-        end
-      end
-      WinRead: win_state_d = WinAck;
-      WinAck:  win_state_d = WinIdle;
-      default: win_state_d = WinIdle;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_state_q <= WinIdle;
-      win_bank_q  <= 1'b0;
-      rsp_done_q  <= 1'b0;
-      rsp_error_q <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      win_state_q <= win_state_d;
-      rsp_done_q  <= (win_state_d == WinAck);
-      if (win_state_q == WinIdle && win_take && win_bad) begin
-        rsp_error_q <= 1'b1;
-        rsp_rdata_q <= '0;
-      end else if (win_state_q == WinIdle && win_issue) begin
-        win_bank_q  <= win_bank;
-        rsp_error_q <= 1'b0;
-        rsp_rdata_q <= '0;
-      end else if (win_state_q == WinRead) begin
-        rsp_error_q <= word_ded[win_bank_q][0];
-        rsp_rdata_q <= word_ded[win_bank_q][0] ? '0 : 32'(fixed_data[win_bank_q][0]);
-      end
+    for (int bank = 0; bank < Banks; bank++) begin
+      win_read_data[bank] = fixed_data[bank][0];
+      win_read_ded[bank]  = word_ded[bank][0];
     end
   end
 
-  always_comb begin
-    win_rsp_o       = '0;
-    win_rsp_o.done  = rsp_done_q;
-    win_rsp_o.error = rsp_error_q;
-    win_rsp_o.rdata = rsp_rdata_q;
-  end
+  dtau_lut_window #(
+      .Cfg      (Cfg),
+      .win_req_t(win_req_t),
+      .win_rsp_t(win_rsp_t),
+      .Width    (Width),
+      .Words    (Words),
+      .Groups   (1),
+      .IndexBits(AddrBits),
+      .WaitMax  (15)
+  ) u_window (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_q),
+      .active_bank_i(active_bank_i),
+      .bank_busy_i  (bank_busy | scrub_check_q),
+      .win_req_i    (win_req_i),
+      .win_rsp_o    (win_rsp_o),
+      .issue_o      (win_issue),
+      .bank_o       (win_bank),
+      .code_o       (win_code),
+      .read_data_i  (win_read_data),
+      .read_ded_i   (win_read_ded)
+  );
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_q |-> win_req_i.valid)
-  else $error("dtau_lut: response without a request");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   win_req_i.valid && !rsp_done_q |=> win_req_i.valid && $stable(
-      {win_req_i.write, win_req_i.active, win_req_i.addr, win_req_i.wdata}
-  ))
-  else $error("dtau_lut: window request changed before done");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_q |=> !rsp_done_q)
-  else $error("dtau_lut: done longer than one cycle");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   init_done_q && win_req_i.valid |-> ##[0:15] rsp_done_q)
-  else $error("dtau_lut: window access waited too long");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
   else $error("dtau_lut: init done fell");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_issue |-> !init_active_q)
-  else $error("dtau_lut: window access during init");
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -399,10 +337,6 @@ module dtau_lut #(
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_check_q[bank] |-> !bank_busy[bank])
     else $error("dtau_lut: lookup met a scrub write-back in bank %0d", bank);
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     scrub_check_q[bank] && win_issue |-> win_bank != 1'(bank))
-    else $error("dtau_lut: window access split a scrub pair in bank %0d", bank);
   end
 
   if (WinAddrBits < AddrBits) begin : gen_addr_check

@@ -36,14 +36,7 @@ module dtau_pileup_lut #(
   localparam int unsigned CodeBits = DataBits + CheckBits + 1;
   localparam int unsigned EntryBits = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned IndexBits = 5;  // entry field of the window index
-  localparam int unsigned WinWords = Bins << IndexBits;
   localparam logic [CodeBits-1:0] DefaultCode = '0;  // codeword of pile-up 0
-
-  typedef enum logic [1:0] {
-    WinIdle,
-    WinRead,
-    WinAck
-  } win_state_e;
 
   // STORAGE
   // Written only by the init pass, scrub write-backs and window writes, so a
@@ -71,39 +64,20 @@ module dtau_pileup_lut #(
 
   assign init_done_o = init_done_q;
 
-  // WINDOW REQUEST DECODE
-  // Writes go to the shadow bank. Reads pick the shadow or the active bank
-  // with the request's active bit.
-  win_state_e                 win_state_q;
-  logic                       win_bad;
-  logic                       win_take;
-  logic                       win_bank;
-  logic                       win_issue;
-  logic                       win_write;
-  logic       [  BinBits-1:0] win_bin;
-  logic       [IndexBits-1:0] win_index;
-  logic       [EntryBits-1:0] win_entry;
-  logic       [ CodeBits-1:0] win_code;
-  logic       [ CodeBits-1:0] win_read_code_q;
-  logic       [    Banks-1:0] scrub_check_q;
+  // WINDOW ACCESS
+  // The window waits while a scrub pair is open in its bank.
+  logic                 win_issue;
+  logic                 win_bank;
+  logic                 win_write;
+  logic [  BinBits-1:0] win_bin;
+  logic [EntryBits-1:0] win_entry;
+  logic [ CodeBits-1:0] win_code;
+  logic [ CodeBits-1:0] win_read_code_q;
+  logic [    Banks-1:0] scrub_check_q;
 
-  assign win_bin = win_req_i.addr[IndexBits+:BinBits];
-  assign win_index = win_req_i.addr[IndexBits-1:0];
-  assign win_entry = win_index[EntryBits-1:0];
-  assign win_bad = (32'(win_req_i.addr) >= WinWords) || (32'(win_index) >= Entries) ||
-      (win_req_i.write && win_req_i.active);
-  assign win_take = (win_state_q == WinIdle) && win_req_i.valid && init_done_q;
-  assign win_bank = win_req_i.active ? active_bank_i : !active_bank_i;
-  assign win_issue = win_take && !win_bad && !scrub_check_q[win_bank];
+  assign win_bin   = win_req_i.addr[IndexBits+:BinBits];
+  assign win_entry = win_req_i.addr[EntryBits-1:0];
   assign win_write = win_issue && win_req_i.write;
-
-  dtau_secded_enc #(
-      .Cfg     (Cfg),
-      .DataBits(DataBits)
-  ) u_win_enc (
-      .data_i(win_req_i.wdata[DataBits-1:0]),
-      .code_o(win_code)
-  );
 
   // SCRUB PAIRS
   // A pair reads one entry into a register and, one cycle later, writes back
@@ -294,21 +268,23 @@ module dtau_pileup_lut #(
     cap_addr_o <= cap_addr_d;
   end
 
-  // WINDOW ACCESS
+  // REGISTER WINDOW
   // A read returns the corrected entry, or an error with data 0 when the
   // entry is uncorrectable.
-  win_state_e                win_state_d;
-  logic                      rsp_done_q;
-  logic                      rsp_error_q;
-  logic       [        31:0] rsp_rdata_q;
-  logic       [DataBits-1:0] win_read_data;
-  logic                      win_read_ded;
+  logic [DataBits-1:0] win_read_data;
+  logic                win_read_ded;
 
   // Only the flags and data of the read matter here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [CodeBits-1:0] win_read_fixed;
-  logic                      win_read_sec;
+  logic [CodeBits-1:0] win_read_fixed;
+  logic                win_read_sec;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    if (win_issue && !win_req_i.write) begin
+      win_read_code_q <= code_q[win_bank][win_bin][win_entry];
+    end
+  end
 
   dtau_secded_dec #(
       .Cfg     (Cfg),
@@ -321,88 +297,40 @@ module dtau_pileup_lut #(
       .ded_o (win_read_ded)
   );
 
-  always_comb begin
-    win_state_d = win_state_q;
-    unique case (win_state_q)
-      WinIdle: begin
-        if (win_take && win_bad) begin
-          win_state_d = WinAck;
-        end else if (win_issue) begin
-          win_state_d = win_req_i.write ? WinAck : WinRead;
-        end
-      end
-      WinRead: win_state_d = WinAck;
-      WinAck:  win_state_d = WinIdle;
-      default: win_state_d = WinIdle;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (win_issue && !win_req_i.write) begin
-      win_read_code_q <= code_q[win_bank][win_bin][win_entry];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_state_q <= WinIdle;
-      rsp_done_q  <= 1'b0;
-      rsp_error_q <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      win_state_q <= win_state_d;
-      rsp_done_q  <= (win_state_d == WinAck);
-      if (win_state_q == WinIdle && win_take && win_bad) begin
-        rsp_error_q <= 1'b1;
-        rsp_rdata_q <= '0;
-      end else if (win_state_q == WinIdle && win_issue) begin
-        rsp_error_q <= 1'b0;
-        rsp_rdata_q <= '0;
-      end else if (win_state_q == WinRead) begin
-        rsp_error_q <= win_read_ded;
-        rsp_rdata_q <= win_read_ded ? '0 : 32'(win_read_data);
-      end
-    end
-  end
-
-  always_comb begin
-    win_rsp_o       = '0;
-    win_rsp_o.done  = rsp_done_q;
-    win_rsp_o.error = rsp_error_q;
-    win_rsp_o.rdata = rsp_rdata_q;
-  end
+  // The read word is taken from its bank at the issue, so both bank inputs
+  // carry it.
+  dtau_lut_window #(
+      .Cfg      (Cfg),
+      .win_req_t(win_req_t),
+      .win_rsp_t(win_rsp_t),
+      .Width    (DataBits),
+      .Words    (Entries),
+      .Groups   (Bins),
+      .IndexBits(IndexBits),
+      .WaitMax  (4)
+  ) u_window (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_q),
+      .active_bank_i(active_bank_i),
+      .bank_busy_i  (scrub_check_q),
+      .win_req_i    (win_req_i),
+      .win_rsp_o    (win_rsp_o),
+      .issue_o      (win_issue),
+      .bank_o       (win_bank),
+      .code_o       (win_code),
+      .read_data_i  ({Banks{win_read_data}}),
+      .read_ded_i   ({Banks{win_read_ded}})
+  );
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_q |-> win_req_i.valid)
-  else $error("dtau_pileup_lut: response without a request");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   win_req_i.valid && !rsp_done_q |=> win_req_i.valid && $stable(
-      {win_req_i.write, win_req_i.active, win_req_i.addr, win_req_i.wdata}
-  ))
-  else $error("dtau_pileup_lut: window request changed before done");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_done_q |=> !rsp_done_q)
-  else $error("dtau_pileup_lut: done longer than one cycle");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   init_done_q && win_req_i.valid |-> ##[0:4] rsp_done_q)
-  else $error("dtau_pileup_lut: window access waited too long");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_q |=> init_done_q)
   else $error("dtau_pileup_lut: init done fell");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_issue |-> !init_active_q)
-  else $error("dtau_pileup_lut: window access during init");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> init_done_q)
   else $error("dtau_pileup_lut: lookup before init done");
 
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     scrub_check_q[bank] && win_issue |-> win_bank != 1'(bank))
-    else $error("dtau_pileup_lut: window access split a scrub pair in bank %0d", bank);
-
     assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_check_q[bank] |-> !$isunknown(
         scrub_code_q[bank]
     ))
