@@ -210,6 +210,44 @@ bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the top. The
 array is written only by the init pass, scrub write-backs and window
 writes, so bits can be flipped into it between clock edges.
 
+Both LUT units take their register window from ``dtau_lut_window``. It holds
+one access at a time, checks the address, encodes the write data and issues
+the access in the first cycle in which the parent reports the bank free. The
+parent keeps the storage. It applies an issued write and returns the
+corrected word and uncorrectable flag of each bank in the cycle after a read
+is issued, and it starts no scrub pair in a bank in the cycle of an issue to
+that bank. The calibration and isolation LUTs report a bank busy during a
+lookup or a scrub write-back, and the pile-up LUT only during a write-back,
+because its lookups have their own multiplexer. The window address is a
+group number above an index field, and an index at or beyond the words of a
+group is refused like an address beyond the last group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Calibration and isolation
+     - Pile-up
+   * - ``Width``
+     - word bits (10, 18)
+     - 8
+   * - ``Words``
+     - LUT words
+     - entries of a bin (18, 4 reduced)
+   * - ``Groups``
+     - 1
+     - 8 nTT bins
+   * - ``IndexBits``
+     - LUT address bits
+     - 5
+   * - ``WaitMax``
+     - 15
+     - 4
+
+``WaitMax`` bounds the cycles from a request to its response once init is
+done, and is checked by an assertion. The pile-up LUT reads the word from its
+bank when the read is issued, so it passes the same word for both banks.
+
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and, with ``DTAU_RAM_MACROS`` defined, maps arrays over 4,096
 bits to the PDK's one-port macros. An array up to 39 bits wide takes one
