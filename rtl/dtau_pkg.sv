@@ -114,6 +114,9 @@ package dtau_pkg;
   localparam int unsigned AnchorAgeMin = 3;
   localparam int unsigned AnchorAgeMax = 34;
 
+  // Lanes that share one copy of the release timeline
+  localparam int unsigned LaneGroupLinks = 6;
+
   // Link state machine
   localparam int unsigned AlignGoodFrames = 9;  // BC0 frame plus eight
   localparam int unsigned DownBadFrames = 4;
@@ -196,6 +199,10 @@ package dtau_pkg;
 
   function automatic int unsigned iso_addr_bits(dtau_cfg_t cfg);
     return cfg.IetaBinBits + CompEtBits + CompNttBits;
+  endfunction
+
+  function automatic int unsigned lane_groups(dtau_cfg_t cfg);
+    return (cfg.NumLinks + LaneGroupLinks - 1) / LaneGroupLinks;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -2,10 +2,8 @@
 module dtau_timing
   import dtau_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // Taken only to keep one parameter list across every unit.
-    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
-    // verilator lint_on UNUSEDPARAM
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    localparam int unsigned LaneGroups = dtau_pkg::lane_groups(Cfg)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -17,7 +15,8 @@ module dtau_timing
     input  logic                [     OrbitBits-1:0] commit_orbit_i,
     input  logic                                     lut_init_done_i,
     output dtau_rel_t                                rel_o,
-    output logic                                     drop_lanes_o,
+    output dtau_rel_t           [    LaneGroups-1:0] lane_rel_o,
+    output logic                [    LaneGroups-1:0] drop_lanes_o,
     output dtau_timing_status_t                      status_o
 );
 
@@ -37,6 +36,7 @@ module dtau_timing
   logic      [ReleaseLatBits-1:0] release_lat;
 
   dtau_rel_t                      rel_q;
+  dtau_rel_t                      rel_d;
   logic                           active_bank_q;
   logic                           swap;
 
@@ -147,31 +147,67 @@ module dtau_timing
     end
   end
 
+  always_comb begin
+    rel_d = rel_q;
+    if (drop) begin
+      rel_d.active = 1'b0;
+      rel_d.start  = 1'b0;
+      rel_d.phase  = '0;
+    end else if (next_start) begin
+      rel_d.active = 1'b1;
+      rel_d.start = 1'b1;
+      rel_d.phase = '0;
+      rel_d.tag.bx = next_is_zero ? '0 : rel_q.tag.bx + 1'b1;
+      rel_d.tag.bc0 = next_is_zero;
+      rel_d.tag.bank = swap ? !active_bank_q : active_bank_q;
+      rel_d.tag.lut_ready = lut_init_done_i;
+      if (next_is_zero) begin
+        rel_d.tag.orbit = zero_orbit_q;
+      end
+    end else if (rel_q.active) begin
+      rel_d.start = 1'b0;
+      rel_d.phase = rel_q.phase + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_q <= '0;
       zero_orbit_q <= '0;
-    end else if (drop) begin
-      rel_q.active <= 1'b0;
-      rel_q.start  <= 1'b0;
-      rel_q.phase  <= '0;
-      zero_orbit_q <= '0;
-    end else if (next_start) begin
-      rel_q.active <= 1'b1;
-      rel_q.start <= 1'b1;
-      rel_q.phase <= '0;
-      rel_q.tag.bx <= next_is_zero ? '0 : rel_q.tag.bx + 1'b1;
-      rel_q.tag.bc0 <= next_is_zero;
-      rel_q.tag.bank <= swap ? !active_bank_q : active_bank_q;
-      rel_q.tag.lut_ready <= lut_init_done_i;
-      if (next_is_zero) begin
-        rel_q.tag.orbit <= zero_orbit_q;
+    end else begin
+      rel_q <= rel_d;
+      if (drop) begin
+        zero_orbit_q <= '0;
+      end else if (next_start && next_is_zero) begin
         zero_orbit_q <= zero_orbit_q + 1'b1;
       end
-    end else if (rel_q.active) begin
-      rel_q.start <= 1'b0;
-      rel_q.phase <= rel_q.phase + 1'b1;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LANE COPIES
+  // ---------------------------------------------------------------------------
+
+  // Every group of lanes gets its own copy of the timeline and of the drop,
+  // loaded from the same next value as rel_q, so the copies never lag it. The
+  // copies are kept apart because synthesis would otherwise join equal
+  // registers and bring back one driver for all lanes.
+  for (genvar group = 0; group < LaneGroups; group++) begin : gen_lane_copy
+    (* keep *)dtau_rel_t rel_copy_q;
+    (* keep *)logic      drop_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rel_copy_q  <= '0;
+        drop_copy_q <= 1'b0;
+      end else begin
+        rel_copy_q  <= rel_d;
+        drop_copy_q <= drop;
+      end
+    end
+
+    assign lane_rel_o[group]   = rel_copy_q;
+    assign drop_lanes_o[group] = drop_copy_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -232,18 +268,7 @@ module dtau_timing
   // OUTPUTS
   // ---------------------------------------------------------------------------
 
-  logic drop_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_q <= 1'b0;
-    end else begin
-      drop_q <= drop;
-    end
-  end
-
   assign rel_o = rel_q;
-  assign drop_lanes_o = drop_q;
 
   assign status_o.locked = locked_q;
   assign status_o.running = rel_q.active;
@@ -279,7 +304,15 @@ module dtau_timing
 
   drop_stops_timeline :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drop_lanes_o |-> !rel_o.active && !status_o.locked);
+    drop_lanes_o[0] |-> !rel_o.active && !status_o.locked);
+
+  lane_copies_follow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_rel_o == {LaneGroups{rel_o}} && (drop_lanes_o == '0 || drop_lanes_o == '1));
+
+  bc0_tag_at_bx_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rel_o.start |-> rel_o.tag.bc0 == (rel_o.tag.bx == '0));
 
   bank_flips_at_bx_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(

@@ -20,6 +20,8 @@ module dtau_top
   // RESET AND TIMING
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned LaneGroups = lane_groups(Cfg);
+
   logic                                     rst_n;
   logic                [  OrbitLenBits-1:0] orbit_len;
   logic                [ReleaseLatBits-1:0] release_lat;
@@ -27,7 +29,8 @@ module dtau_top
   logic                                     commit_valid;
   logic                [     OrbitBits-1:0] commit_orbit;
   dtau_rel_t                                rel;
-  logic                                     drop_lanes;
+  dtau_rel_t           [    LaneGroups-1:0] lane_rel;
+  logic                [    LaneGroups-1:0] drop_lanes;
   dtau_timing_status_t                      timing_status;
   dtau_lut_status_t                         lut_status;
 
@@ -52,6 +55,7 @@ module dtau_top
       .commit_orbit_i (commit_orbit),
       .lut_init_done_i(lut_status.init_done),
       .rel_o          (rel),
+      .lane_rel_o     (lane_rel),
       .drop_lanes_o   (drop_lanes),
       .status_o       (timing_status)
   );
@@ -76,8 +80,8 @@ module dtau_top
         .clk_i             (clk_i),
         .rst_ni            (rst_n),
         .link_i            (link_rx_i[link]),
-        .rel_i             (rel),
-        .drop_i            (drop_lanes),
+        .rel_i             (lane_rel[link/LaneGroupLinks]),
+        .drop_i            (drop_lanes[link/LaneGroupLinks]),
         .mask_i            ({link_mask[1][link], link_mask[0][link]}),
         .word_o            (lane_word[link]),
         .word_valid_o      (lane_word_valid[link]),

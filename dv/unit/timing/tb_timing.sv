@@ -3,6 +3,7 @@ module tb_timing;
 
   localparam int unsigned MaxErrors = 20;
   localparam longint WatchdogCycles = 400_000;
+  localparam int unsigned LaneGroups = lane_groups(CfgBuild);
 
   logic                                     clk;
   logic                                     rst_n;
@@ -14,7 +15,8 @@ module tb_timing;
   logic                [     OrbitBits-1:0] commit_orbit;
   logic                                     lut_init_done;
   dtau_rel_t                                rel;
-  logic                                     drop_lanes;
+  dtau_rel_t           [    LaneGroups-1:0] lane_rel;
+  logic                [    LaneGroups-1:0] drop_lanes;
   dtau_timing_status_t                      status;
 
   dtau_timing dut (
@@ -28,6 +30,7 @@ module tb_timing;
       .commit_orbit_i (commit_orbit),
       .lut_init_done_i(lut_init_done),
       .rel_o          (rel),
+      .lane_rel_o     (lane_rel),
       .drop_lanes_o   (drop_lanes),
       .status_o       (status)
   );
@@ -86,6 +89,23 @@ module tb_timing;
     end
   endtask
 
+  // One release output against the model of this cycle
+  task automatic check_release(string name, dtau_rel_t value, bit exp_active, bit exp_start,
+                               longint phase);
+    if (value.active !== exp_active) mismatch({name, ".active"}, value.active, exp_active);
+    if (value.start !== exp_start) mismatch({name, ".start"}, value.start, exp_start);
+    if (exp_active) begin
+      if (value.phase !== 4'(phase)) mismatch({name, ".phase"}, value.phase, phase);
+      if (value.tag.bx !== m_tag.bx) mismatch({name, ".tag.bx"}, value.tag.bx, m_tag.bx);
+      if (value.tag.bc0 !== m_tag.bc0) mismatch({name, ".tag.bc0"}, value.tag.bc0, m_tag.bc0);
+      if (value.tag.orbit !== m_tag.orbit)
+        mismatch({name, ".tag.orbit"}, value.tag.orbit, m_tag.orbit);
+      if (value.tag.bank !== m_tag.bank) mismatch({name, ".tag.bank"}, value.tag.bank, m_tag.bank);
+      if (value.tag.lut_ready !== m_tag.lut_ready)
+        mismatch({name, ".tag.lut_ready"}, value.tag.lut_ready, m_tag.lut_ready);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       m_locked = 0;
@@ -141,20 +161,15 @@ module tb_timing;
 
       // Compare
       checks++;
-      if (drop_lanes !== exp_drop) mismatch("drop_lanes", drop_lanes, exp_drop);
+      for (int group = 0; group < LaneGroups; group++) begin
+        if (drop_lanes[group] !== exp_drop)
+          mismatch($sformatf("drop_lanes[%0d]", group), drop_lanes[group], exp_drop);
+        check_release($sformatf("lane_rel[%0d]", group), lane_rel[group], exp_active, exp_start,
+                      phase);
+      end
       if (status.locked !== m_locked) mismatch("locked", status.locked, m_locked);
       if (status.running !== exp_active) mismatch("running", status.running, exp_active);
-      if (rel.active !== exp_active) mismatch("rel.active", rel.active, exp_active);
-      if (rel.start !== exp_start) mismatch("rel.start", rel.start, exp_start);
-      if (exp_active) begin
-        if (rel.phase !== 4'(phase)) mismatch("rel.phase", rel.phase, phase);
-        if (rel.tag.bx !== m_tag.bx) mismatch("tag.bx", rel.tag.bx, m_tag.bx);
-        if (rel.tag.bc0 !== m_tag.bc0) mismatch("tag.bc0", rel.tag.bc0, m_tag.bc0);
-        if (rel.tag.orbit !== m_tag.orbit) mismatch("tag.orbit", rel.tag.orbit, m_tag.orbit);
-        if (rel.tag.bank !== m_tag.bank) mismatch("tag.bank", rel.tag.bank, m_tag.bank);
-        if (rel.tag.lut_ready !== m_tag.lut_ready)
-          mismatch("tag.lut_ready", rel.tag.lut_ready, m_tag.lut_ready);
-      end
+      check_release("rel", rel, exp_active, exp_start, phase);
       if (status.ev_bc0_error !== m_err_next)
         mismatch("ev_bc0_error", status.ev_bc0_error, m_err_next);
       if (status.ev_bc0_error === 1'b1) n_bc0_errors++;
