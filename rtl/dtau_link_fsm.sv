@@ -37,8 +37,10 @@ module dtau_link_fsm #(
   logic last;
   logic open_q;  // a crossing is being read
 
+  // The BC0 flag of the tag stands for a compare of the BX number with 0,
+  // which would sit in front of the buffer read select.
   assign start       = rel_i.active && rel_i.start;
-  assign align_check = start && (rel_i.tag.bx == '0);
+  assign align_check = start && rel_i.tag.bc0;
   assign last        = rel_i.active && open_q && (rel_i.phase == LastPhase);
 
   // HEADER CAPTURE
