@@ -20,6 +20,8 @@ module dtau_link_rx #(
   localparam logic [IndexBits-1:0] TrailerIndex = IndexBits'(FrameWords - 1);
   localparam logic [LinkIdBits-1:0] LinkId = LinkIdBits'(LaneIndex);
   localparam logic [WordBits-1:0] CrcInit = '1;
+  localparam int unsigned SeedCopies = 4;
+  localparam int unsigned SeedBits = WordBits / SeedCopies;
 
   // INPUT REGISTER
   dtau_link_t in_q;
@@ -48,10 +50,31 @@ module dtau_link_rx #(
   assign frame_word  = in_q.valid && !in_q.sof && in_frame_q;
   assign trailer     = frame_word && (next_index_q == TrailerIndex);
 
+  // CRC SEED
+  // A header restarts the CRC from all ones, so the seed is the register ORed
+  // with the start of frame. The start is registered from the pins in four
+  // kept copies, each feeding eight bits, because one select net in front of
+  // the XOR tree carried the whole word.
+  logic [WordBits-1:0] crc_seed;
+
+  for (genvar copy = 0; copy < SeedCopies; copy++) begin : gen_seed
+    (* keep *) logic start_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_q <= 1'b0;
+      end else begin
+        start_q <= link_i.valid && link_i.sof;
+      end
+    end
+
+    assign crc_seed[copy*SeedBits+:SeedBits] = crc_q[copy*SeedBits+:SeedBits] | {SeedBits{start_q}};
+  end
+
   dtau_crc32 #(
       .Cfg(Cfg)
   ) u_crc (
-      .crc_i (frame_start ? CrcInit : crc_q),
+      .crc_i (crc_seed),
       .data_i(in_q.data),
       .crc_o (crc_next)
   );
@@ -124,6 +147,10 @@ module dtau_link_rx #(
 
   a_trailer_closes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trailer |=> !in_frame_q);
+
+  a_seed_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      crc_seed == (frame_start ? CrcInit : crc_q));
 
   // verilator lint_on SYNCASYNCNET
 
