@@ -45,19 +45,25 @@ module dtau_timing
   assign rel_boundary = rel_q.active && rel_q.phase == LastPhase;
   assign drop = (relock_i || relock_pending_q) && (!rel_q.active || rel_boundary);
 
+  // The orbit length is sampled in every unlocked cycle, so bc0_i only
+  // decides the lock flag and the lock cycle keeps its own sample.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
       relock_pending_q <= 1'b0;
       last_bx_q <= '0;
-    end else if (drop) begin
-      locked_q <= 1'b0;
-      relock_pending_q <= 1'b0;
-    end else if (lock) begin
-      locked_q  <= 1'b1;
-      last_bx_q <= orbit_len_i - 1'b1;
-    end else if (relock_i && locked_q) begin
-      relock_pending_q <= 1'b1;
+    end else begin
+      if (drop) begin
+        locked_q <= 1'b0;
+        relock_pending_q <= 1'b0;
+      end else if (lock) begin
+        locked_q <= 1'b1;
+      end else if (relock_i && locked_q) begin
+        relock_pending_q <= 1'b1;
+      end
+      if (!locked_q) begin
+        last_bx_q <= orbit_len_i - 1'b1;
+      end
     end
   end
 
@@ -81,14 +87,18 @@ module dtau_timing
       phase_q <= '0;
       orbit_q <= '0;
       checking_q <= 1'b0;
-    end else if (drop) begin
-      checking_q <= 1'b0;
-    end else if (lock) begin
+    end else if (!locked_q) begin
+      // Loaded with the lock values in every unlocked cycle. Only the orbit
+      // count is shown while unlocked, so only it waits for the lock.
       bx_q <= '0;
       phase_q <= 4'd1;
-      orbit_q <= '0;
       checking_q <= 1'b0;
-    end else if (locked_q) begin
+      if (lock) begin
+        orbit_q <= '0;
+      end
+    end else if (drop) begin
+      checking_q <= 1'b0;
+    end else begin
       if (phase_q == LastPhase) begin
         phase_q <= '0;
         bx_q <= orbit_end ? '0 : bx_q + 1'b1;
@@ -118,12 +128,15 @@ module dtau_timing
   // RELEASE TIMELINE
   // ---------------------------------------------------------------------------
 
-  logic                      waiting_q;  // locked, first release not reached
-  logic [ReleaseLatBits-1:0] lead_q;  // cycles left to the first release
-  logic [     OrbitBits-1:0] zero_orbit_q;  // orbit number of the next BX 0 release
-  logic                      first_start;
-  logic                      next_start;
-  logic                      next_is_zero;
+  logic                           waiting_q;  // locked, first release not reached
+  logic      [ReleaseLatBits-1:0] lead_q;  // cycles left to the first release
+  logic      [     OrbitBits-1:0] zero_orbit_q;  // orbit number of the next BX 0 release
+  logic                           first_start;
+  logic                           next_start;
+  logic                           next_is_zero;
+  logic                           boundary_zero;
+  logic                           bank_at_zero;
+  dtau_tag_t                      held_tag_q;  // tag shown while the timeline is stopped
 
   // A latency of 0 cannot be met by a registered timeline and releases one cycle after lock.
   assign release_lat = release_lat_i == '0 ? ReleaseLatBits'(1) : release_lat_i;
@@ -136,49 +149,69 @@ module dtau_timing
     if (!rst_ni) begin
       waiting_q <= 1'b0;
       lead_q <= '0;
-    end else if (drop) begin
-      waiting_q <= 1'b0;
-    end else if (lock) begin
-      waiting_q <= release_lat != ReleaseLatBits'(1);
-      lead_q <= release_lat - 1'b1;
-    end else if (waiting_q) begin
-      waiting_q <= lead_q != ReleaseLatBits'(1);
-      lead_q <= lead_q - 1'b1;
+    end else begin
+      if (drop) begin
+        waiting_q <= 1'b0;
+      end else if (lock) begin
+        waiting_q <= release_lat != ReleaseLatBits'(1);
+      end else if (waiting_q) begin
+        waiting_q <= lead_q != ReleaseLatBits'(1);
+      end
+      if (!locked_q) begin
+        lead_q <= release_lat - 1'b1;
+      end else if (waiting_q) begin
+        lead_q <= lead_q - 1'b1;
+      end
     end
   end
+
+  // A first release can follow bc0_i by one cycle, so bc0_i reaches the
+  // active and start flags. Phase and tag are loaded from registers alone,
+  // and while the timeline is stopped the tag register holds the tag of a
+  // first release, ready for that cycle. rel_o shows the last tag instead.
+  assign boundary_zero = rel_q.tag.bx == last_bx_q;
 
   always_comb begin
     rel_d = rel_q;
-    if (drop) begin
-      rel_d.active = 1'b0;
-      rel_d.start  = 1'b0;
-      rel_d.phase  = '0;
-    end else if (next_start) begin
-      rel_d.active = 1'b1;
-      rel_d.start = 1'b1;
+    rel_d.active = next_start || (rel_q.active && !drop);
+    rel_d.start = next_start;
+    if (!rel_q.active || drop || rel_boundary) begin
       rel_d.phase = '0;
-      rel_d.tag.bx = next_is_zero ? '0 : rel_q.tag.bx + 1'b1;
-      rel_d.tag.bc0 = next_is_zero;
-      rel_d.tag.bank = swap ? !active_bank_q : active_bank_q;
+    end else begin
+      rel_d.phase = rel_q.phase + 1'b1;
+    end
+    if (!rel_q.active || drop) begin
+      rel_d.tag.bx = '0;
+      rel_d.tag.bc0 = 1'b1;
+      rel_d.tag.orbit = zero_orbit_q;
+      rel_d.tag.bank = bank_at_zero;
       rel_d.tag.lut_ready = lut_init_done_i;
-      if (next_is_zero) begin
+    end else if (rel_boundary) begin
+      rel_d.tag.bx = boundary_zero ? '0 : rel_q.tag.bx + 1'b1;
+      rel_d.tag.bc0 = boundary_zero;
+      rel_d.tag.bank = boundary_zero ? bank_at_zero : active_bank_q;
+      rel_d.tag.lut_ready = lut_init_done_i;
+      if (boundary_zero) begin
         rel_d.tag.orbit = zero_orbit_q;
       end
-    end else if (rel_q.active) begin
-      rel_d.start = 1'b0;
-      rel_d.phase = rel_q.phase + 1'b1;
     end
   end
 
+  // The orbit of the next BX 0 release counts up in the cycle after such a
+  // release starts. Nothing reads it before the next crossing boundary.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_q <= '0;
+      held_tag_q <= '0;
       zero_orbit_q <= '0;
     end else begin
       rel_q <= rel_d;
+      if (rel_q.active) begin
+        held_tag_q <= rel_q.tag;
+      end
       if (drop) begin
         zero_orbit_q <= '0;
-      end else if (next_start && next_is_zero) begin
+      end else if (rel_q.active && rel_q.start && rel_q.tag.bc0) begin
         zero_orbit_q <= zero_orbit_q + 1'b1;
       end
     end
@@ -188,25 +221,49 @@ module dtau_timing
   // LANE COPIES
   // ---------------------------------------------------------------------------
 
-  // Every group of lanes gets its own copy of the timeline and of the drop,
-  // loaded from the same next value as rel_q, so the copies never lag it. The
-  // copies are kept apart because synthesis would otherwise join equal
-  // registers and bring back one driver for all lanes.
+  // Every group of lanes gets its own copy of the fields that lanes read and
+  // of the drop, loaded from the same next value as rel_q, so the copies never
+  // lag it. The copies are kept apart because synthesis would otherwise join
+  // equal registers and bring back one driver for all lanes. The orbit number
+  // and the LUT flag are read by no lane and come from rel_q.
+  typedef struct packed {
+    logic              active;
+    logic              start;
+    logic [3:0]        phase;
+    logic [BxBits-1:0] bx;
+    logic              bc0;
+    logic              bank;
+  } lane_fields_t;
+
   for (genvar group = 0; group < LaneGroups; group++) begin : gen_lane_copy
-    (* keep *)dtau_rel_t rel_copy_q;
-    (* keep *)logic      drop_copy_q;
+    (* keep *)lane_fields_t copy_q;
+    (* keep *)logic         drop_copy_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        rel_copy_q  <= '0;
+        copy_q      <= '0;
         drop_copy_q <= 1'b0;
       end else begin
-        rel_copy_q  <= rel_d;
-        drop_copy_q <= drop;
+        copy_q.active <= rel_d.active;
+        copy_q.start  <= rel_d.start;
+        copy_q.phase  <= rel_d.phase;
+        copy_q.bx     <= rel_d.tag.bx;
+        copy_q.bc0    <= rel_d.tag.bc0;
+        copy_q.bank   <= rel_d.tag.bank;
+        drop_copy_q   <= drop;
       end
     end
 
-    assign lane_rel_o[group]   = rel_copy_q;
+    always_comb begin
+      lane_rel_o[group]          = rel_q;
+      lane_rel_o[group].active   = copy_q.active;
+      lane_rel_o[group].start    = copy_q.start;
+      lane_rel_o[group].phase    = copy_q.phase;
+      lane_rel_o[group].tag.bx   = copy_q.bx;
+      lane_rel_o[group].tag.bc0  = copy_q.bc0;
+      lane_rel_o[group].tag.bank = copy_q.bank;
+    end
+
     assign drop_lanes_o[group] = drop_copy_q;
   end
 
@@ -230,6 +287,7 @@ module dtau_timing
   assign orbit_distance = zero_orbit_q - target_q;
   assign target_reached = !orbit_distance[OrbitBits-1];
   assign swap = commit_state_q == CommitWait && next_start && next_is_zero && target_reached;
+  assign bank_at_zero = commit_state_q == CommitWait && target_reached ? !active_bank_q : active_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +326,12 @@ module dtau_timing
   // OUTPUTS
   // ---------------------------------------------------------------------------
 
-  assign rel_o = rel_q;
+  always_comb begin
+    rel_o = rel_q;
+    if (!rel_q.active) begin
+      rel_o.tag = held_tag_q;
+    end
+  end
 
   assign status_o.locked = locked_q;
   assign status_o.running = rel_q.active;
@@ -306,9 +369,13 @@ module dtau_timing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     drop_lanes_o[0] |-> !rel_o.active && !status_o.locked);
 
-  lane_copies_follow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_rel_o == {LaneGroups{rel_o}} && (drop_lanes_o == '0 || drop_lanes_o == '1));
+  for (genvar group = 0; group < LaneGroups; group++) begin : gen_copy_checks
+    lane_copy_follows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_rel_o[group].active == rel_o.active && lane_rel_o[group].start == rel_o.start &&
+      lane_rel_o[group].phase == rel_o.phase && (!rel_o.active || lane_rel_o[group].tag == rel_o.tag) &&
+      drop_lanes_o[group] == drop_lanes_o[0]);
+  end
 
   bc0_tag_at_bx_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
