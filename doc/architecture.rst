@@ -86,6 +86,49 @@ The next crossing of the same parity overwrites row pair k of a grid buffer
 from R + 23 + k, after the read side has moved to the other buffer at
 R + 22, and an assertion in the grid checks that margin.
 
+Release distribution
+--------------------
+
+The lanes are split into groups of six (``LaneGroupLinks``), six groups in
+the full and min builds and one in the reduced build. Each group gets its
+own registered copy of the release fields that lanes read (active, start,
+phase, BX, BC0 flag and bank) and of the drop pulse, and each copy drives
+only the six lanes of its group. The copies load the same next value as
+``rel_q``, so they show the timeline in the same cycle and the schedule
+above holds for every lane. The spy and the grid read ``rel_o`` itself. The
+copies carry the ``keep`` attribute, because synthesis would otherwise join
+the equal registers into one driver for all 36 lanes. Assertions in
+``dtau_timing`` check that every copy agrees with ``rel_o`` while the
+timeline runs, and the top checks that the lanes stay in lockstep.
+
+With a release latency of 0 or 1 the first crossing is released in the cycle
+after ``bc0_i``, so the input reaches the timeline within one cycle. To keep
+that path short, ``bc0_i`` only decides the lock flag, the wait for the
+first release, the orbit count, the active and start flags of the timeline
+and its copies, and the commit swap. The other registers that a lock or a
+first release loads are loaded with the same values in every cycle in which
+the unit is unlocked or the timeline is stopped:
+
+- the sampled orbit length, the lead to the first release, BX and phase of
+  local time,
+- the tag register of the timeline, which holds the tag of a first release
+  (BX 0, BC0, orbit, bank after a pending commit, LUT ready). ``rel_o``
+  shows the last released tag while the timeline is stopped.
+
+The orbit number of the next BX 0 release counts up in the cycle after such
+a release starts, because nothing reads it before the next crossing
+boundary.
+
+Two pieces of lane logic were shaped by the same path:
+
+- the alignment check at a BX 0 release reads the ``bc0`` flag of the tag
+  instead of comparing the BX number with 0, because the check selects the
+  elastic buffer read address and the compare sat in front of it,
+- the CRC seed of a new frame is the CRC register ORed with the start of
+  frame, which works because the seed is all ones. The start of frame is
+  registered from the pins in four kept copies of eight loads each, in step
+  with the input register.
+
 Unit boundaries
 ---------------
 
@@ -95,9 +138,10 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   Inputs ``bc0_i``, the orbit length and release latency, a relock pulse, a
   commit request (valid and orbit), and the LUT init-done flag. Outputs
   ``rel_o`` (``dtau_rel_t``, one cycle per release cycle, with ``start`` at
-  phase 0 and the tag of the crossing), ``drop_lanes_o`` (one cycle, every
-  lane to DOWN) and ``status_o`` (``dtau_timing_status_t``). The commit logic
-  lives here because the bank is a bit of the tag.
+  phase 0 and the tag of the crossing), ``lane_rel_o`` (the same timeline,
+  one copy per group of lanes), ``drop_lanes_o`` (one cycle, every lane to
+  DOWN, one copy per group) and ``status_o`` (``dtau_timing_status_t``). The
+  commit logic lives here because the bank is a bit of the tag.
 
 ``dtau_link_lane``
   One lane: ``dtau_link_rx``, ``dtau_crc32``, ``dtau_deskew`` and
