@@ -611,20 +611,16 @@ by SECDED (Hamming code plus overall parity).
   default calibration codeword (factor 256) is 0x2112. Odd parity with a
   syndrome inside the word flips that bit. Even parity with a nonzero
   syndrome, or a syndrome beyond the word, is uncorrectable.
-- Scrub. At least once per crossing, in the two spare cycles, the scrubber
-  reads one address of every replica of the active bank and writes back the corrected
-  word when it finds a single-bit error. The shadow bank is scrubbed in the
-  cycles its replicas have no lookup, also while a commit is pending and
-  across the swap. A write-back only rewrites the word its read found, with
-  the corrected code, so no lookup of either bank sees a changed value. A
-  read and its write-back are one atomic pair, and window accesses to that
-  replica wait until it completes, so a write-back never undoes a register
-  write. One pass covers every address, so a single-bit upset is corrected
-  and rewritten within one pass (1,024 or 2,048 crossings). The pile-up LUT
-  scrubs one entry of each bank every other cycle, so its pass takes 288
-  cycles (64 in the reduced build) plus one cycle for each pile-up window
-  access to that bank. An uncorrectable word is reported and never written
-  back.
+- Scrub. Every bank of every LUT has its own scrubber, which reads one
+  address at a time and writes back the corrected word when it finds a
+  single-bit error. It runs in the active bank between lookups, in the
+  shadow bank also while a commit is pending, and across the swap. A
+  write-back only rewrites the word its read found, with the corrected code,
+  so no lookup of either bank sees a changed value. A read and its
+  write-back are one atomic pair, and window accesses to that bank wait until
+  it completes, so a write-back never undoes a register write. An
+  uncorrectable word is reported and never written back. The exact schedule
+  is given below.
 - Commit. Software writes the shadow bank through the windows, then writes
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
   NTT_THR and LINK_MASK) swaps banks at the release of the first BX 0 whose
@@ -634,6 +630,133 @@ by SECDED (Hamming code plus overall parity).
   swapping release, until every crossing of the retiring bank has made its
   last configuration read. After that the shadow bank holds the retired
   contents.
+
+Scrub schedule
+~~~~~~~~~~~~~~
+
+Cycle 0 is the cycle that begins on the clock edge that releases the reset
+inside the block. The init pass of a LUT writes address a (pile-up: nTT bin
+a) in cycle a, in every replica of both banks, so it is over from cycle W,
+where W is 1,024 for calibration, 2,048 for isolation and 8 for pile-up (256,
+512 and 8 in the reduced build). LUT_STATUS.INIT_DONE is set when all three
+are over.
+
+A scrub pair of a bank reads one address of every replica of that bank in
+cycle t and writes back, in cycle t + 1, each replica whose word had a
+single-bit error. A read in cycle t means the address is presented in cycle t
+and sampled on the edge that ends it. The scrub address of each bank is 0
+after reset, advances by one after every pair and wraps from the last address
+to 0. Pile-up entries are taken in window-index order, entries 0 to 17 (0
+to 3 in the reduced build) of bin 0, then bin 1, up to bin 7. Each physical
+bank keeps its scrub address across a swap.
+
+A bank starts a pair in cycle t when all of these hold:
+
+- the LUT's init pass is over (t >= W),
+- no lookup reads the bank in cycle t or t + 1 (calibration and isolation
+  only, since the pile-up LUT is held in flops and is scrubbed beside its
+  lookups),
+- the bank did not start a pair in cycle t - 1,
+- no window access to the bank is issued in cycle t.
+
+Lookups take fixed slots. Calibration and isolation look up with every port
+in every slot of every released crossing, from the bank of the crossing's
+tag, whether or not the slot holds a candidate and also for crossings
+released before INIT_DONE. Pile-up looks up once per crossing, and only for
+crossings released with LUT ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LUT
+     - Lookup cycles of crossing n
+   * - calibration
+     - R(n) + 29 + i, all RowKeep ports, for core row i (0 to 7, reduced 0 to
+       3)
+   * - isolation
+     - R(n) + 43 + k, both ports, for k = 0 to 5 (reduced 0 to 1)
+   * - pile-up
+     - R(n) + 13, all entries of the crossing's nTT bin
+
+While crossings are released back to back, the bank that the released
+crossings look up therefore scrubs at fixed cycles of every crossing, and a
+bank without lookups starts a pair every other cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LUT
+     - Pairs in the looked-up bank
+     - Reduced build
+   * - calibration
+     - R(n) + 37
+     - R(n) + 33, 35 and 37
+   * - isolation
+     - R(n) + 49 and 51
+     - R(n) + 45, 47, 49 and 51
+   * - pile-up
+     - every other cycle
+     - every other cycle
+
+Before the lock, after a relock and around the swap the same four
+conditions apply with the lookups that are actually made. The phase of the
+every-other-cycle pairs is set at cycle W and shifted by window accesses.
+
+A window access reaches its LUT two cycles after its AXI handshake, or two
+cycles after the response of the window access ahead of it, whichever is
+later. A write goes to the shadow bank. A read goes to the shadow bank, or to
+the bank that LUT_STATUS shows active for the active-bank windows. The LUT
+issues the access in the first cycle from its arrival in which the bank has
+no lookup (calibration and isolation) and no write-back. A pair that would
+have started in the issue cycle waits. In a bank without lookups it starts
+one cycle later. In the looked-up bank it takes the next cycle that meets
+the four conditions, so a calibration window read issued at R(n) + 37 drops
+that crossing's pair, and an isolation read issued at R(n) + 49 or 51 leaves
+one pair, at R(n) + 50 or 49. The response comes one cycle after the issue
+for a write and two cycles after it for a read. A refused access is answered
+without being issued and has no effect on the scrubber.
+
+Error counting
+~~~~~~~~~~~~~~
+
+Every read that finds an error counts one event per word read:
+
+- a calibration or isolation lookup of a port whose slot holds a candidate,
+  once its LUT's init pass is over (for a crossing released before
+  INIT_DONE too),
+- a pile-up lookup, once for each of its entries with an error,
+- a scrub read, once for each replica of the bank with an error.
+
+So a single-bit upset is counted by every candidate lookup that reads it
+before it is rewritten, plus once by the scrub read of the pair that
+rewrites it. A pile-up lookup in the write-back cycle still sees the upset.
+An uncorrectable word is counted by every candidate lookup of it and again by
+every scrub read of it, pass after pass, until a window write replaces it.
+Window reads and lookups of empty slots count nothing.
+
+Let S(t) be the number of corrected events found by the reads of cycle t in
+all three LUTs. Each field of LUT_ERR_COUNT is fed by a backlog b, 0 after
+reset, that passes on at most one event per cycle:
+
+- in cycle t + 2 the pending number is p = b + S(t),
+- if p > 0, one event is passed on in that cycle and b becomes
+  min(p - 1, 65,535), otherwise b stays 0,
+- an event passed on in cycle c is added to the field on the edge that ends
+  cycle c + 1, so a register read whose AR handshake is in cycle c + 2 or
+  later sees it.
+
+The uncorrectable field works the same way with the uncorrectable events. An
+event found when the backlog already holds 65,535 events is lost. A write to
+LUT_ERR_COUNT with its handshake in cycle c + 1 leaves the field at 1 if an
+event was passed on in cycle c, and at 0 otherwise. The LUT sticky error is
+set by every uncorrectable event passed on, in the same cycle as the count.
+
+LUT_ERR_CAPTURE takes the first uncorrectable word found by the reads of
+cycle t, in this order: calibration, isolation, pile-up, and within a LUT
+the lookups in port order (pile-up: entry order), then the scrub reads of
+bank 0 and of bank 1 in replica order. It is written on the edge that ends
+cycle t + 3 without waiting for the backlog, and is kept only when the
+register is empty or being cleared in that cycle.
 
 Register map
 ------------
