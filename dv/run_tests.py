@@ -27,6 +27,8 @@ COVER_LIST = ROOT / "dv" / "coverage" / "files.f"
 
 TOP_BENCH = "dtau_tb"
 BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"], "reduced": ["DTAU_BUILD_REDUCED"]}
+# The model generates top-level cases for these builds only
+CASE_BUILDS = ("full", "min")
 
 
 # ---------------------------------------------------------------------------
@@ -99,10 +101,11 @@ class Test:
         self.seconds = 0.0
 
 
-def discover(only, rtl_list, proof_sva=False, cover=False):
+def discover(only, rtl_list, build, proof_sva=False, cover=False):
     benches = {}
     tests = []
     extra = [COVER_LIST] if cover else []
+    refused = []
 
     for unit in sorted(path for path in UNIT_DIR.glob("*") if path.is_dir()):
         name = unit.name
@@ -116,11 +119,15 @@ def discover(only, rtl_list, proof_sva=False, cover=False):
 
     top_lists = [rtl_list, PROOF_SVA_LIST, TB_LIST] if proof_sva else [rtl_list, TB_LIST]
     top_bench = Bench(TOP_BENCH, TOP_BENCH, top_lists + extra)
-    for case in sorted(CASE_DIR.glob("*.py")):
-        benches[TOP_BENCH] = top_bench
-        tests.append(Test(case.stem, "case", top_bench, case))
+    cases = sorted(CASE_DIR.glob("*.py"))
+    if build in CASE_BUILDS:
+        for case in cases:
+            benches[TOP_BENCH] = top_bench
+            tests.append(Test(case.stem, "case", top_bench, case))
+    else:
+        refused = [case.stem for case in cases]
 
-    names = [test.name for test in tests]
+    names = [test.name for test in tests] + refused
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
         sys.exit(f"error: unit test and case share a name: {' '.join(duplicates)}")
@@ -128,11 +135,11 @@ def discover(only, rtl_list, proof_sva=False, cover=False):
     missing = []
     if only:
         wanted = set(only)
-        missing = [name for name in only if name not in names]
+        missing = [name for name in only if name not in names or name in refused]
         tests = [test for test in tests if test.name in wanted]
         used = {test.bench.name for test in tests}
         benches = {name: bench for name, bench in benches.items() if name in used}
-    return benches, tests, missing
+    return benches, tests, missing, refused
 
 
 def read_known_failures(build):
@@ -387,8 +394,9 @@ def main():
         sys.exit(f"error: no hook for simulator '{args.sim}'")
     simulator = Hook(args.hook) if args.hook else Verilator(args.coverage)
 
-    benches, tests, missing = discover(
-        args.tests.split(), Path(args.rtl_list).resolve(), args.sim != "verilator", args.coverage,
+    benches, tests, missing, refused = discover(
+        args.tests.split(), Path(args.rtl_list).resolve(), args.build, args.sim != "verilator",
+        args.coverage,
     )
     known = read_known_failures(args.build)
     runner = Runner(args, simulator)
@@ -403,6 +411,9 @@ def main():
         fcntl.flock(lock, fcntl.LOCK_EX)
 
     print(f"{len(tests)} tests, build {args.build}, seed {args.seed}, simulator {args.sim}, {args.jobs} jobs", flush=True)
+    if refused:
+        print(f"{len(refused)} top-level cases not run: the model generates no cases for the "
+              f"{args.build} build", flush=True)
 
     start = time.monotonic()
     runner.go(benches, tests)
@@ -410,7 +421,10 @@ def main():
     passed = 0
     failed = []
     for name in missing:
-        print(f"FAIL {name}: no such test")
+        if name in refused:
+            print(f"FAIL {name}: no case for the {args.build} build")
+        else:
+            print(f"FAIL {name}: no such test")
         failed.append(name)
     for test in tests:
         if test.name in known:
