@@ -139,6 +139,7 @@ module dtau_tb;
   reset_pulse_t resets     [$];
   axi_cmd_t     axi_cmds   [$];
   int           end_cycle;
+  int           quiet_cycle;  // block idle from here, so the run may end before END
   upset_t       upsets     [$];
   word_check_t  word_checks[$];
   irq_check_t   irq_checks [$];
@@ -330,6 +331,13 @@ module dtau_tb;
         end
         irq_checks.push_back('{at, value[0]});
       end
+      "QUIET": begin
+        if (tokens.size() != 2 || quiet_cycle >= 0) begin
+          why = "bad or second QUIET line";
+          return 0;
+        end
+        quiet_cycle = at;
+      end
       "END": begin
         if (tokens.size() != 2 || at < 1) begin
           why = "bad END line";
@@ -355,6 +363,7 @@ module dtau_tb;
     bit       initial_reset = 0;
 
     end_cycle = -1;
+    quiet_cycle = -1;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       report_error({"cannot open drive file ", path});
@@ -1009,6 +1018,9 @@ module dtau_tb;
       $display("open words: %0d masked, %0d of them proved in full, %0d CRC words rebuilt",
                open_words, proved_words, crc_words);
     end
+    if (measure && checked_words != expected_words) begin
+      report_error($sformatf("%0d of %0d expected words checked", checked_words, expected_words));
+    end
     if (word_check_index != word_checks.size() || upset_index != upsets.size() ||
         irq_check_index != irq_checks.size()) begin
       report_error($sformatf("LUT word checks %0d of %0d, upsets %0d of %0d, irq checks %0d of %0d done",
@@ -1048,6 +1060,7 @@ module dtau_tb;
         return;
       end
       if (cycle > end_cycle && axi_idle) break;
+      if (quiet_cycle >= 0 && cycle > quiet_cycle && axi_idle) break;
       if (cycle >= end_cycle + WatchdogCycles) begin
         report_error($sformatf("WATCHDOG at cycle %0d: %0d of %0d AXI commands done", cycle,
                                axi_done_count, axi_cmds.size()));
@@ -1063,6 +1076,10 @@ module dtau_tb;
     if (axi_finish_cycle > end_cycle) begin
       report_mismatch(axi_finish_cycle, $sformatf("AXI queue: expected done by END at cycle %0d",
                                                   end_cycle));
+    end
+    if (cycle < end_cycle) begin
+      $display("quiet from cycle %0d, run ended at cycle %0d of %0d", quiet_cycle, cycle,
+               end_cycle);
     end
     complete = 1;
   endtask

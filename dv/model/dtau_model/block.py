@@ -197,7 +197,13 @@ class Block:
         self.anchors = [[] for _ in range(cfg.num_links)]
         for link in range(cfg.num_links):
             words = None
-            for cycle in range(count):
+            # A cycle with neither valid nor reset only ends a frame, so only the
+            # others are visited and a jump over a cycle ends the frame.
+            previous = None
+            for cycle in np.nonzero(self.valid[:, link] | self.in_reset)[0].tolist():
+                if previous is not None and cycle != previous + 1:
+                    words = None
+                previous = cycle
                 if self.in_reset[cycle]:
                     words = None
                     continue

@@ -19,6 +19,7 @@ class Scenario:
         self.rng = np.random.default_rng(seed)
         self.now = 20
         self.end_cycle = None
+        self.quiet_cycle = None
         self.axi = []
         self.axi_free = 0
         self.resets = [(0, 10)]
@@ -187,6 +188,10 @@ class Scenario:
     def spy_stop(self, number):
         return self.write_before(number, REG_SPY_CTRL, 0, note="playback stop")
 
+    def stop_bc0(self):
+        """No bc0_i from now to the end of the run."""
+        self.bc0_stop = self.now - 1
+
     def hold_bc0(self, until):
         """Drops bc0_i from now through cycle until."""
         orbit = 0
@@ -282,6 +287,12 @@ class Scenario:
         self.run_to(number, OUTPUT_OFFSET + FRAME_WORDS)
         return self.end()
 
+    def quiet(self):
+        """From now on the pins carry nothing and the block releases nothing, so the testbench
+        may end the run once the AXI queue is done."""
+        self.quiet_cycle = self.now
+        return self.now
+
     def end(self, extra=0):
         self.sync()
         self.end_cycle = self.now + extra
@@ -296,7 +307,9 @@ class Scenario:
         if self.link_origin is not None:
             last = (self.end_cycle - self.link_origin) // CYCLES_PER_BX + 2
             for link in range(cfg.num_links):
-                for number in range(self.first_crossing, last):
+                # a link stopped for good sends nothing more
+                silent = [number for number, word, until in self.stops[link] if until is None]
+                for number in range(self.first_crossing, min([last] + [n + 1 for n in silent])):
                     self._render_frame(link, number, data, valid, sof)
         for start, length in self.resets:
             data[start:start + length] = 0
@@ -365,9 +378,35 @@ class Scenario:
         lut_errors.attach(self, stim)
         self.stim = stim
         self.model = Block(stim).run()
+        self._check_quiet()
         for function in self.checks:
             function(self.model)
         return self.model
+
+    def _check_quiet(self):
+        quiet = self.quiet_cycle
+        if quiet is None:
+            return
+        model, stim = self.model, self.stim
+        busy = []
+        if quiet > self.end_cycle:
+            busy.append("END comes first")
+        if stim.valid[quiet:].any() or stim.sof[quiet:].any() or stim.data[quiet:].any():
+            busy.append("link words")
+        if any(cycle >= quiet for cycle in stim.bc0):
+            busy.append("bc0_i")
+        if any(start + length >= quiet for start, length in self.resets):
+            busy.append("a reset")
+        if any(cycle >= quiet for cycle in model.outputs):
+            busy.append("output words")
+        if model.locked:
+            busy.append("a lock at END")
+        if any(u.cycle >= quiet for u in stim.upsets) or any(c >= quiet for c in stim.irq_checks):
+            busy.append("upsets or irq checks")
+        if any(line[0] >= quiet for line in model.lut_errors.k_lines):
+            busy.append("LUT word checks")
+        if busy:
+            raise ScenarioError(f"block not quiet from {quiet}: {', '.join(busy)}")
 
     # OUTPUT FILES
 
@@ -392,6 +431,8 @@ class Scenario:
                 text = f"{op.cycle} P {op.addr:08x} {op.data:08x} {op.mask:08x} {op.tries}"
             events.append((op.cycle, 2 + order, text))
         events += lut_errors.drive_events(self)
+        if self.quiet_cycle is not None:
+            events.append((self.quiet_cycle, 0, f"{self.quiet_cycle} QUIET"))
         events.sort(key=lambda e: (e[0], e[1]))
         lines = [text for _, _, text in events]
         lines.append(f"{self.end_cycle} END")

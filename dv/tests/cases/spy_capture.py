@@ -5,7 +5,7 @@ ORBIT = 32
 FIRST = 20
 MASKED = 11
 FAULTS = ("crc", "gap", "early_sof", "missing_sof", "id", "bx")
-FULL_READ = 20          # RAM crossing read back for links 0 to 11
+BX_CROSSING = 20        # RAM crossing with a BX mismatch on link 6
 
 
 def build(sc):
@@ -17,7 +17,7 @@ def build(sc):
     sc.inject(3, FIRST + 5, "crc", word=4, bit=7)
     sc.inject(4, FIRST + 9, "gap", word=6)
     sc.inject(5, FIRST + 12, "id")
-    sc.inject(6, FIRST + FULL_READ, "bx")
+    sc.inject(6, FIRST + BX_CROSSING, "bx")
     sc.stop_link(7, FIRST + 30, word=4, until=FIRST + 36)
     for number in range(FIRST, last + 1):
         if rng.random() < 0.4:
@@ -43,17 +43,26 @@ def build(sc):
     else:
         sc.run_to(last + 2)
         sc.read(REG_SPY_CTRL, resp=SLVERR)
+
+    # Stop the links and bc0_i and relock, so the block is quiet while every
+    # word of the RAM is read back. The testbench can then end the run once the
+    # reads are done instead of waiting out the bound of each one.
+    sc.sync()
+    stop = (sc.now - sc.release(0)) // CYCLES_PER_BX + 2
+    for link in range(cfg.num_links):
+        sc.stop_link(link, stop)
+    sc.run_to(stop, 3)
+    sc.relock()
+    sc.stop_bc0()
+    sc.run_to(stop + 6)
+    sc.quiet()
     reads = []
     for x in range(SPY_CROSSINGS):
+        for link in range(cfg.num_links):
+            for word in range(8):
+                reads.append(sc.read(spy_addr(x, link, word)))
         reads.append(sc.read(spy_valid_addr(x)))
         reads.append(sc.read(spy_valid_addr(x, high=True)))
-    for link in range(12):
-        for word in range(8):
-            reads.append(sc.read(spy_addr(FULL_READ, link, word)))
-    for _ in range(160):
-        x, link, word = (int(rng.integers(0, SPY_CROSSINGS)), int(rng.integers(0, cfg.num_links)),
-                         int(rng.integers(0, 8)))
-        reads.append(sc.read(spy_addr(x, link, word)))
     sc.end()
 
     def capture_matches_release(model):
@@ -64,15 +73,18 @@ def build(sc):
         captured = {x.spy_slot: x for x in model.crossings if x.spy_slot is not None}
         assert sorted(captured) == list(range(SPY_CROSSINGS))
         assert [captured[s].number for s in range(SPY_CROSSINGS)] == list(range(FIRST, last + 1))
+        words = list(range(8 * cfg.num_links)) + [SPY_VALID_WORD, SPY_VALID_WORD + 1]
+        indices = [((op.addr & ADDR_MASK) - WIN_SPY) // 4 for op in reads]
+        assert indices == [SPY_WORDS * x + w for x in range(SPY_CROSSINGS) for w in words]
         unknown = 0
         for op in reads:
             index = ((op.addr & ADDR_MASK) - WIN_SPY) // 4
-            xing = captured[index // 512]
-            word = index % 512
+            xing = captured[index // SPY_WORDS]
+            word = index % SPY_WORDS
             assert op.resp == OKAY
-            if word == 288:
+            if word == SPY_VALID_WORD:
                 expected = xing.link_valid_mask & 0xFFFFFFFF
-            elif word == 289:
+            elif word == SPY_VALID_WORD + 1:
                 expected = xing.link_valid_mask >> 32
             else:
                 payload = xing.lane_payload[word // 8]
@@ -87,6 +99,6 @@ def build(sc):
         assert {"good", "crc", "framing", "id", "bx"} <= classes, classes
         assert all(not x.lane_valid[MASKED] and x.lane_payload[MASKED] is not None
                    for x in captured.values())
-        assert captured[FULL_READ].lane_class[6] == "bx"
+        assert captured[BX_CROSSING].lane_class[6] == "bx"
 
     sc.check(capture_matches_release)
