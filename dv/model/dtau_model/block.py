@@ -811,6 +811,8 @@ class Block:
         if win is not None:
             self.lut_errors.window_reads.append((interval, op.cycle))
         if win is not None and win[0] in ("cal", "iso", "pu"):
+            self.lut_errors.accesses.append((op, {"cal": 0, "iso": 1, "pu": 2}[win[0]], win[1],
+                                             win[2], False))
             if not self.lut_errors.window_read(win[0], win[1], win[2], interval[0]):
                 value, resp = 0, SLVERR
         if resp != OKAY:

@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from . import secded
+from . import scrub, secded
 from .config import (CAL_DEFAULT, COMMIT_HOLD, CYCLES_PER_BX, ERR_LUT_DED, FRAME_WORDS,
                      OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
                      REG_LUT_ERR_COUNT)
@@ -92,6 +92,8 @@ class LutErrors:
         self.deferred = []        # LUT_ERR_COUNT and LUT_ERR_CAPTURE reads
         self.window_reads = []    # ((lo, hi), cycle) of every window read
         self.irq_seen = []
+        self.releases = []        # every release, for the scrub schedule
+        self.accesses = []        # (op, lut, bank, index, write) of every issued LUT window access
 
         # Lookups look ahead, so upsets are known from the start and count from their cycle.
         for item in self.planned:
@@ -208,15 +210,46 @@ class LutErrors:
     def defer_read(self, op, addr, interval):
         self.deferred.append((op, addr, interval, self.count_clear, self.capture_clear))
 
+    def schedule(self):
+        """The scrub schedule up to the last LUT_ERR_COUNT or LUT_ERR_CAPTURE read."""
+        block = self.block
+        cycle0 = block.reset_release + scrub.CYCLE0_DELAY
+        stop = max(interval[1] for _, _, interval, _, _ in self.deferred)
+        accesses = []
+        for op, lut, bank, index, write in self.accesses:
+            if op.start is None or op.end is None or op.start[0] < cycle0:
+                continue
+            accesses.append((op.start[0] + 2, op.end[1], lut, bank, index, write))
+        releases = [r for r in self.releases if r[0] >= cycle0]
+        upsets = [u for u in getattr(block.stim, "upsets", []) if u.code is not None]
+        return scrub.Schedule(self.cfg, cycle0, releases, upsets, accesses, stop)
+
     def finish(self, end):
+        results = None
+        if self.deferred:
+            results = self.schedule().results
         for op, addr, (lo, hi), count_clear, capture_clear in self.deferred:
             if addr == REG_LUT_ERR_COUNT:
-                low, high = self.count_range(lo, hi, count_clear)
-                op.kind = "N"
+                low, high = scrub.count_bounds(results, lo, hi, count_clear)
+                # the looser pass bounds cross-check the schedule
+                bound_low, bound_high = self.count_range(lo, hi, count_clear)
+                low = [max(a, b) for a, b in zip(low, bound_low)]
+                high = [min(a, b) for a, b in zip(high, bound_high)]
+                if low[0] > high[0] or low[1] > high[1]:
+                    self.block.fail(f"R {addr:#x} at {op.cycle}: count bounds cross, "
+                                    f"{low} above {high}")
                 op.data = low[0] | low[1] << 16
-                op.mask = high[0] | high[1] << 16
+                op.mask = 0xFFFFFFFF
+                if low != high:
+                    self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_COUNT depends on "
+                                    f"timing, from {low} to {high}")
+                if op.expect_data is not None and op.data != op.expect_data:
+                    self.block.fail(f"R {addr:#x} at {op.cycle}: case expects "
+                                    f"{op.expect_data:#010x}, model gives {low} to {high}")
                 continue
-            capture = self.capture_value(lo, hi, capture_clear)
+            capture = scrub.capture_exact(results, lo, hi, capture_clear)
+            if capture is None:
+                capture = self.capture_value(lo, hi, capture_clear)
             if capture is None:
                 self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_CAPTURE depends on timing")
                 continue
@@ -267,6 +300,7 @@ class LutErrors:
     def window_write(self, op, kind, bank, index):
         lut = KIND_OF[kind]
         self.pending_writes.append((op, lut, bank, index))
+        self.accesses.append((op, lut, bank, index, True))
         for upset in self.upsets_on(lut, bank, index):
             if not upset.single:
                 if upset.reported_by > op.start[0]:
@@ -357,6 +391,9 @@ class LutErrors:
     def after_lookup(self, xing, result, release, first_word):
         cfg = self.cfg
         bank = xing.bank
+        self.releases.append((release, bank, xing.lut_ready,
+                              [(c.phi, c.cal_addr) for c in result.kept],
+                              [c.iso_addr for c in result.sent], result.ntt_comp))
         flags = 0
         open_bits = 0
         proof = []

@@ -85,8 +85,9 @@ def build(sc):
     sc.read(REG_LUT_STATUS, expect=1 | 2)
     sc.run_to(SECOND_SWAP, 75)
     sc.read(REG_LUT_STATUS, expect=1)
+    # The scrubber now finds an uncorrectable word every other cycle, so LUT_ERR_COUNT
+    # has no value that a read could be checked against exactly.
     sc.read(REG_LUT_ERR_CAPTURE)
-    sc.read(REG_LUT_ERR_COUNT)
     sc.read(WIN_CAL_SHADOW + 4 * addr, resp=SLVERR)
     sc.read(WIN_CAL_ACTIVE + 4 * addr, expect=CAL_DEFAULT)
     sc.end_after(SECOND_SWAP + 4)
@@ -105,8 +106,9 @@ def build(sc):
             assert not model.crossing(number).result.kept
         back = model.crossing(SECOND_SWAP).result
         assert back.lut_flags == 0 and back.sent[0].cal_et == 180 and not back.sent[0].q_lut
-        counts = [op for op in model.stim.axi if op.kind == "N"]
-        assert counts[0].data >> 16 >= 1 and counts[1].mask == 0
+        counts = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT and op.kind != "W"]
+        assert all(op.kind == "R" and op.mask == 0xFFFFFFFF for op in counts)
+        assert counts[0].data >> 16 >= 1 and counts[1].data == 0
         capture = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE and op.kind == "R"]
         assert capture[-1].data == 1 << 31 | 1 << 28 and capture[-1].mask == 0xFFFFF800
 

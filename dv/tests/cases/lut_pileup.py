@@ -65,18 +65,26 @@ def build(sc):
     sc.run_to(DOUBLE_AT, 60)
     check_irq(sc, 1)
 
-    # every other entry of both banks, for the scrub pass length
+    # Every entry of both banks but those that crossings read, for the scrub pass
+    # length. Only the scrub reads count these, once each.
     sc.run_to(MASS_AT, -2)
     for bank in (ACTIVE, SHADOW):
         for b in range(8):
             for i in range(cfg.pileup_bins):
-                if bank == SHADOW or i not in (single, double):
+                if bank == SHADOW or b > 0:
                     upset(sc, PILEUP, bank, 0, 32 * b + i, [int(rng.integers(0, 13))])
 
+    # Every crossing since the single-bit upset may have met it until the scrubber
+    # rewrote it, so the count is cleared once that is over and read again.
     sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, PILEUP) + 20)
     sc.read(REG_LUT_ERR_CAPTURE, expect=1 << 31 | PILEUP << 29 | ACTIVE << 28 | double)
-    sc.read(REG_LUT_ERR_COUNT)
     sc.read(REG_ERR_STICKY, mask=1 << ERR_LUT_DED, expect=1 << ERR_LUT_DED)
+    sc.sync()
+    clear_at = (sc.now - sc.release(0)) // CYCLES_PER_BX + 1
+    sc.run_to(clear_at, 17)
+    sc.write(REG_LUT_ERR_COUNT, 0)
+    sc.run_to(clear_at + 30, 17)
+    sc.read(REG_LUT_ERR_COUNT)
     sc.read(WIN_PU_ACTIVE + 4 * double, resp=SLVERR)
     sc.read(WIN_PU_ACTIVE + 4 * single, expect=3 + single)
     sc.end()

@@ -9,8 +9,8 @@ SEED = 5
 ORBIT = 16
 ACTIVE = 1
 SHADOW = 0
-MASS_AT = 40      # crossing whose release sees the mass upsets
 QUIET_FROM = 110  # links stop, so the long scrub wait carries no link words
+MASS_AT = 116     # crossing whose release sees the mass upsets, with no candidate left
 
 # crossing -> (row, col, ET, LUT, kind)
 TARGETS = {
@@ -86,7 +86,8 @@ def build(sc):
     shadow_double = 1000
     upset(sc, CAL, SHADOW, 2, shadow_double, [0, 9])
 
-    # every other word of one replica per bank and LUT, for the scrub pass length
+    # Every other word of one replica per bank and LUT, for the scrub pass length. No
+    # candidate is looked up from here on, so only the scrub reads count them.
     sc.run_to(MASS_AT, -2)
     taken = {(CAL, ACTIVE): {addresses[n] for n in (12, 16)}, (ISO, ACTIVE): {addresses[n] for n in (14, 24)},
              (CAL, SHADOW): set(shadow_words[CAL]) | {shadow_double}, (ISO, SHADOW): set(shadow_words[ISO])}
@@ -124,11 +125,11 @@ def build(sc):
             cand = model.crossing(number).result.sent[0]
             assert not cand.q_lut and cand.tight and cand.loose
         assert model.crossing(12).result.sent[0].cal_et == (120 * int(cal[addresses[12]])) >> 8
-        counts = [op for op in model.stim.axi if op.kind == "N"]
-        assert counts[-1].data >> 16 >= 5, "uncorrectable words not surely reported again"
+        counts = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT and op.kind != "W"]
+        assert all(op.kind == "R" and op.mask == 0xFFFFFFFF for op in counts)
+        assert counts[-1].data >> 16 >= 5, "uncorrectable words not reported again"
         opened = [w for w in model.lut_errors.open_words.values() if w != "crc"]
         assert sum(1 for w in opened if w.upsets) >= 3
-        assert sum(1 for x in model.crossings if x.result.lut_flags & 5) > 20
         masses = [u for u in model.stim.upsets if u.cycle == sc.release(MASS_AT) - 2]
         assert len(masses) == sum((cfg.cal_words if lut == CAL else cfg.iso_words) - len(words)
                                   for (lut, bank), words in taken.items())

@@ -1,0 +1,341 @@
+from dataclasses import dataclass, field
+
+CAL, ISO, PILEUP = 0, 1, 2
+REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1}
+
+# Block cycle 0 begins two edges after rst_ni rises.
+CYCLE0_DELAY = 2
+
+# Lookup slots after the release
+CAL_LOOKUP = 29
+ISO_LOOKUP = 43
+PILEUP_LOOKUP = 13
+
+# Counting pipeline
+PASS_DELAY = 2      # events found in cycle t reach the backlog in t + 2
+READ_DELAY = 2      # an event passed in c is seen by a read taken in c + 2
+CAPTURE_DELAY = 3   # capture written on the edge that ends t + 3
+
+MAX_WORLDS = 256
+
+
+@dataclass
+class Found:
+    cycle: int
+    uncorrectable: bool
+    order: tuple              # position among the reads of its cycle
+    capture: tuple            # (lut, bank, replica or None, addr)
+    count: int = 1            # None when the read may or may not find the error
+    first: int = None         # earliest cycle, for a lookup whose slot has no fixed cycle
+
+    @property
+    def earliest(self):
+        return self.cycle if self.first is None else self.first
+
+
+@dataclass
+class World:
+    addr: int = 0
+    last_pair: int = -10
+    writeback: int = -10
+    issued: tuple = ()        # indices of window accesses already issued
+    found: list = field(default_factory=list)
+    errors: dict = field(default_factory=dict)    # (replica, addr) -> "single" or "double"
+    clearing: dict = field(default_factory=dict)  # (replica, addr) -> cycle it is clean from
+    window_now: bool = False
+
+    def key(self):
+        return (self.addr, self.last_pair, self.writeback, self.issued,
+                tuple((f.cycle, f.uncorrectable, f.capture) for f in self.found),
+                tuple(sorted(self.errors.items())), tuple(sorted(self.clearing.items())))
+
+    def copy(self):
+        return World(self.addr, self.last_pair, self.writeback, self.issued, list(self.found),
+                     dict(self.errors), dict(self.clearing))
+
+
+@dataclass
+class BankResult:
+    worlds: list
+    open_from: int            # events from this cycle on are not decided
+
+
+def scrub_order(cfg, lut):
+    if lut == CAL:
+        return list(range(cfg.cal_words))
+    if lut == ISO:
+        return list(range(cfg.iso_words))
+    return [32 * b + i for b in range(8) for i in range(cfg.pileup_bins)]
+
+
+def init_words(cfg, lut):
+    return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8}[lut]
+
+
+class Schedule:
+    """Scrub pairs, lookups and their error events, cycle by cycle, as the Interface
+    specification gives them. Window accesses whose issue cycle the model knows only
+    within an interval branch the schedule into worlds."""
+
+    def __init__(self, cfg, cycle0, releases, upsets, accesses, stop):
+        self.cfg = cfg
+        self.cycle0 = cycle0
+        self.releases = releases      # (release, bank, lut_ready, [(row, cal addr)], [iso addr], ntt bin)
+        self.upsets = upsets
+        self.accesses = accesses      # (lo, hi, lut, bank, index, write)
+        self.stop = stop
+        self.results = {}
+        luts = (CAL, ISO, PILEUP) if cfg.has_pileup else (CAL, ISO)
+        for lut in luts:
+            for bank in (0, 1):
+                self.results[(lut, bank)] = self._bank(lut, bank)
+
+    # LOOKUPS
+
+    def _lookup_cycles(self, lut, bank):
+        cycles = set()
+        if lut == PILEUP:
+            return cycles
+        for release, xbank, _, _, _, _ in self.releases:
+            if xbank != bank:
+                continue
+            if lut == CAL:
+                cycles.update(release + CAL_LOOKUP + i for i in range(self.cfg.core_rows))
+            else:
+                cycles.update(release + ISO_LOOKUP + k for k in range(self.cfg.num_out // 2))
+        return cycles
+
+    def _lookups_at(self, lut, bank):
+        """cycle -> [(first cycle, last cycle, addr)] of candidate lookups, keyed by their last cycle."""
+        found = {}
+        steps = self.cfg.num_out // 2
+        for release, xbank, ready, cal, iso, ntt_bin in self.releases:
+            if xbank != bank:
+                continue
+            if lut == CAL:
+                for row, addr in cal:
+                    at = release + CAL_LOOKUP + row
+                    found.setdefault(at, []).append((at, at, addr))
+            elif lut == ISO:
+                first = release + ISO_LOOKUP
+                for addr in iso:
+                    found.setdefault(first + steps - 1, []).append((first, first + steps - 1, addr))
+            elif ready:
+                at = release + PILEUP_LOOKUP
+                for i in range(self.cfg.pileup_bins):
+                    found.setdefault(at, []).append((at, at, 32 * ntt_bin + i))
+            elif ready is None:
+                at = release + PILEUP_LOOKUP
+                found.setdefault(at, []).append((at, at, None))
+        return found
+
+    # ONE BANK
+
+    def _bank(self, lut, bank):
+        cfg = self.cfg
+        start = self.cycle0 + init_words(cfg, lut)
+        order = scrub_order(cfg, lut)
+        lookups = self._lookup_cycles(lut, bank)
+        candidates = self._lookups_at(lut, bank)
+        upsets = {}
+        for u in self.upsets:
+            if u.lut == lut and u.bank == bank:
+                upsets.setdefault(u.cycle, []).append(u)
+        accesses = [(i, a) for i, a in enumerate(self.accesses) if a[2] == lut and a[3] == bank]
+        replicas = REPLICAS[lut]
+        open_from = 1 << 40
+        changed = {}              # (replica, addr) -> last cycle its error state may have changed
+
+        worlds = [World()]
+        begin = min([start] + list(upsets) + [a[0] for _, a in accesses])
+        for t in range(begin, self.stop + 1):
+            # rewrites land on the edge that ends the write-back cycle
+            for w in worlds:
+                for key in [k for k, at in w.clearing.items() if at == t]:
+                    del w.clearing[key]
+                    w.errors.pop(key, None)
+
+            # upsets land before the reads of their cycle
+            for u in upsets.get(t, []):
+                for w in worlds:
+                    w.errors[(u.replica, u.addr)] = "single" if u.single else "double"
+                    w.clearing.pop((u.replica, u.addr), None)
+                changed[(u.replica, u.addr)] = t
+
+            # the oldest window access not yet issued may be issued now
+            branched = []
+            for w in worlds:
+                waiting = [(i, a) for i, a in accesses if i not in w.issued]
+                if not waiting or waiting[0][1][0] > t:
+                    branched.append(w)
+                    continue
+                i, (lo, hi, _, _, index, write) = waiting[0]
+                if t in lookups or w.writeback == t:
+                    branched.append(w)
+                    continue
+                issue = w.copy()
+                issue.issued = w.issued + (i,)
+                issue.window_now = True
+                if write:
+                    for r in range(replicas):
+                        issue.errors.pop((r, index), None)
+                        issue.clearing.pop((r, index), None)
+                        changed[(r, index)] = t
+                branched.append(issue)
+                if t < hi:
+                    branched.append(w)
+            if len(branched) > len(worlds):
+                worlds = self._merge(branched)
+            else:
+                worlds = branched
+            if len(worlds) > MAX_WORLDS:
+                open_from = min(open_from, t)
+                worlds = worlds[:1]
+
+            for w in worlds:
+                window_now = w.window_now
+                w.window_now = False
+
+                # candidate lookups ending in this cycle
+                for lo, hi, addr in candidates.get(t, []):
+                    if lo >= start:
+                        self._lookup(w, lut, bank, lo, hi, addr, changed, t)
+                    elif hi >= start:
+                        w.found.append(Found(t, None, (lut, 0, 0, 0), (lut, bank, None, addr),
+                                             count=None, first=lo))
+
+                # scrub pair
+                if (t >= start and t not in lookups and t + 1 not in lookups
+                        and w.last_pair != t - 1 and not window_now):
+                    addr = order[w.addr]
+                    rewrite = False
+                    for r in range(replicas):
+                        state = w.errors.get((r, addr))
+                        if state is None or (r, addr) in w.clearing:
+                            continue
+                        w.found.append(Found(t, state == "double", (lut, 1, bank, r),
+                                             (lut, bank, r, addr)))
+                        if state == "single":
+                            w.clearing[(r, addr)] = t + 2
+                            changed[(r, addr)] = t + 1
+                            rewrite = True
+                    w.writeback = t + 1 if rewrite else -10
+                    w.last_pair = t
+                    w.addr = (w.addr + 1) % len(order)
+        return BankResult(worlds, open_from)
+
+    def _lookup(self, w, lut, bank, lo, hi, addr, changed, t):
+        # Candidates of one cycle sit on ports the specification does not assign, so
+        # their order among the reads of the cycle is left equal.
+        if addr is None:
+            # a pile-up lookup that may or may not see the LUT ready
+            w.found.append(Found(t, None, (lut, 0, 0, 0), (lut, bank, None, None), count=None))
+            return
+        order = (lut, 0, addr % 32, 0) if lut == PILEUP else (lut, 0, 0, 0)
+        replicas = range(REPLICAS[lut])
+        states = {w.errors.get((r, addr)) for r in replicas}
+        steady = all(changed.get((r, addr), -1) <= lo for r in replicas)
+        if len(states) == 1 and steady:
+            state = states.pop()
+            if state is not None:
+                replica = 0 if lut == PILEUP else None
+                w.found.append(Found(t, state == "double", order, (lut, bank, replica, addr),
+                                     first=lo))
+        elif states != {None} or not steady:
+            w.found.append(Found(t, None, order, (lut, bank, None, addr), count=None, first=lo))
+
+    @staticmethod
+    def _merge(worlds):
+        seen = {}
+        for w in worlds:
+            seen.setdefault(w.key(), w)
+        return list(seen.values())
+
+
+# REGISTERS
+
+def combinations(results):
+    """Every choice of one world per bank, or None when there are too many."""
+    combos = [[]]
+    for res in results.values():
+        combos = [c + [w] for c in combos for w in res.worlds]
+        if len(combos) > MAX_WORLDS:
+            return None
+    return combos
+
+
+def passes(events):
+    """Cycle in which each event is passed on by a backlog that passes one per cycle."""
+    out = []
+    last = -10
+    for f in sorted(events, key=lambda f: (f.cycle, f.order)):
+        last = max(f.cycle + PASS_DELAY, last + 1)
+        out.append((f, last))
+    return out
+
+
+def count_bounds(results, lo, hi, clear):
+    """Lowest and highest value of each LUT_ERR_COUNT field for a read taken in [lo, hi]
+    after a clear taken in clear = (lo, hi)."""
+    clear_lo, clear_hi = clear
+    combos = combinations(results)
+    if combos is None or any(res.open_from + PASS_DELAY <= hi - READ_DELAY
+                             for res in results.values()):
+        return [0, 0], [0xFFFF, 0xFFFF]
+    low, high = [0xFFFF, 0xFFFF], [0, 0]
+    for combo in combos:
+        for index in (0, 1):
+            events = [f for w in combo for f in w.found
+                      if f.uncorrectable is None or int(f.uncorrectable) == index]
+            known = {id(f) for f in events if f.count is not None and f.uncorrectable is not None}
+            full = passes(events)
+
+            # unsure events present delay the known ones, absent they do not
+            sure = sum(1 for f, at in full if id(f) in known
+                       and f.earliest + PASS_DELAY >= clear_hi - 1 and at <= lo - READ_DELAY)
+            maybe = sum(1 for f, at in passes([f for f in events if id(f) in known])
+                        if at >= clear_lo - 1 and f.earliest + PASS_DELAY <= hi - READ_DELAY)
+            maybe += sum(1 for f, at in full if id(f) not in known
+                         and f.earliest + PASS_DELAY <= hi - READ_DELAY and at >= clear_lo - 1)
+            low[index] = min(low[index], sure)
+            high[index] = max(high[index], maybe)
+    return [min(v, 0xFFFF) for v in low], [min(v, 0xFFFF) for v in high]
+
+
+def capture_exact(results, lo, hi, clear):
+    """(value, mask) of LUT_ERR_CAPTURE for a read taken in [lo, hi], or None if the first
+    uncorrectable word in reach depends on timing the model does not know."""
+    clear_lo, clear_hi = clear
+    possible = []
+    for key, res in results.items():
+        for number, w in enumerate(res.worlds):
+            for f in w.found:
+                if f.uncorrectable is False:
+                    continue
+                written = f.cycle + CAPTURE_DELAY
+                if written >= clear_lo and f.earliest + CAPTURE_DELAY <= hi - 1:
+                    possible.append((f.cycle, f.order, key, number, f))
+                if res.open_from <= hi:
+                    return None
+    if not possible:
+        return 0, 0xFFFFFFFF
+    possible.sort(key=lambda p: (p[0], p[1]))
+    cycle, order, key, _, first = possible[0]
+    written = cycle + CAPTURE_DELAY
+    if (first.uncorrectable is None or first.count is None
+            or first.earliest + CAPTURE_DELAY < clear_hi or written > lo - 1):
+        return None
+    if any(p[4].earliest < cycle for p in possible[1:]):
+        return None
+    # the same word at the same cycle in every world of its bank, and nothing earlier
+    # or level with it elsewhere
+    for w in results[key].worlds:
+        if not any(f.cycle == cycle and f.capture == first.capture and f.uncorrectable
+                   for f in w.found):
+            return None
+    if any(p[0] == cycle and p[1] == order and p[4].capture != first.capture for p in possible):
+        return None
+    lut, bank, replica, addr = first.capture
+    value = 1 << 31 | lut << 29 | bank << 28 | (replica or 0) << 26 | addr
+    mask = 0xFFFFFFFF if replica is not None else 0xFFFFFFFF & ~(3 << 26)
+    return value, mask
