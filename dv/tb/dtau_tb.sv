@@ -491,6 +491,9 @@ module dtau_tb;
     endcase
   endfunction
 
+  // A netlist keeps no RTL names, so the backdoor is left out at gate level and any
+  // case that needs it fails there.
+`ifndef DTAU_GATE
   function automatic int lut_depth(int lut);
     case (lut)
       LutCal: return $size(`DTAU_TB_CAL(0, 0));
@@ -498,6 +501,11 @@ module dtau_tb;
       default: return 0;
     endcase
   endfunction
+`else
+  function automatic int lut_depth(int lut);
+    return 0;
+  endfunction
+`endif
 
   function automatic bit lut_word_exists(int lut, int bank, int replica, int addr);
     if (bank < 0 || bank > 1 || replica < 0 || replica >= lut_replicas(lut) || addr < 0) return 0;
@@ -509,6 +517,7 @@ module dtau_tb;
 `endif
   endfunction
 
+`ifndef DTAU_GATE
   function automatic logic [31:0] lut_peek(int lut, int bank, int replica, int addr);
     case (lut * 8 + bank * 4 + replica)
       0:  return 32'(`DTAU_TB_CAL(0, 0)[addr]);
@@ -553,6 +562,16 @@ module dtau_tb;
                                       replica));
     endcase
   endfunction
+`else
+  function automatic logic [31:0] lut_peek(int lut, int bank, int replica, int addr);
+    report_error("the LUT backdoor has no RTL names to reach in a netlist");
+    return 'x;
+  endfunction
+
+  function automatic void lut_poke(int lut, int bank, int replica, int addr, logic [31:0] code);
+    report_error("the LUT backdoor has no RTL names to reach in a netlist");
+  endfunction
+`endif
 
   // Word checks come before the upsets of the same cycle, so a check can see the word that
   // an upset is about to hit.
