@@ -92,7 +92,7 @@ if ! python3 dv/model/gen_case.py "$case_file" --build "$build" --seed "$seed" -
   echo "FAIL gate $case_name: case generation ($case_dir/gen.log)"
   exit 1
 fi
-if sim dtau_tb "$case_dir/run.log" -f dv/tb/files.f \
+if sim dtau_tb "$case_dir/run.log" -D DTAU_GATE -f dv/tb/files.f \
   "+drive=$case_dir/drive.txt" "+expect=$case_dir/expect.txt" "+seed=$seed"; then
   echo "PASS gate $case_name ($(($(date +%s) - start)) s)"
 else
