@@ -291,7 +291,7 @@ module dtau_cand_path #(
   logic                   ev_sec_q;
   logic                   ev_ded_q;
   logic                   cap_valid_q;
-  logic [            1:0] cap_lut_q;
+  logic [LutCodeBits-1:0] cap_lut_q;
   logic                   cap_bank_q;
   logic [            1:0] cap_replica_q;
   logic [           10:0] cap_addr_q;
@@ -326,17 +326,17 @@ module dtau_cand_path #(
   // Calibration, then isolation, wins when LUTs capture in one cycle.
   always_ff @(posedge clk_i) begin
     if (cal_cap_valid) begin
-      cap_lut_q     <= 2'd0;
+      cap_lut_q     <= 3'd0;
       cap_bank_q    <= cal_cap_bank;
       cap_replica_q <= 2'(cal_cap_replica);
       cap_addr_q    <= 11'(cal_cap_addr);
     end else if (iso_cap_valid) begin
-      cap_lut_q     <= 2'd1;
+      cap_lut_q     <= 3'd1;
       cap_bank_q    <= iso_cap_bank;
       cap_replica_q <= 2'(iso_cap_replica);
       cap_addr_q    <= 11'(iso_cap_addr);
     end else begin
-      cap_lut_q     <= 2'd2;
+      cap_lut_q     <= 3'd2;
       cap_bank_q    <= pu_cap_bank_i;
       cap_replica_q <= 2'd0;
       cap_addr_q    <= pu_cap_addr_i;

@@ -569,10 +569,11 @@ module dtau_csr
       if (lut_status_i.cap_valid && (!capture_q[31] || clear_capture)) begin
         capture_q <= {
           1'b1,
-          lut_status_i.cap_lut,
+          lut_status_i.cap_lut[1:0],
           lut_status_i.cap_bank,
           lut_status_i.cap_replica,
-          15'b0,
+          lut_status_i.cap_lut[2],
+          14'b0,
           lut_status_i.cap_addr
         };
       end else if (clear_capture) begin

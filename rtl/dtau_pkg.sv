@@ -134,6 +134,9 @@ package dtau_pkg;
   localparam int unsigned CompEtBits = 4;
   localparam int unsigned CompNttBits = 3;
   localparam int unsigned ShapeBits = 2;
+  localparam int unsigned EgShapeBits = 8;  // included neighbours of an e/gamma cluster
+  localparam int unsigned HoeBits = 3;  // tower H/E code
+  localparam int unsigned LutCodeBits = 3;  // LUT number in the error capture
   localparam int unsigned CalFactorBits = 10;
   localparam int unsigned CalFracBits = 8;
   localparam int unsigned CalDefault = 256;  // factor 1.0
@@ -196,6 +199,22 @@ package dtau_pkg;
 
   function automatic int unsigned iso_addr_bits(dtau_cfg_t cfg);
     return cfg.IetaBinBits + CompEtBits + CompNttBits;
+  endfunction
+
+  // Shape LUT words hold 32 decisions picked by the low five shape bits
+  localparam int unsigned EgShapeSelBits = 5;
+  localparam int unsigned EgShapeWordBits = 1 << EgShapeSelBits;
+
+  function automatic int unsigned eg_shape_addr_bits(dtau_cfg_t cfg);
+    return cfg.IetaBinBits + CompEtBits + EgShapeBits - EgShapeSelBits;
+  endfunction
+
+  // H/E LUT words hold 16 decisions picked by {H/E code, fine grain}
+  localparam int unsigned EgHoeSelBits = HoeBits + 1;
+  localparam int unsigned EgHoeWordBits = 1 << EgHoeSelBits;
+
+  function automatic int unsigned eg_hoe_addr_bits(dtau_cfg_t cfg);
+    return cfg.IetaBinBits + CompEtBits;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -277,6 +296,11 @@ package dtau_pkg;
     logic [IsoBits-1:0]    iso;
     logic                  q_core;
     logic                  q_window;
+    logic [RawEtBits-1:0]  eg_et;         // e/gamma cluster ET, saturated
+    logic [EgShapeBits-1:0] eg_shape;     // included neighbours
+    logic [HoeBits-1:0]    hoe;           // seed tower H/E code
+    logic                  fg;            // seed tower fine grain
+    logic                  eg_q_cluster;  // invalid tower in the 3 x 3 cluster
   } dtau_cluster_t;
 
   // Per-crossing summary that travels beside the candidates
@@ -303,6 +327,15 @@ package dtau_pkg;
   localparam int unsigned CandQMergedBit = 7;
   localparam int unsigned CandQWindowBit = 6;
   localparam int unsigned CandQCoreBit = 5;
+
+  // E/gamma candidate word fields; valid, ET, eta and phi as above
+  localparam int unsigned EgShapePassBit = 10;
+  localparam int unsigned EgHoePassBit = 9;
+  localparam int unsigned EgQLutBit = 8;
+  localparam int unsigned EgQMergedBit = 7;
+  localparam int unsigned EgQClusterBit = 6;
+  localparam int unsigned EgFineGrainBit = 5;
+  localparam int unsigned OutHdrKindBit = 22;  // 1 on the e/gamma links
 
   // ---------------------------------------------------------------------------
   // STATUS TO THE REGISTER BLOCK
@@ -335,7 +368,7 @@ package dtau_pkg;
     logic        ev_sec;       // corrected error, one pulse per event
     logic        ev_ded;       // uncorrectable error, one pulse per event
     logic        cap_valid;    // capture data of this ev_ded
-    logic [1:0]  cap_lut;
+    logic [LutCodeBits-1:0] cap_lut;  // 0 cal, 1 iso, 2 pile-up, 3 shape, 4 H/E
     logic        cap_bank;
     logic [1:0]  cap_replica;
     logic [10:0] cap_addr;
@@ -423,6 +456,8 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] RegLutErrCapture = 18'h00044;
   localparam logic [AddrBits-1:0] RegDropCount = 18'h00048;
   localparam logic [AddrBits-1:0] RegSpyCtrl = 18'h0004C;
+  localparam logic [AddrBits-1:0] RegEgThr = 18'h00050;
+  localparam logic [AddrBits-1:0] RegEgDropCount = 18'h00054;
   localparam logic [AddrBits-1:0] RegLinkStatus = 18'h00100;  // + 4 * link
   localparam logic [AddrBits-1:0] WinCalShadow = 18'h01000;
   localparam logic [AddrBits-1:0] WinIsoShadow = 18'h02000;
@@ -430,6 +465,10 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] WinCalActive = 18'h05000;
   localparam logic [AddrBits-1:0] WinIsoActive = 18'h06000;
   localparam logic [AddrBits-1:0] WinPileupActive = 18'h08000;
+  localparam logic [AddrBits-1:0] WinEgShapeShadow = 18'h0A000;
+  localparam logic [AddrBits-1:0] WinEgShapeActive = 18'h0C000;
+  localparam logic [AddrBits-1:0] WinEgHoeShadow = 18'h0E000;
+  localparam logic [AddrBits-1:0] WinEgHoeActive = 18'h0F000;
   localparam logic [AddrBits-1:0] WinSpy = 18'h20000;
 
   localparam logic [31:0] IdValue = 32'h4454_4155;  // "DTAU"
