@@ -137,7 +137,9 @@ module dtau_cand_path #(
   logic                    sorted_cal_ded;
 
   dtau_sorter #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .cand_t(dtau_cand_t),
+      .side_t(logic [1:0])
   ) u_sorter (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -145,14 +147,12 @@ module dtau_cand_path #(
       .row_index_i    (calib_index),
       .cand_i         (calib_cand),
       .xing_i         (calib_xing),
-      .cal_sec_i      (calib_sec),
-      .cal_ded_i      (calib_ded),
+      .side_i         ({calib_sec, calib_ded}),
       .sorted_valid_o (sorted_valid),
       .sorted_o       (sorted),
       .sort_overflow_o(sort_overflow),
       .xing_o         (sorted_xing),
-      .cal_sec_o      (sorted_cal_sec),
-      .cal_ded_o      (sorted_cal_ded)
+      .side_o         ({sorted_cal_sec, sorted_cal_ded})
   );
 
   assign drop_o = '{

@@ -1,4 +1,4 @@
-// Candidate types and helpers shared by calibration, sort, isolation and framing.
+// Candidate types and helpers shared by calibration, sort, decisions and framing.
 package dtau_cand_pkg;
 
   import dtau_pkg::*;
@@ -17,6 +17,20 @@ package dtau_cand_pkg;
     logic                  q_core;
   } dtau_cand_t;
 
+  // E/gamma candidate, one per pre-sort slot
+  typedef struct packed {
+    logic                   valid;
+    logic [RawEtBits-1:0]   et;         // cluster ET
+    logic [EtaIdxBits-1:0]  eta;
+    logic [PhiIdxBits-1:0]  phi;
+    logic [3:0]             ieta_bin;
+    logic [EgShapeBits-1:0] shape;
+    logic [HoeBits-1:0]     hoe;
+    logic                   fg;
+    logic                   q_merged;
+    logic                   q_cluster;
+  } dtau_eg_cand_t;
+
   // Per-crossing LUT event flags of the summary word on link 1
   typedef struct packed {
     logic pu_ded;
@@ -27,8 +41,6 @@ package dtau_cand_pkg;
     logic cal_sec;
   } dtau_lut_events_t;
 
-  localparam int unsigned SortKeyBits = 1 + CalEtBits + PhiIdxBits + EtaIdxBits;
-
   // Number of table entries at or below the value
   function automatic logic [CompEtBits-1:0] compress_et(logic [RawEtBits-1:0] value);
     logic [CompEtBits-1:0] count;
@@ -37,14 +49,6 @@ package dtau_cand_pkg;
       if (value >= CompEtTable[step]) count = count + 1'b1;
     end
     return count;
-  endfunction
-
-  // Greater key ranks first: higher ET, then lower phi, then lower eta. An
-  // empty slot has key 0 and never outranks a valid one.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SortKeyBits-1:0] sort_key(dtau_cand_t cand);
-    /* verilator lint_on UNUSEDSIGNAL */
-    return cand.valid ? {1'b1, cand.et, ~cand.phi, ~cand.eta} : '0;
   endfunction
 
 endpackage

@@ -1,6 +1,8 @@
 // Top NumOut of a crossing's candidates by rank counting, four per cycle.
 module dtau_sorter #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    parameter type cand_t = dtau_cand_pkg::dtau_cand_t,  // needs valid, et, phi and eta
+    parameter type side_t = logic [1:0],  // crossing flags that travel with the list
     localparam int unsigned Keep = Cfg.RowKeep,
     localparam int unsigned NumOut = Cfg.NumOut
 ) (
@@ -8,26 +10,34 @@ module dtau_sorter #(
     input logic rst_ni,
     input logic row_valid_i,
     input logic [2:0] row_index_i,
-    input dtau_cand_pkg::dtau_cand_t [Keep-1:0] cand_i,
+    input cand_t [Keep-1:0] cand_i,
     input dtau_pkg::dtau_xing_t xing_i,
-    input logic cal_sec_i,
-    input logic cal_ded_i,
+    input side_t side_i,  // sampled with the last row
     output logic sorted_valid_o,  // outputs then hold for one crossing
-    output dtau_cand_pkg::dtau_cand_t [NumOut-1:0] sorted_o,
+    output cand_t [NumOut-1:0] sorted_o,
     output logic [4:0] sort_overflow_o,
     output dtau_pkg::dtau_xing_t xing_o,
-    output logic cal_sec_o,
-    output logic cal_ded_o
+    output side_t side_o
 );
 
   import dtau_pkg::*;
-  import dtau_cand_pkg::*;
 
   localparam int unsigned CoreRows = core_rows(Cfg);
   localparam int unsigned NumCand = num_cand(Cfg);
   localparam int unsigned EarlyCand = NumCand - Keep;  // slots that can precede a row
   localparam int unsigned RankBits = $clog2(NumCand);
   localparam int unsigned KeptBits = $clog2(NumCand + 1);
+
+  // SORT KEY
+  // The et field ranks first, greater ahead, then lower phi and lower eta.
+  // An empty slot has key 0 and never outranks a valid one.
+  localparam int unsigned KeyBits = 1 + $bits(cand_i[0].et) + PhiIdxBits + EtaIdxBits;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [KeyBits-1:0] sort_key(cand_t cand);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return cand.valid ? {1'b1, cand.et, ~cand.phi, ~cand.eta} : '0;
+  endfunction
 
   // Row 0 to the select cycle. The schedule is sized for eight core rows, so
   // every build has the same latency.
@@ -48,12 +58,12 @@ module dtau_sorter #(
   assign select = row0_pipe_q[SelectDelay-1];
 
   // COMPARE NEW ROW WITH STORED SLOTS
-  dtau_cand_t [NumCand-1:0]                slot_q;
-  logic       [   Keep-1:0][EarlyCand-1:0] older_gt_q;  // stored slot outranks new candidate
-  logic       [   Keep-1:0][     Keep-1:0] row_gt_q;  // row neighbour outranks new candidate
-  logic                                    compared_q;
-  logic       [        2:0]                compared_row_q;
-  logic       [   Keep-1:0]                compared_valid_q;
+  cand_t [NumCand-1:0]                slot_q;
+  logic  [   Keep-1:0][EarlyCand-1:0] older_gt_q;  // stored slot outranks new candidate
+  logic  [   Keep-1:0][     Keep-1:0] row_gt_q;  // row neighbour outranks new candidate
+  logic                               compared_q;
+  logic  [        2:0]                compared_row_q;
+  logic  [   Keep-1:0]                compared_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,20 +147,18 @@ module dtau_sorter #(
 
   // CROSSING SUMMARY
   dtau_xing_t last_xing_q;
-  logic       last_sec_q;
-  logic       last_ded_q;
+  side_t      last_side_q;
 
   always_ff @(posedge clk_i) begin
     if (row_valid_i && 32'(row_index_i) == CoreRows - 1) begin
       last_xing_q <= xing_i;
-      last_sec_q  <= cal_sec_i;
-      last_ded_q  <= cal_ded_i;
+      last_side_q <= side_i;
     end
   end
 
   // SELECT BY RANK
-  dtau_cand_t [NumOut-1:0] pick;
-  logic       [       4:0] overflow;
+  cand_t [NumOut-1:0] pick;
+  logic  [       4:0] overflow;
 
   always_comb begin
     pick = '0;
@@ -170,16 +178,14 @@ module dtau_sorter #(
       sorted_o        <= '0;
       sort_overflow_o <= '0;
       xing_o          <= '0;
-      cal_sec_o       <= 1'b0;
-      cal_ded_o       <= 1'b0;
+      side_o          <= '0;
     end else begin
       sorted_valid_o <= select;
       if (select) begin
         sorted_o        <= pick;
         sort_overflow_o <= overflow;
         xing_o          <= last_xing_q;
-        cal_sec_o       <= last_sec_q;
-        cal_ded_o       <= last_ded_q;
+        side_o          <= last_side_q;
       end
     end
   end

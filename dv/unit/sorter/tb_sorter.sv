@@ -12,32 +12,44 @@ module tb_sorter;
   localparam int unsigned SortLatency = 10;  // row 0 in to sorted out
 
   typedef struct {
-    dtau_cand_t [NumOut-1:0] sorted;
-    logic [4:0]              overflow;
-    dtau_xing_t              xing;
-    logic                    cal_sec;
-    logic                    cal_ded;
-    int                      due;
+    dtau_cand_t [NumOut-1:0]    sorted;
+    logic [4:0]                 overflow;
+    dtau_eg_cand_t [NumOut-1:0] eg_sorted;
+    logic [4:0]                 eg_overflow;
+    logic                       eg_side;
+    dtau_xing_t                 xing;
+    logic                       cal_sec;
+    logic                       cal_ded;
+    int                         due;
   } expect_t;
 
   // DUT
-  logic                    clk;
-  logic                    rst_n;
-  logic                    row_valid;
-  logic       [       2:0] row_index;
-  dtau_cand_t [  Keep-1:0] cand;
-  dtau_xing_t              xing;
-  logic                    cal_sec;
-  logic                    cal_ded;
-  logic                    sorted_valid;
-  dtau_cand_t [NumOut-1:0] sorted;
-  logic       [       4:0] sort_overflow;
-  dtau_xing_t              sorted_xing;
-  logic                    sorted_sec;
-  logic                    sorted_ded;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       row_valid;
+  logic          [       2:0] row_index;
+  dtau_cand_t    [  Keep-1:0] cand;
+  dtau_xing_t                 xing;
+  logic                       cal_sec;
+  logic                       cal_ded;
+  logic                       sorted_valid;
+  dtau_cand_t    [NumOut-1:0] sorted;
+  logic          [       4:0] sort_overflow;
+  dtau_xing_t                 sorted_xing;
+  logic                       sorted_sec;
+  logic                       sorted_ded;
+  dtau_eg_cand_t [  Keep-1:0] eg_cand;
+  logic                       eg_side;
+  logic                       eg_sorted_valid;
+  dtau_eg_cand_t [NumOut-1:0] eg_sorted;
+  logic          [       4:0] eg_overflow;
+  dtau_xing_t                 eg_xing;
+  logic                       eg_sorted_side;
 
   dtau_sorter #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .cand_t(dtau_cand_t),
+      .side_t(logic [1:0])
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -45,14 +57,32 @@ module tb_sorter;
       .row_index_i    (row_index),
       .cand_i         (cand),
       .xing_i         (xing),
-      .cal_sec_i      (cal_sec),
-      .cal_ded_i      (cal_ded),
+      .side_i         ({cal_sec, cal_ded}),
       .sorted_valid_o (sorted_valid),
       .sorted_o       (sorted),
       .sort_overflow_o(sort_overflow),
       .xing_o         (sorted_xing),
-      .cal_sec_o      (sorted_sec),
-      .cal_ded_o      (sorted_ded)
+      .side_o         ({sorted_sec, sorted_ded})
+  );
+
+  // The e/gamma sorter sees the same rows with its own candidates.
+  dtau_sorter #(
+      .Cfg   (Cfg),
+      .cand_t(dtau_eg_cand_t),
+      .side_t(logic)
+  ) u_eg_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .row_valid_i    (row_valid),
+      .row_index_i    (row_index),
+      .cand_i         (eg_cand),
+      .xing_i         (xing),
+      .side_i         (eg_side),
+      .sorted_valid_o (eg_sorted_valid),
+      .sorted_o       (eg_sorted),
+      .sort_overflow_o(eg_overflow),
+      .xing_o         (eg_xing),
+      .side_o         (eg_sorted_side)
   );
 
   // CLOCK AND CYCLE COUNT
@@ -71,6 +101,29 @@ module tb_sorter;
     if (a.et != b.et) return a.et > b.et;
     if (a.phi != b.phi) return a.phi < b.phi;
     return a.eta < b.eta;
+  endfunction
+
+  function automatic bit eg_outranks(dtau_eg_cand_t a, dtau_eg_cand_t b);
+    if (a.et != b.et) return a.et > b.et;
+    if (a.phi != b.phi) return a.phi < b.phi;
+    return a.eta < b.eta;
+  endfunction
+
+  function automatic void eg_reference(input dtau_eg_cand_t slots[NumCand], inout expect_t result);
+    dtau_eg_cand_t list[$];
+    foreach (slots[slot]) begin
+      if (slots[slot].valid) begin
+        int place;
+        place = 0;
+        while (place < list.size() && eg_outranks(list[place], slots[slot])) place++;
+        list.insert(place, slots[slot]);
+      end
+    end
+    result.eg_sorted = '0;
+    for (int rank = 0; rank < NumOut && rank < list.size(); rank++) begin
+      result.eg_sorted[rank] = list[rank];
+    end
+    result.eg_overflow = (list.size() > NumOut) ? 5'(list.size() - NumOut) : 5'd0;
   endfunction
 
   function automatic void reference(input dtau_cand_t slots[NumCand], output expect_t result);
@@ -105,6 +158,18 @@ module tb_sorter;
     return value;
   endfunction
 
+  // An e/gamma candidate on the tower of a tau slot. Its ET is drawn afresh
+  // half of the time, so the two lists rank differently.
+  function automatic dtau_eg_cand_t eg_of(dtau_cand_t slot);
+    dtau_eg_cand_t value;
+    value       = dtau_eg_cand_t'({$urandom, $urandom});
+    value.valid = slot.valid;
+    value.eta   = slot.eta;
+    value.phi   = slot.phi;
+    value.et    = ($urandom_range(1) == 1) ? slot.et : RawEtBits'($urandom_range(4095));
+    return value;
+  endfunction
+
   // Places every slot on its own core tower, anywhere in the core.
   function automatic void place(ref dtau_cand_t slots[NumCand]);
     bit used[CoreRows][CoreCols];
@@ -125,8 +190,11 @@ module tb_sorter;
     expect_t result;
     int kept;
     dtau_xing_t info;
+    dtau_eg_cand_t eg_slots[NumCand];
 
+    foreach (slots[slot]) eg_slots[slot] = eg_of(slots[slot]);
     reference(slots, result);
+    eg_reference(eg_slots, result);
     kept = 0;
     foreach (slots[slot]) kept += int'(slots[slot].valid);
     info = '0;
@@ -154,7 +222,10 @@ module tb_sorter;
       for (int slot = 0; slot < Keep; slot++) begin
         cand[slot] = slots[row*Keep+slot];
         if (!cand[slot].valid) cand[slot] = random_cand(4095) & ~('1 << ($bits(dtau_cand_t) - 1));
+        eg_cand[slot] = eg_slots[row*Keep+slot];
       end
+      eg_side = 1'($urandom);
+      if (row == CoreRows - 1) expected[$].eg_side = eg_side;
       // counts and events are final in the last row only
       xing = (row == CoreRows - 1) ? info : dtau_xing_t'({$urandom, $urandom, $urandom, $urandom});
       cal_sec = (row == CoreRows - 1) ? result.cal_sec : 1'($urandom);
@@ -165,6 +236,7 @@ module tb_sorter;
       row_valid = 1'b0;
       row_index = 3'($urandom);
       cand = {Keep{random_cand(4095)}};
+      eg_cand = {Keep{eg_of(random_cand(4095))}};
     end
   endtask
 
@@ -182,6 +254,14 @@ module tb_sorter;
   endtask
 
   // CHECK
+  always @(posedge clk) begin
+    if (rst_n && eg_sorted_valid !== sorted_valid) begin
+      $error("MISMATCH cycle %0d: e/gamma list valid %0d, tau list valid %0d", cycle,
+             eg_sorted_valid, sorted_valid);
+      errors++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && sorted_valid) begin
       expect_t want;
@@ -213,6 +293,23 @@ module tb_sorter;
                  sorted_xing);
           errors++;
         end
+        if (!eg_sorted_valid || eg_xing !== want.xing || eg_sorted_side !== want.eg_side) begin
+          $error("MISMATCH cycle %0d e/gamma list valid %0d, crossing %h", cycle, eg_sorted_valid,
+                 eg_xing);
+          errors++;
+        end
+        for (int rank = 0; rank < NumOut; rank++) begin
+          if (eg_sorted[rank] !== want.eg_sorted[rank]) begin
+            $error("MISMATCH cycle %0d e/gamma rank %0d: expected %h seen %h", cycle, rank,
+                   want.eg_sorted[rank], eg_sorted[rank]);
+            errors++;
+          end
+        end
+        if (eg_overflow !== want.eg_overflow) begin
+          $error("MISMATCH cycle %0d e/gamma sort overflow: expected %0d seen %0d", cycle,
+                 want.eg_overflow, eg_overflow);
+          errors++;
+        end
       end
     end
   end
@@ -231,6 +328,8 @@ module tb_sorter;
     xing = '0;
     cal_sec = 1'b0;
     cal_ded = 1'b0;
+    eg_cand = '0;
+    eg_side = 1'b0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
