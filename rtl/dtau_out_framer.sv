@@ -1,6 +1,7 @@
-// Output frames of both links with header, candidates, summary and CRC-32.
+// Output frames of one link pair with header, candidates, summary and CRC-32.
 module dtau_out_framer #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    parameter bit EgFrame = 1'b0,  // e/gamma kind and summary content
     localparam int unsigned Pairs = Cfg.NumOut / 2,
     localparam int unsigned PairBits = $clog2(Pairs)
 ) (
@@ -43,8 +44,10 @@ module dtau_out_framer #(
     header_base[OutHdrBankBit]     = xing_i.tag.bank;
     header_base[OutHdrInitBit]     = xing_i.tag.lut_ready;
     header_base[OutHdrInvalidBit]  = (link_valid != LinkMask);
+    header_base[OutHdrKindBit]     = EgFrame;
   end
 
+  // The e/gamma summaries leave out nTT and the unmerged count.
   logic             [WordBits-1:0] summary0_q;
   logic             [WordBits-1:0] summary1_q;
   logic             [        31:0] mask_word_q;
@@ -56,16 +59,18 @@ module dtau_out_framer #(
       summary0_q[6:0]   <= xing_i.seeds;
       summary0_q[13:7]  <= xing_i.presort_overflow;
       summary0_q[18:14] <= sort_overflow_i;
-      summary0_q[26:19] <= xing_i.ntt;
-      summary0_q[29:27] <= xing_i.ntt_comp;
+      if (!EgFrame) begin
+        summary0_q[26:19] <= xing_i.ntt;
+        summary0_q[29:27] <= xing_i.ntt_comp;
+      end
 
-      summary1_q        <= '0;
-      summary1_q[6]     <= xing_i.tag.bank;
-      summary1_q[12:7]  <= invalid_count;
-      summary1_q[19:13] <= xing_i.unmerged;
+      summary1_q       <= '0;
+      summary1_q[6]    <= xing_i.tag.bank;
+      summary1_q[12:7] <= invalid_count;
+      if (!EgFrame) summary1_q[19:13] <= xing_i.unmerged;
 
-      mask_word_q       <= link_valid[31:0];
-      start_events_q    <= start_events_i;
+      mask_word_q    <= link_valid[31:0];
+      start_events_q <= start_events_i;
     end
   end
 

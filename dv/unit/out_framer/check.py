@@ -7,7 +7,7 @@ from pathlib import Path
 DUMP_NAME = "frames.txt"
 
 
-def expected_frames(cfg, crossing, cands):
+def expected_frames(cfg, crossing, cands, eg_kind):
     num_links, num_out = cfg
     (bx, bc0, bank, lut_ready, link_valid, seeds, presort, sort_over, ntt, ntt_comp,
      unmerged, early, late) = crossing
@@ -23,13 +23,18 @@ def expected_frames(cfg, crossing, cands):
         header |= bank << 19
         header |= lut_ready << 20
         header |= int(invalid != 0) << 21
+        header |= int(eg_kind) << 22
         words = [header, link_valid & 0xFFFFFFFF]
         for index in range(6):
             words.append(cands[index][link] if index < pairs else 0)
         if link == 0:
-            summary = seeds | (presort << 7) | (sort_over << 14) | (ntt << 19) | (ntt_comp << 27)
+            summary = seeds | (presort << 7) | (sort_over << 14)
+            if not eg_kind:
+                summary |= (ntt << 19) | (ntt_comp << 27)
         else:
-            summary = events | (bank << 6) | (invalid << 7) | (unmerged << 13)
+            summary = events | (bank << 6) | (invalid << 7)
+            if not eg_kind:
+                summary |= unmerged << 13
         words.append(summary)
         words.append(zlib.crc32(struct.pack("<9I", *words)))
         frames.append(words)
@@ -48,7 +53,7 @@ def main():
 
     cfg = None
     crossings = []
-    seen = [[], []]
+    seen = [[], [], [], []]
     ended = False
     for line in path.read_text().splitlines():
         fields = line.split()
@@ -72,14 +77,15 @@ def main():
         print("check.py: dump incomplete")
         errors += 1
     else:
-        for link in range(2):
+        # Links 2 and 3 are the e/gamma framer on the same inputs.
+        for link in range(4):
             words = seen[link]
             if len(words) != 10 * len(crossings):
                 print(f"MISMATCH link {link}: {len(words)} words for {len(crossings)} frames")
                 errors += 1
                 continue
             for number, (crossing, cands) in enumerate(crossings):
-                want = expected_frames(cfg, crossing, cands)[link]
+                want = expected_frames(cfg, crossing, cands, link >= 2)[link % 2]
                 got = words[10 * number:10 * number + 10]
                 for index, (sof, data) in enumerate(got):
                     if sof != int(index == 0) or data != want[index]:
