@@ -14,7 +14,8 @@ module dtau_ram_1p #(
 
   // MACRO SELECTION
   // Synthesis with DTAU_RAM_MACROS maps arrays over 4,096 bits to the PDK's
-  // one-port macros. Arrays up to 39 bits wide use one 2048 x 39 macro,
+  // one-port macros. Arrays of up to 256 words of up to 32 bits use one
+  // 256 x 32 macro, other arrays up to 39 bits wide one 2048 x 39 macro, both
   // padding address and data. Wider arrays are tiled from 256 x 256 macros,
   // rows of tiles by the upper address bits and columns by data bits. Smaller
   // arrays, and every array in simulation, use the behavioural array below,
@@ -24,12 +25,16 @@ module dtau_ram_1p #(
   localparam int unsigned WideWords = 256;
   localparam int unsigned WideWidth = 256;
   localparam int unsigned WideAddrBits = 8;
+  localparam int unsigned SmallWords = 256;
+  localparam int unsigned SmallWidth = 32;
   localparam bit UseWide = Width > NarrowWidth;
+  localparam bit UseSmall = Words <= SmallWords && Width <= SmallWidth;
   localparam int unsigned TileRows = (Words + WideWords - 1) / WideWords;
   localparam int unsigned TileCols = (Width + WideWidth - 1) / WideWidth;
   localparam int unsigned TileRowBits = (TileRows > 1) ? $clog2(TileRows) : 1;
 `ifdef DTAU_RAM_MACROS
   localparam int unsigned NarrowAddrBits = 11;
+  localparam int unsigned SmallAddrBits = 8;
   localparam int unsigned FlopBitsMax = 4096;
   localparam bit UseMacro = Words * Width > FlopBitsMax;
 `else
@@ -51,7 +56,24 @@ module dtau_ram_1p #(
   end
 
   // OUTPUT
-  if (UseMacro && !UseWide) begin : gen_macro
+  if (UseMacro && UseSmall) begin : gen_small_macro
+    logic [SmallWidth-1:0] macro_rdata;
+
+`ifdef DTAU_RAM_MACROS
+    fakeram7_256x32 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(SmallAddrBits'(addr_i)),
+        .wd_in  (SmallWidth'(wdata_i)),
+        .rd_out (macro_rdata)
+    );
+`else
+    assign macro_rdata = '0;
+`endif
+
+    assign rdata_o = macro_rdata[Width-1:0];
+  end else if (UseMacro && !UseWide) begin : gen_macro
     logic [NarrowWidth-1:0] macro_rdata;
 
     if (Words > NarrowWords) begin : gen_no_shape

@@ -12,7 +12,7 @@ module dtau_gate_reset_tb;
   logic           rst_ni;
   logic           bc0;
   dtau_link_t     link_rx  [NumLinks];
-  dtau_link_t     link_tx  [2];
+  dtau_link_t     link_tx  [       4];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
@@ -37,13 +37,23 @@ module dtau_gate_reset_tb;
   end
 
   // CONTROL OUTPUTS
-  function automatic logic [7:0] controls();
-    return {link_tx[0].valid, link_tx[1].valid, axil_rsp.awready, axil_rsp.wready,
-            axil_rsp.bvalid, axil_rsp.arready, axil_rsp.rvalid, irq};
+  function automatic logic [9:0] controls();
+    return {
+      link_tx[0].valid,
+      link_tx[1].valid,
+      link_tx[2].valid,
+      link_tx[3].valid,
+      axil_rsp.awready,
+      axil_rsp.wready,
+      axil_rsp.bvalid,
+      axil_rsp.arready,
+      axil_rsp.rvalid,
+      irq
+    };
   endfunction
 
   task automatic check(string phase, int cycle, bit in_reset);
-    logic [7:0] value = controls();
+    logic [9:0] value = controls();
     if ($isunknown(value)) begin
       errors++;
       $error("%s cycle %0d: control outputs unknown (%b)", phase, cycle, value);
