@@ -39,6 +39,7 @@ source "$(dirname "$0")/asap7_cells.sh"
 libs+=(
   "$lib_dir/fakeram7_2048x39.lib"
   "$lib_dir/fakeram7_256x256.lib"
+  "$lib_dir/fakeram7_256x32.lib"
 )
 for file in "${libs[@]}" "$file_list" "$netlist"; do
   if [ ! -f "$file" ]; then

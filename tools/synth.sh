@@ -42,7 +42,7 @@ lefs=(
 
 # The macro Liberty files are in ns and pF, so they must come after the cells,
 # whose first file sets the units. They have one corner only (TT, 0.7 V, 25 C).
-ram_macros=(fakeram7_2048x39 fakeram7_256x256)
+ram_macros=(fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32)
 if [ "$rams" = macro ]; then
   for macro in "${ram_macros[@]}"; do
     libs+=("$platform/lib/NLDM/$macro.lib")
