@@ -23,6 +23,7 @@ rtl/dtau_pileup.sv
 rtl/dtau_calib.sv
 rtl/dtau_sorter.sv
 rtl/dtau_iso_decision.sv
+rtl/dtau_eg_decision.sv
 rtl/dtau_out_framer.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_link_count.sv

@@ -1,4 +1,4 @@
-// Candidate path from the row pipeline to the output links.
+// Tau and e/gamma candidate paths from the row pipeline to the output links.
 module dtau_cand_path #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
@@ -16,15 +16,20 @@ module dtau_cand_path #(
     output win_rsp_t                                     cal_win_rsp_o,
     input  win_req_t                                     iso_win_req_i,
     output win_rsp_t                                     iso_win_rsp_o,
+    input  win_req_t                                     eg_shape_win_req_i,
+    output win_rsp_t                                     eg_shape_win_rsp_o,
+    input  win_req_t                                     eg_hoe_win_req_i,
+    output win_rsp_t                                     eg_hoe_win_rsp_o,
     input  logic                                         pu_init_done_i,
     input  logic                       [PuEventBits-1:0] pu_sec_count_i,
     input  logic                       [PuEventBits-1:0] pu_ded_count_i,
     input  logic                                         pu_cap_valid_i,
     input  logic                                         pu_cap_bank_i,
     input  logic                       [           10:0] pu_cap_addr_i,
-    output dtau_pkg::dtau_link_t                         link_tx_o     [2],
+    output dtau_pkg::dtau_link_t                         link_tx_o         [4],
     output dtau_pkg::dtau_lut_status_t                   lut_status_o,
-    output dtau_pkg::dtau_drop_t                         drop_o
+    output dtau_pkg::dtau_drop_t                         drop_o,
+    output dtau_pkg::dtau_drop_t                         eg_drop_o
 );
 
   import dtau_pkg::*;
@@ -39,6 +44,10 @@ module dtau_cand_path #(
   localparam int unsigned CalEventBits = $clog2(3 * Keep + 1);
   localparam int unsigned IsoEventBits = $clog2(3 * 2 + 1);
   localparam int unsigned CalReplicaBits = (Keep > 1) ? $clog2(Keep) : 1;
+  localparam int unsigned ShapeAddrBits = eg_shape_addr_bits(Cfg);
+  localparam int unsigned HoeAddrBits = eg_hoe_addr_bits(Cfg);
+  localparam int unsigned EgEventBits = $clog2(3 * 2 + 1);
+  localparam int unsigned CalibDelay = 4;  // row in to calibrated row out
   localparam int unsigned BacklogBits = 16;
 
   // Sorted list to frame start. Row 0 reaches the sorted list ten cycles
@@ -240,6 +249,198 @@ module dtau_cand_path #(
       .cap_addr_o    (iso_cap_addr)
   );
 
+  // E/GAMMA CANDIDATES
+  // The kept seeds wait as long as calibration takes, so both sorters see
+  // the same rows in the same cycles and their lists meet the framers
+  // together.
+  dtau_eg_cand_t [      Keep-1:0]           eg_row;
+  dtau_eg_cand_t [CalibDelay-1:0][Keep-1:0] eg_delay_q;
+
+  always_comb begin
+    for (int slot = 0; slot < Keep; slot++) begin
+      eg_row[slot].valid     = clus_i[slot].valid;
+      eg_row[slot].et        = clus_i[slot].eg_et;
+      eg_row[slot].eta       = clus_i[slot].eta;
+      eg_row[slot].phi       = clus_i[slot].phi;
+      eg_row[slot].ieta_bin  = clus_i[slot].ieta_bin;
+      eg_row[slot].shape     = clus_i[slot].eg_shape;
+      eg_row[slot].hoe       = clus_i[slot].hoe;
+      eg_row[slot].fg        = clus_i[slot].fg;
+      eg_row[slot].q_merged  = clus_i[slot].shape[1];
+      eg_row[slot].q_cluster = clus_i[slot].eg_q_cluster;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    eg_delay_q <= {eg_delay_q[CalibDelay-2:0], eg_row};
+  end
+
+  // E/GAMMA SORT
+  logic                       eg_sorted_valid;
+  dtau_eg_cand_t [NumOut-1:0] eg_sorted;
+  logic          [       4:0] eg_sort_overflow;
+  dtau_xing_t                 eg_sorted_xing;
+  // The e/gamma list carries no flags of its own beside the crossing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       eg_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dtau_sorter #(
+      .Cfg   (Cfg),
+      .cand_t(dtau_eg_cand_t),
+      .side_t(logic)
+  ) u_eg_sorter (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .row_valid_i    (calib_valid),
+      .row_index_i    (calib_index),
+      .cand_i         (eg_delay_q[CalibDelay-1]),
+      .xing_i         (calib_xing),
+      .side_i         (1'b0),
+      .sorted_valid_o (eg_sorted_valid),
+      .sorted_o       (eg_sorted),
+      .sort_overflow_o(eg_sort_overflow),
+      .xing_o         (eg_sorted_xing),
+      .side_o         (eg_side)
+  );
+
+  assign eg_drop_o = '{
+          valid: eg_sorted_valid,
+          presort: eg_sorted_xing.presort_overflow,
+          sort: eg_sort_overflow
+      };
+
+  // E/GAMMA DECISIONS
+  logic [              1:0]                      eg_lookup_valid;
+  logic [              1:0]                      eg_lookup_bank;
+  logic [              1:0]                      eg_lookup_cand;
+  logic [              1:0]                      eg_lookup_next;
+  logic [              1:0][  ShapeAddrBits-1:0] shape_lookup_addr;
+  logic [              1:0]                      shape_result_valid;
+  logic [              1:0][EgShapeWordBits-1:0] shape_lookup_data;
+  logic [              1:0]                      shape_lookup_sec;
+  logic [              1:0]                      shape_lookup_ded;
+  logic [              1:0][    HoeAddrBits-1:0] hoe_lookup_addr;
+  logic [              1:0]                      hoe_result_valid;
+  logic [              1:0][  EgHoeWordBits-1:0] hoe_lookup_data;
+  logic [              1:0]                      hoe_lookup_sec;
+  logic [              1:0]                      hoe_lookup_ded;
+  logic                                          shape_init_done;
+  logic [  EgEventBits-1:0]                      shape_sec_count;
+  logic [  EgEventBits-1:0]                      shape_ded_count;
+  logic                                          shape_cap_valid;
+  logic                                          shape_cap_bank;
+  logic                                          shape_cap_replica;
+  logic [ShapeAddrBits-1:0]                      shape_cap_addr;
+  logic                                          hoe_init_done;
+  logic [  EgEventBits-1:0]                      hoe_sec_count;
+  logic [  EgEventBits-1:0]                      hoe_ded_count;
+  logic                                          hoe_cap_valid;
+  logic                                          hoe_cap_bank;
+  logic                                          hoe_cap_replica;
+  logic [  HoeAddrBits-1:0]                      hoe_cap_addr;
+
+  logic                                          eg_cand_valid;
+  logic [     PairBits-1:0]                      eg_cand_index;
+  logic [              1:0][               31:0] eg_cand_word;
+  logic                                          shape_sec;
+  logic                                          shape_ded;
+  logic                                          hoe_sec;
+  logic                                          hoe_ded;
+
+  dtau_eg_decision #(
+      .Cfg(Cfg)
+  ) u_eg_decision (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sorted_valid_i(eg_sorted_valid),
+      .sorted_i      (eg_sorted),
+      .xing_i        (eg_sorted_xing),
+      .lookup_valid_o(eg_lookup_valid),
+      .lookup_bank_o (eg_lookup_bank),
+      .lookup_cand_o (eg_lookup_cand),
+      .lookup_next_o (eg_lookup_next),
+      .shape_addr_o  (shape_lookup_addr),
+      .shape_data_i  (shape_lookup_data),
+      .shape_sec_i   (shape_lookup_sec),
+      .shape_ded_i   (shape_lookup_ded),
+      .hoe_addr_o    (hoe_lookup_addr),
+      .hoe_data_i    (hoe_lookup_data),
+      .hoe_sec_i     (hoe_lookup_sec),
+      .hoe_ded_i     (hoe_lookup_ded),
+      .cand_valid_o  (eg_cand_valid),
+      .cand_index_o  (eg_cand_index),
+      .cand_word_o   (eg_cand_word),
+      .shape_sec_o   (shape_sec),
+      .shape_ded_o   (shape_ded),
+      .hoe_sec_o     (hoe_sec),
+      .hoe_ded_o     (hoe_ded)
+  );
+
+  dtau_lut #(
+      .Cfg      (Cfg),
+      .win_req_t(win_req_t),
+      .win_rsp_t(win_rsp_t),
+      .Words    (1 << ShapeAddrBits),
+      .Width    (EgShapeWordBits),
+      .Ports    (2),
+      .Default  ('0)
+  ) u_eg_shape_lut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_bank_i (active_bank_i),
+      .lookup_valid_i(eg_lookup_valid),
+      .lookup_bank_i (eg_lookup_bank),
+      .lookup_addr_i (shape_lookup_addr),
+      .lookup_cand_i (eg_lookup_cand),
+      .lookup_next_i (eg_lookup_next),
+      .lookup_valid_o(shape_result_valid),
+      .lookup_data_o (shape_lookup_data),
+      .lookup_sec_o  (shape_lookup_sec),
+      .lookup_ded_o  (shape_lookup_ded),
+      .win_req_i     (eg_shape_win_req_i),
+      .win_rsp_o     (eg_shape_win_rsp_o),
+      .init_done_o   (shape_init_done),
+      .sec_count_o   (shape_sec_count),
+      .ded_count_o   (shape_ded_count),
+      .cap_valid_o   (shape_cap_valid),
+      .cap_bank_o    (shape_cap_bank),
+      .cap_replica_o (shape_cap_replica),
+      .cap_addr_o    (shape_cap_addr)
+  );
+
+  dtau_lut #(
+      .Cfg      (Cfg),
+      .win_req_t(win_req_t),
+      .win_rsp_t(win_rsp_t),
+      .Words    (1 << HoeAddrBits),
+      .Width    (EgHoeWordBits),
+      .Ports    (2),
+      .Default  ('0)
+  ) u_eg_hoe_lut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_bank_i (active_bank_i),
+      .lookup_valid_i(eg_lookup_valid),
+      .lookup_bank_i (eg_lookup_bank),
+      .lookup_addr_i (hoe_lookup_addr),
+      .lookup_cand_i (eg_lookup_cand),
+      .lookup_next_i (eg_lookup_next),
+      .lookup_valid_o(hoe_result_valid),
+      .lookup_data_o (hoe_lookup_data),
+      .lookup_sec_o  (hoe_lookup_sec),
+      .lookup_ded_o  (hoe_lookup_ded),
+      .win_req_i     (eg_hoe_win_req_i),
+      .win_rsp_o     (eg_hoe_win_rsp_o),
+      .init_done_o   (hoe_init_done),
+      .sec_count_o   (hoe_sec_count),
+      .ded_count_o   (hoe_ded_count),
+      .cap_valid_o   (hoe_cap_valid),
+      .cap_bank_o    (hoe_cap_bank),
+      .cap_replica_o (hoe_cap_replica),
+      .cap_addr_o    (hoe_cap_addr)
+  );
+
   // OUTPUT FRAMES
   logic             [FrameStartDelay-1:0] start_pipe_q;
   dtau_lut_events_t                       start_events;
@@ -264,8 +465,27 @@ module dtau_cand_path #(
     late_events.iso_ded  = iso_ded;
   end
 
+  // The shape and H/E events take the calibration and isolation places of
+  // the e/gamma summary.
+  dtau_lut_events_t eg_start_events;
+  dtau_lut_events_t eg_late_events;
+  dtau_link_t       tau_tx          [2];
+  dtau_link_t       eg_tx           [2];
+
+  always_comb begin
+    eg_start_events        = '0;
+    eg_start_events.pu_sec = eg_sorted_xing.pu_sec;
+    eg_start_events.pu_ded = eg_sorted_xing.pu_ded;
+    eg_late_events         = '0;
+    eg_late_events.cal_sec = shape_sec;
+    eg_late_events.cal_ded = shape_ded;
+    eg_late_events.iso_sec = hoe_sec;
+    eg_late_events.iso_ded = hoe_ded;
+  end
+
   dtau_out_framer #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .EgFrame(1'b0)
   ) u_out_framer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -277,8 +497,30 @@ module dtau_cand_path #(
       .cand_valid_i   (cand_valid),
       .cand_index_i   (cand_index),
       .cand_word_i    (cand_word),
-      .link_tx_o      (link_tx_o)
+      .link_tx_o      (tau_tx)
   );
+
+  dtau_out_framer #(
+      .Cfg    (Cfg),
+      .EgFrame(1'b1)
+  ) u_eg_framer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_start_i  (start_pipe_q[FrameStartDelay-1]),
+      .xing_i         (eg_sorted_xing),
+      .sort_overflow_i(eg_sort_overflow),
+      .start_events_i (eg_start_events),
+      .late_events_i  (eg_late_events),
+      .cand_valid_i   (eg_cand_valid),
+      .cand_index_i   (eg_cand_index),
+      .cand_word_i    (eg_cand_word),
+      .link_tx_o      (eg_tx)
+  );
+
+  assign link_tx_o[0] = tau_tx[0];
+  assign link_tx_o[1] = tau_tx[1];
+  assign link_tx_o[2] = eg_tx[0];
+  assign link_tx_o[3] = eg_tx[1];
 
   // LUT STATUS
   // The event bits carry one count per cycle. Events found together wait in
@@ -297,9 +539,11 @@ module dtau_cand_path #(
   logic [           10:0] cap_addr_q;
 
   assign sec_pending = (BacklogBits + 1)'(sec_backlog_q) + (BacklogBits + 1)'(cal_sec_count) +
-      (BacklogBits + 1)'(iso_sec_count) + (BacklogBits + 1)'(pu_sec_count_i);
+      (BacklogBits + 1)'(iso_sec_count) + (BacklogBits + 1)'(pu_sec_count_i) +
+      (BacklogBits + 1)'(shape_sec_count) + (BacklogBits + 1)'(hoe_sec_count);
   assign ded_pending = (BacklogBits + 1)'(ded_backlog_q) + (BacklogBits + 1)'(cal_ded_count) +
-      (BacklogBits + 1)'(iso_ded_count) + (BacklogBits + 1)'(pu_ded_count_i);
+      (BacklogBits + 1)'(iso_ded_count) + (BacklogBits + 1)'(pu_ded_count_i) +
+      (BacklogBits + 1)'(shape_ded_count) + (BacklogBits + 1)'(hoe_ded_count);
 
   function automatic logic [BacklogBits-1:0] drain(logic [BacklogBits:0] pending);
     logic [BacklogBits:0] left;
@@ -317,13 +561,15 @@ module dtau_cand_path #(
     end else begin
       sec_backlog_q <= drain(sec_pending);
       ded_backlog_q <= drain(ded_pending);
-      ev_sec_q      <= sec_pending != '0;
-      ev_ded_q      <= ded_pending != '0;
-      cap_valid_q   <= cal_cap_valid || iso_cap_valid || pu_cap_valid_i;
+      ev_sec_q <= sec_pending != '0;
+      ev_ded_q <= ded_pending != '0;
+      cap_valid_q   <= cal_cap_valid || iso_cap_valid || pu_cap_valid_i || shape_cap_valid ||
+          hoe_cap_valid;
     end
   end
 
-  // Calibration, then isolation, wins when LUTs capture in one cycle.
+  // Calibration, isolation, pile-up, shape and H/E win in that order when
+  // LUTs capture in one cycle.
   always_ff @(posedge clk_i) begin
     if (cal_cap_valid) begin
       cap_lut_q     <= 3'd0;
@@ -335,31 +581,43 @@ module dtau_cand_path #(
       cap_bank_q    <= iso_cap_bank;
       cap_replica_q <= 2'(iso_cap_replica);
       cap_addr_q    <= 11'(iso_cap_addr);
-    end else begin
+    end else if (pu_cap_valid_i) begin
       cap_lut_q     <= 3'd2;
       cap_bank_q    <= pu_cap_bank_i;
       cap_replica_q <= 2'd0;
       cap_addr_q    <= pu_cap_addr_i;
+    end else if (shape_cap_valid) begin
+      cap_lut_q     <= 3'd3;
+      cap_bank_q    <= shape_cap_bank;
+      cap_replica_q <= 2'(shape_cap_replica);
+      cap_addr_q    <= 11'(shape_cap_addr);
+    end else begin
+      cap_lut_q     <= 3'd4;
+      cap_bank_q    <= hoe_cap_bank;
+      cap_replica_q <= 2'(hoe_cap_replica);
+      cap_addr_q    <= 11'(hoe_cap_addr);
     end
   end
 
   always_comb begin
-    lut_status_o             = '0;
-    lut_status_o.init_done   = cal_init_done && iso_init_done && pu_init_done_i;
-    lut_status_o.ev_sec      = ev_sec_q;
-    lut_status_o.ev_ded      = ev_ded_q;
-    lut_status_o.cap_valid   = cap_valid_q;
-    lut_status_o.cap_lut     = cap_lut_q;
-    lut_status_o.cap_bank    = cap_bank_q;
+    lut_status_o = '0;
+    lut_status_o.init_done   = cal_init_done && iso_init_done && pu_init_done_i &&
+        shape_init_done && hoe_init_done;
+    lut_status_o.ev_sec = ev_sec_q;
+    lut_status_o.ev_ded = ev_ded_q;
+    lut_status_o.cap_valid = cap_valid_q;
+    lut_status_o.cap_lut = cap_lut_q;
+    lut_status_o.cap_bank = cap_bank_q;
     lut_status_o.cap_replica = cap_replica_q;
-    lut_status_o.cap_addr    = cap_addr_q;
+    lut_status_o.cap_addr = cap_addr_q;
   end
 
   // ASSERTIONS
   // Lint builds the long delay from flops that see the reset as data.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   row_valid_i && row_index_i == '0 |-> ##RowToWord0 link_tx_o[0].sof && link_tx_o[1].sof)
+                   row_valid_i && row_index_i == '0 |-> ##RowToWord0
+                   link_tx_o[0].sof && link_tx_o[1].sof && link_tx_o[2].sof && link_tx_o[3].sof)
   else $error("dtau_cand_path: word 0 missed its cycle");
   /* verilator lint_on SYNCASYNCNET */
 
@@ -368,6 +626,13 @@ module dtau_cand_path #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) |iso_result_valid |=> cand_valid)
   else $error("dtau_cand_path: isolation lookup out of its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   |shape_result_valid || |hoe_result_valid |=> eg_cand_valid)
+  else $error("dtau_cand_path: e/gamma lookup out of its slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eg_sorted_valid == sorted_valid)
+  else $error("dtau_cand_path: e/gamma and tau lists out of step");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) cap_valid_q |-> ev_ded_q)
   else $error("dtau_cand_path: capture without an uncorrectable event");

@@ -31,7 +31,8 @@ package dtau_cand_pkg;
     logic                   q_cluster;
   } dtau_eg_cand_t;
 
-  // Per-crossing LUT event flags of the summary word on link 1
+  // Per-crossing LUT event flags of the summary word on link 1. On link 3 the
+  // shape and H/E events take the calibration and isolation places.
   typedef struct packed {
     logic pu_ded;
     logic pu_sec;

@@ -10,11 +10,15 @@ module tb_cand_path;
   localparam int unsigned CoreCols = core_cols(Cfg);
   localparam int unsigned CalWords = 1 << cal_addr_bits(Cfg);
   localparam int unsigned IsoWords = 1 << iso_addr_bits(Cfg);
+  localparam int unsigned ShapeWords = 1 << eg_shape_addr_bits(Cfg);
+  localparam int unsigned HoeWords = 1 << eg_hoe_addr_bits(Cfg);
   localparam int unsigned RowToWord0 = 18;
   localparam int unsigned RowToDrop = 14;
   localparam int unsigned WinWaitMax = 64;
   localparam int unsigned CalCodeBits = 15;
   localparam int unsigned IsoCodeBits = 24;
+  localparam int unsigned ShapeCodeBits = 39;
+  localparam int unsigned HoeCodeBits = 22;
   localparam int unsigned ScrubDistance = 64;  // words ahead of the scrubber
   localparam int unsigned PuEventMax = Cfg.GridCols / 2 + 2;  // pile-up events in one cycle
   localparam int unsigned PuEventBits = $clog2(PuEventMax + 1);
@@ -34,14 +38,20 @@ module tb_cand_path;
     bit q_core;
     bit q_window;
     bit q_lut;
-    int cal_upset;  // bits flipped in its calibration word
-    int iso_upset;  // and in its isolation word
+    int cal_upset;    // bits flipped in its calibration word
+    int iso_upset;    // and in its isolation word
+    int eg_et;
+    int eg_shape;
+    int hoe;
+    bit fg;
+    bit q_cluster;
+    int shape_upset;  // bits flipped in its shape word
+    int hoe_upset;    // and in its H/E word
   } ref_cand_t;
 
   typedef struct {
-    logic [31:0] data0;
-    logic [31:0] data1;
-    bit          sof;
+    logic [3:0][31:0] data;
+    bit               sof;
   } out_word_t;
 
   typedef struct {
@@ -61,9 +71,14 @@ module tb_cand_path;
   dtau_win_rsp_t               cal_rsp;
   dtau_win_req_t               iso_req;
   dtau_win_rsp_t               iso_rsp;
-  dtau_link_t                  link_tx      [2];
+  dtau_win_req_t               shape_req;
+  dtau_win_rsp_t               shape_rsp;
+  dtau_win_req_t               hoe_req;
+  dtau_win_rsp_t               hoe_rsp;
+  dtau_link_t                  link_tx      [4];
   dtau_lut_status_t            lut_status;
   dtau_drop_t                  drop;
+  dtau_drop_t                  eg_drop;
   logic                        pu_init_done;
   logic             [     4:0] pu_sec_count;
   logic             [     4:0] pu_ded_count;
@@ -74,26 +89,31 @@ module tb_cand_path;
   dtau_cand_path #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .active_bank_i (active_bank),
-      .row_valid_i   (row_valid),
-      .row_index_i   (row_index),
-      .clus_i        (clus),
-      .xing_i        (xing),
-      .cal_win_req_i (cal_req),
-      .cal_win_rsp_o (cal_rsp),
-      .iso_win_req_i (iso_req),
-      .iso_win_rsp_o (iso_rsp),
-      .pu_init_done_i(pu_init_done),
-      .pu_sec_count_i(pu_sec_count[PuEventBits-1:0]),
-      .pu_ded_count_i(pu_ded_count[PuEventBits-1:0]),
-      .pu_cap_valid_i(pu_cap_valid),
-      .pu_cap_bank_i (pu_cap_bank),
-      .pu_cap_addr_i (pu_cap_addr),
-      .link_tx_o     (link_tx),
-      .lut_status_o  (lut_status),
-      .drop_o        (drop)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .active_bank_i     (active_bank),
+      .row_valid_i       (row_valid),
+      .row_index_i       (row_index),
+      .clus_i            (clus),
+      .xing_i            (xing),
+      .cal_win_req_i     (cal_req),
+      .cal_win_rsp_o     (cal_rsp),
+      .iso_win_req_i     (iso_req),
+      .iso_win_rsp_o     (iso_rsp),
+      .eg_shape_win_req_i(shape_req),
+      .eg_shape_win_rsp_o(shape_rsp),
+      .eg_hoe_win_req_i  (hoe_req),
+      .eg_hoe_win_rsp_o  (hoe_rsp),
+      .pu_init_done_i    (pu_init_done),
+      .pu_sec_count_i    (pu_sec_count[PuEventBits-1:0]),
+      .pu_ded_count_i    (pu_ded_count[PuEventBits-1:0]),
+      .pu_cap_valid_i    (pu_cap_valid),
+      .pu_cap_bank_i     (pu_cap_bank),
+      .pu_cap_addr_i     (pu_cap_addr),
+      .link_tx_o         (link_tx),
+      .lut_status_o      (lut_status),
+      .drop_o            (drop),
+      .eg_drop_o         (eg_drop)
   );
 
   // CLOCK AND BOOKKEEPING
@@ -103,11 +123,14 @@ module tb_cand_path;
   int        words_checked;
   int        crossings_sent;
   int        win_accesses;
-  out_word_t expected       [int];
-  drop_t     expected_drop  [int];
-  int        cal_ref        [       2][CalWords];  // per bank
-  int        iso_ref        [       2][IsoWords];
-  ref_cand_t clusters       [CoreRows][    Keep];  // crossing being driven
+  out_word_t expected        [int];
+  drop_t     expected_drop   [int];
+  drop_t     expected_eg_drop[int];
+  int        cal_ref         [       2][  CalWords];  // per bank
+  int        iso_ref         [       2][  IsoWords];
+  int        shape_ref       [       2][ShapeWords];
+  int        hoe_ref         [       2][  HoeWords];
+  ref_cand_t clusters        [CoreRows][      Keep];  // crossing being driven
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -145,6 +168,20 @@ module tb_cand_path;
 
   function automatic int iso_addr(int bin, int et, int ntt_comp);
     return (bin << (CompEtBits + CompNttBits)) | (compress(et) << CompNttBits) | ntt_comp;
+  endfunction
+
+  function automatic int shape_addr(int bin, int et, int shape);
+    return (bin << (CompEtBits + 3)) | (compress(et) << 3) | (shape >> 5);
+  endfunction
+
+  function automatic int hoe_addr(int bin, int et);
+    return (bin << CompEtBits) | compress(et);
+  endfunction
+
+  function automatic bit eg_outranks(ref_cand_t a, ref_cand_t b);
+    if (a.eg_et != b.eg_et) return a.eg_et > b.eg_et;
+    if (a.phi != b.phi) return a.phi < b.phi;
+    return a.eta < b.eta;
   endfunction
 
   function automatic bit outranks(ref_cand_t a, ref_cand_t b);
@@ -191,15 +228,41 @@ module tb_cand_path;
     return word;
   endfunction
 
+  function automatic logic [31:0] eg_word(ref_cand_t cand, bit lut_ready, bit bank, bit pu_ded);
+    logic [31:0] word;
+    int          shape_data;
+    int          hoe_data;
+    bit          force_clear;
+    word = '0;
+    if (!cand.valid) return word;
+    shape_data = lut_ready ? shape_ref[bank][shape_addr(cand.bin, cand.eg_et, cand.eg_shape)] : 0;
+    hoe_data = lut_ready ? hoe_ref[bank][hoe_addr(cand.bin, cand.eg_et)] : 0;
+    force_clear = !lut_ready || cand.shape_upset == 2 || cand.hoe_upset == 2;
+    word[31] = 1'b1;
+    word[30:19] = 12'(cand.eg_et);
+    word[18:14] = 5'(cand.eta);
+    word[13:11] = 3'(cand.phi);
+    word[10] = !force_clear && shape_data[cand.eg_shape%32];
+    word[9] = !force_clear && hoe_data[cand.hoe*2+int'(cand.fg)];
+    word[8] = force_clear || pu_ded;
+    word[7] = cand.shape[1];
+    word[6] = cand.q_cluster;
+    word[5] = cand.fg;
+    return word;
+  endfunction
+
   // Expected frames of one crossing whose row 0 is driven with the given cycle count.
   function automatic void predict(dtau_xing_t info, int row0_cycle);
-    ref_cand_t        list       [$];
+    ref_cand_t        list         [$];
     int               kept;
     int               sort_over;
     int               invalid;
     logic      [35:0] link_valid;
-    logic      [31:0] words      [2]                                                       [10];
-    bit               flags      [6];  // SEC and DED of calibration, isolation and pile-up
+    logic      [31:0] words        [4]                                                       [10];
+    bit               flags        [6];  // SEC and DED of calibration, isolation and pile-up
+    bit               eg_flags     [6];  // SEC and DED of shape, H/E and pile-up
+    ref_cand_t        eg_list      [$];
+    int               eg_sort_over;
 
     foreach (clusters[row, slot]) begin
       ref_cand_t cand;
@@ -218,8 +281,20 @@ module tb_cand_path;
         place = 0;
         while (place < list.size() && outranks(list[place], cand)) place++;
         list.insert(place, cand);
+        place = 0;
+        while (place < eg_list.size() && eg_outranks(eg_list[place], cand)) place++;
+        eg_list.insert(place, cand);
       end
     end
+    eg_sort_over = (eg_list.size() > NumOut) ? eg_list.size() - NumOut : 0;
+    for (int rank = 0; rank < eg_list.size() && rank < NumOut; rank++) begin
+      if (eg_list[rank].shape_upset == 1) eg_flags[0] = 1'b1;
+      if (eg_list[rank].shape_upset == 2) eg_flags[1] = 1'b1;
+      if (eg_list[rank].hoe_upset == 1) eg_flags[2] = 1'b1;
+      if (eg_list[rank].hoe_upset == 2) eg_flags[3] = 1'b1;
+    end
+    eg_flags[4] = info.pu_sec;
+    eg_flags[5] = info.pu_ded;
     kept = list.size();
     sort_over = (kept > NumOut) ? kept - NumOut : 0;
     for (int rank = 0; rank < kept && rank < NumOut; rank++) begin
@@ -231,22 +306,28 @@ module tb_cand_path;
     link_valid = info.link_valid & ((36'd1 << Cfg.NumLinks) - 1);
     invalid = Cfg.NumLinks - $countones(link_valid);
 
-    for (int link = 0; link < 2; link++) begin
+    for (int link = 0; link < 4; link++) begin
       words[link][0] = '0;
       words[link][0][11:0] = info.tag.bx;
       words[link][0][12] = info.tag.bc0;
-      words[link][0][13] = 1'(link);
+      words[link][0][13] = 1'(link % 2);
       words[link][0][17:14] = link_valid[35:32];
-      words[link][0][18] = (info.presort_overflow != 0) || (sort_over != 0);
+      words[link][0][18] = (info.presort_overflow != 0) || ((link < 2) ? sort_over : eg_sort_over) != 0;
+      words[link][0][22] = (link >= 2);
       words[link][0][19] = info.tag.bank;
       words[link][0][20] = info.tag.lut_ready;
       words[link][0][21] = (invalid != 0);
       words[link][1] = link_valid[31:0];
       for (int pair = 0; pair < 6; pair++) begin
         int rank;
-        rank = link * Pairs + pair;
-        words[link][2+pair] = (pair < Pairs && rank < kept) ? cand_word(
-            list[rank], info.ntt_comp, info.tag.lut_ready, info.tag.bank, info.pu_ded) : '0;
+        rank = (link % 2) * Pairs + pair;
+        if (link < 2) begin
+          words[link][2+pair] = (pair < Pairs && rank < kept) ? cand_word(
+              list[rank], info.ntt_comp, info.tag.lut_ready, info.tag.bank, info.pu_ded) : '0;
+        end else begin
+          words[link][2+pair] = (pair < Pairs && rank < kept) ?
+              eg_word(eg_list[rank], info.tag.lut_ready, info.tag.bank, info.pu_ded) : '0;
+        end
       end
     end
     words[0][8] = '0;
@@ -260,8 +341,16 @@ module tb_cand_path;
     words[1][8][6] = info.tag.bank;
     words[1][8][12:7] = 6'(invalid);
     words[1][8][19:13] = info.unmerged;
+    words[2][8] = '0;
+    words[2][8][6:0] = info.seeds;
+    words[2][8][13:7] = info.presort_overflow;
+    words[2][8][18:14] = 5'(eg_sort_over);
+    words[3][8] = '0;
+    foreach (eg_flags[index]) words[3][8][index] = eg_flags[index];
+    words[3][8][6] = info.tag.bank;
+    words[3][8][12:7] = 6'(invalid);
 
-    for (int link = 0; link < 2; link++) begin
+    for (int link = 0; link < 4; link++) begin
       logic [31:0] body[9];
       foreach (body[index]) body[index] = words[link][index];
       words[link][9] = crc32(body);
@@ -269,13 +358,16 @@ module tb_cand_path;
 
     for (int index = 0; index < 10; index++) begin
       out_word_t word;
-      word.data0 = words[0][index];
-      word.data1 = words[1][index];
-      word.sof   = (index == 0);
+      for (int link = 0; link < 4; link++) word.data[link] = words[link][index];
+      word.sof = (index == 0);
       if (expected.exists(row0_cycle + RowToWord0 + index)) fail("frames overlap in the testbench");
       expected[row0_cycle+RowToWord0+index] = word;
     end
     expected_drop[row0_cycle+RowToDrop] = '{presort: info.presort_overflow, sort: sort_over};
+    expected_eg_drop[row0_cycle+RowToDrop] = '{
+        presort: info.presort_overflow,
+        sort: eg_sort_over
+    };
   endfunction
 
   // CROSSING STIMULUS
@@ -313,6 +405,11 @@ module tb_cand_path;
         cand.iso = ($urandom_range(3) == 0) ? $urandom_range(8191) : $urandom_range(600);
         cand.q_core = 1'($urandom);
         cand.q_window = 1'($urandom);
+        cand.eg_et = ($urandom_range(3) == 0) ? cand.raw : random_raw();
+        cand.eg_shape = $urandom_range(255);
+        cand.hoe = $urandom_range(7);
+        cand.fg = 1'($urandom);
+        cand.q_cluster = 1'($urandom);
         clusters[row][slot] = cand;
       end
     end
@@ -349,7 +446,7 @@ module tb_cand_path;
       for (int slot = 0; slot < Keep; slot++) begin
         ref_cand_t cand;
         cand = clusters[row][slot];
-        clus[slot] = dtau_cluster_t'({$urandom, $urandom, $urandom});
+        clus[slot] = dtau_cluster_t'({$urandom, $urandom, $urandom, $urandom});
         clus[slot].valid = cand.valid;
         if (cand.valid || $urandom_range(1) == 1) begin
           clus[slot].raw_et = RawEtBits'(cand.raw);
@@ -361,6 +458,11 @@ module tb_cand_path;
           clus[slot].iso = IsoBits'(cand.iso);
           clus[slot].q_core = cand.q_core;
           clus[slot].q_window = cand.q_window;
+          clus[slot].eg_et = RawEtBits'(cand.eg_et);
+          clus[slot].eg_shape = EgShapeBits'(cand.eg_shape);
+          clus[slot].hoe = HoeBits'(cand.hoe);
+          clus[slot].fg = cand.fg;
+          clus[slot].eg_q_cluster = cand.q_cluster;
         end
       end
       xing = info;
@@ -386,51 +488,83 @@ module tb_cand_path;
   endtask
 
   // WINDOW ACCESS
-  task automatic win_access(input bit iso, input bit write, input bit active, input int addr,
+  // LUT numbers as in the capture: 0 calibration, 1 isolation, 3 shape, 4 H/E
+  function automatic dtau_win_rsp_t win_rsp(int lut);
+    case (lut)
+      0: return cal_rsp;
+      1: return iso_rsp;
+      3: return shape_rsp;
+      default: return hoe_rsp;
+    endcase
+  endfunction
+
+  function automatic void win_drive(int lut, dtau_win_req_t request);
+    case (lut)
+      0: cal_req = request;
+      1: iso_req = request;
+      3: shape_req = request;
+      default: hoe_req = request;
+    endcase
+  endfunction
+
+  task automatic win_access(input int lut, input bit write, input bit active, input int addr,
                             input int wdata, output int rdata, output bit error);
     dtau_win_req_t request;
     int waited;
     request = '{valid: 1'b1, write: write, active: active, addr: 16'(addr), wdata: wdata};
     @(negedge clk);
-    if (iso) iso_req = request;
-    else cal_req = request;
+    win_drive(lut, request);
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
-    end while (!(iso ? iso_rsp.done : cal_rsp.done) && waited < 5000);
+    end while (!win_rsp(
+        lut
+    ).done && waited < 5000);
     if (lut_status.init_done && waited > WinWaitMax)
       fail($sformatf("window waited %0d cycles", waited));
-    rdata = iso ? iso_rsp.rdata : cal_rsp.rdata;
-    error = iso ? iso_rsp.error : cal_rsp.error;
+    rdata = win_rsp(lut).rdata;
+    error = win_rsp(lut).error;
     @(negedge clk);
-    if (iso) iso_req = '0;
-    else cal_req = '0;
+    win_drive(lut, '0);
     win_accesses++;
   endtask
 
-  task automatic win_write(bit iso, int addr, int data);
+  function automatic int ref_word(int lut, bit bank, int addr);
+    case (lut)
+      0: return cal_ref[bank][addr];
+      1: return iso_ref[bank][addr];
+      3: return shape_ref[bank][addr];
+      default: return hoe_ref[bank][addr];
+    endcase
+  endfunction
+
+  task automatic win_write(int lut, int addr, int data);
     int rdata;
     bit error;
-    win_access(iso, 1'b1, 1'b0, addr, data, rdata, error);
-    if (error) fail($sformatf("window write %0d/%0d refused", iso, addr));
-    if (iso) iso_ref[!active_bank][addr] = data & 32'h3FFFF;
-    else cal_ref[!active_bank][addr] = data & 32'h3FF;
+    win_access(lut, 1'b1, 1'b0, addr, data, rdata, error);
+    if (error) fail($sformatf("window write %0d/%0d refused", lut, addr));
+    case (lut)
+      0: cal_ref[!active_bank][addr] = data & 32'h3FF;
+      1: iso_ref[!active_bank][addr] = data & 32'h3FFFF;
+      3: shape_ref[!active_bank][addr] = data;
+      default: hoe_ref[!active_bank][addr] = data & 32'hFFFF;
+    endcase
   endtask
 
   // Reads the shadow bank, or the active bank with active set.
-  task automatic win_check(bit iso, int addr, bit active = 1'b0);
+  task automatic win_check(int lut, int addr, bit active = 1'b0);
     int rdata;
     bit error;
     int want;
     bit bank;
     bank = active ? active_bank : !active_bank;
-    win_access(iso, 1'b0, active, addr, 0, rdata, error);
-    want = iso ? iso_ref[bank][addr] : cal_ref[bank][addr];
+    win_access(lut, 1'b0, active, addr, 0, rdata, error);
+    want = ref_word(lut, bank, addr);
     if (error || rdata != want) begin
       fail($sformatf(
            "window read %0d/%0d bank %0d expected %h seen %h error %0d",
-           iso,
+           lut,
            addr,
            bank,
            want,
@@ -453,6 +587,12 @@ module tb_cand_path;
     end
     for (int addr = 0; addr < IsoWords; addr++) begin
       win_write(1'b1, addr, ($urandom_range(511) << 9) | $urandom_range(511));
+    end
+    for (int addr = 0; addr < ShapeWords; addr++) begin
+      win_write(3, addr, ($urandom_range(7) == 0) ? '1 : $urandom);
+    end
+    for (int addr = 0; addr < HoeWords; addr++) begin
+      win_write(4, addr, $urandom_range(65535));
     end
   endtask
 
@@ -515,7 +655,7 @@ module tb_cand_path;
   int          poke_bank;
   int          poke_replica;
   int          poke_addr;
-  logic [31:0] poke_mask;
+  logic [63:0] poke_mask;
   event        poke_event;
 
   for (genvar bank = 0; bank < 2; bank++) begin : gen_door_bank
@@ -533,6 +673,14 @@ module tb_cand_path;
           u_dut.u_iso_lut.gen_bank[bank].gen_replica[replica].u_ram.mem[poke_addr] ^=
               poke_mask[IsoCodeBits-1:0];
         end
+        if (poke_lut == 3 && poke_bank == bank && poke_replica == replica) begin
+          u_dut.u_eg_shape_lut.gen_bank[bank].gen_replica[replica].u_ram.mem[poke_addr] ^=
+              poke_mask[ShapeCodeBits-1:0];
+        end
+        if (poke_lut == 4 && poke_bank == bank && poke_replica == replica) begin
+          u_dut.u_eg_hoe_lut.gen_bank[bank].gen_replica[replica].u_ram.mem[poke_addr] ^=
+              poke_mask[HoeCodeBits-1:0];
+        end
       end
     end
   end
@@ -549,13 +697,22 @@ module tb_cand_path;
     return ((lut * 2 + bank) * 4 + replica) * 4096 + addr;
   endfunction
 
+  function automatic int code_bits(int lut);
+    case (lut)
+      0: return CalCodeBits;
+      1: return IsoCodeBits;
+      3: return ShapeCodeBits;
+      default: return HoeCodeBits;
+    endcase
+  endfunction
+
   task automatic upset(int lut, int bank, int replica, int addr, int flips);
-    logic [31:0] mask;
+    logic [63:0] mask;
     mask = '0;
     while ($countones(
         mask
     ) < flips) begin
-      mask[$urandom_range((lut==0)?CalCodeBits-1 : IsoCodeBits-1)] = 1'b1;
+      mask[$urandom_range(code_bits(lut)-1)] = 1'b1;
     end
     poke_lut     = lut;
     poke_bank    = bank;
@@ -570,10 +727,27 @@ module tb_cand_path;
   function automatic bit near_scrubber(int lut, int bank, int addr);
     int scrub;
     int words;
-    words = (lut == 0) ? CalWords : IsoWords;
-    scrub = (lut == 0) ? int'(u_dut.u_cal_lut.scrub_addr_q[bank]) :
-        int'(u_dut.u_iso_lut.scrub_addr_q[bank]);
-    return ((addr - scrub + words) % words) < ScrubDistance;
+    case (lut)
+      0: begin
+        words = CalWords;
+        scrub = int'(u_dut.u_cal_lut.scrub_addr_q[bank]);
+      end
+      1: begin
+        words = IsoWords;
+        scrub = int'(u_dut.u_iso_lut.scrub_addr_q[bank]);
+      end
+      3: begin
+        words = ShapeWords;
+        scrub = int'(u_dut.u_eg_shape_lut.scrub_addr_q[bank]);
+      end
+      default: begin
+        words = HoeWords;
+        scrub = int'(u_dut.u_eg_hoe_lut.scrub_addr_q[bank]);
+      end
+    endcase
+    // A small LUT keeps a quarter of its words clear, so some position of
+    // the scrubber leaves every upset word of a crossing outside the margin.
+    return ((addr - scrub + words) % words) < ((words / 4 < ScrubDistance) ? words / 4 : ScrubDistance);
   endfunction
 
   // One candidate per row on the shadow bank, factors of 1.0 so the ranks
@@ -585,10 +759,14 @@ module tb_cand_path;
     dtau_xing_t info;
     bit         bank;
     int         count;
-    int         cal_words[$];
-    int         iso_words[$];
-    int         iso_data [$];
-    ref_cand_t  cands    [$];
+    int         cal_words  [$];
+    int         iso_words  [$];
+    int         iso_data   [$];
+    int         shape_words[$];
+    int         shape_data [$];
+    int         hoe_words  [$];
+    int         hoe_data   [$];
+    ref_cand_t  cands      [$];
 
     bank  = !active_bank;
     count = (CoreRows < 8) ? CoreRows : 8;
@@ -606,6 +784,12 @@ module tb_cand_path;
       cand.iso = $urandom_range(600);
       cand.cal_upset = $urandom_range(2);
       cand.iso_upset = $urandom_range(2);
+      cand.eg_et = 3000 - 300 * index;
+      cand.eg_shape = $urandom_range(255);
+      cand.hoe = $urandom_range(7);
+      cand.fg = 1'($urandom);
+      cand.shape_upset = $urandom_range(2);
+      cand.hoe_upset = $urandom_range(2);
       clusters[index][index%Keep] = cand;
       cands.push_back(cand);
     end
@@ -621,6 +805,13 @@ module tb_cand_path;
       iso_data.push_back(data);
       win_write(1'b0, cal_words[index], 256);
       win_write(1'b1, iso_words[index], data);
+      shape_words.push_back(shape_addr(cands[index].bin, cands[index].eg_et, cands[index].eg_shape
+                            ));
+      shape_data.push_back($urandom);
+      win_write(3, shape_words[index], shape_data[index]);
+      hoe_words.push_back(hoe_addr(cands[index].bin, cands[index].eg_et));
+      hoe_data.push_back($urandom_range(65535));
+      win_write(4, hoe_words[index], hoe_data[index]);
     end
 
     for (int waited = 0; waited < 5000; waited++) begin
@@ -629,6 +820,10 @@ module tb_cand_path;
       foreach (cands[index]) begin
         if (cands[index].cal_upset == 1 && near_scrubber(0, bank, cal_words[index])) near = 1'b1;
         if (cands[index].iso_upset == 1 && near_scrubber(1, bank, iso_words[index])) near = 1'b1;
+        if (cands[index].shape_upset == 1 && near_scrubber(3, bank, shape_words[index])) begin
+          near = 1'b1;
+        end
+        if (cands[index].hoe_upset == 1 && near_scrubber(4, bank, hoe_words[index])) near = 1'b1;
       end
       if (!near) break;
       @(negedge clk);
@@ -649,6 +844,20 @@ module tb_cand_path;
       end else begin
         clusters[index][index%Keep].iso_upset = 0;
       end
+      if (rank < NumOut && cands[index].shape_upset != 0) begin
+        upset(3, bank, (rank < Pairs) ? 0 : 1, shape_words[index], cands[index].shape_upset);
+        if (cands[index].shape_upset == 1) sec_lookups++;
+        else ded_lookups++;
+      end else begin
+        clusters[index][index%Keep].shape_upset = 0;
+      end
+      if (rank < NumOut && cands[index].hoe_upset != 0) begin
+        upset(4, bank, (rank < Pairs) ? 0 : 1, hoe_words[index], cands[index].hoe_upset);
+        if (cands[index].hoe_upset == 1) sec_lookups++;
+        else ded_lookups++;
+      end else begin
+        clusters[index][index%Keep].hoe_upset = 0;
+      end
     end
     drive_crossing(info);
 
@@ -656,9 +865,32 @@ module tb_cand_path;
     foreach (cands[index]) begin
       win_write(1'b0, cal_words[index], 256);
       win_write(1'b1, iso_words[index], iso_data[index]);
+      win_write(3, shape_words[index], shape_data[index]);
+      win_write(4, hoe_words[index], hoe_data[index]);
     end
     ded_places.delete();
   endtask
+
+  // Capture priority: calibration, isolation, pile-up, shape, H/E
+  logic [4:0] captures_q;
+
+  always @(posedge clk) begin
+    if (rst_n && lut_status.cap_valid) begin
+      int first;
+      first = 0;
+      while (first < 5 && !captures_q[first]) first++;
+      if (first == 5 || int'(lut_status.cap_lut) != first) begin
+        fail($sformatf("capture of LUT %0d, LUT captures %b", lut_status.cap_lut, captures_q));
+      end
+    end
+    captures_q <= {
+      u_dut.hoe_cap_valid,
+      u_dut.shape_cap_valid,
+      pu_cap_valid,
+      u_dut.iso_cap_valid,
+      u_dut.cal_cap_valid
+    };
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -690,25 +922,23 @@ module tb_cand_path;
         out_word_t want;
         want = expected[cycle];
         expected.delete(cycle);
-        if (!link_tx[0].valid || !link_tx[1].valid || link_tx[0].sof !== want.sof ||
-            link_tx[1].sof !== want.sof || link_tx[0].data !== want.data0 ||
-            link_tx[1].data !== want.data1) begin
-          fail($sformatf(
-               "expected %h %h sof %0d, seen %h %h sof %0d/%0d valid %0d/%0d",
-               want.data0,
-               want.data1,
-               want.sof,
-               link_tx[0].data,
-               link_tx[1].data,
-               link_tx[0].sof,
-               link_tx[1].sof,
-               link_tx[0].valid,
-               link_tx[1].valid
-               ));
+        for (int link = 0; link < 4; link++) begin
+          if (!link_tx[link].valid || link_tx[link].sof !== want.sof ||
+              link_tx[link].data !== want.data[link]) begin
+            fail($sformatf(
+                 "link %0d expected %h sof %0d, seen %h sof %0d valid %0d",
+                 link,
+                 want.data[link],
+                 want.sof,
+                 link_tx[link].data,
+                 link_tx[link].sof,
+                 link_tx[link].valid
+                 ));
+          end
         end
         words_checked++;
         if (want.sof) frames_checked++;
-      end else if (link_tx[0].valid || link_tx[1].valid) begin
+      end else if (link_tx[0].valid || link_tx[1].valid || link_tx[2].valid || link_tx[3].valid) begin
         fail("output valid outside a frame");
       end
 
@@ -728,6 +958,25 @@ module tb_cand_path;
         end
       end else if (drop.valid) begin
         fail("drop strobe outside its cycle");
+      end
+
+      if (expected_eg_drop.exists(cycle)) begin
+        drop_t want;
+        want = expected_eg_drop[cycle];
+        expected_eg_drop.delete(cycle);
+        if (!eg_drop.valid || int'(eg_drop.presort) != want.presort ||
+            int'(eg_drop.sort) != want.sort) begin
+          fail($sformatf(
+               "e/gamma drop expected %0d/%0d seen %0d/%0d valid %0d",
+               want.presort,
+               want.sort,
+               eg_drop.presort,
+               eg_drop.sort,
+               eg_drop.valid
+               ));
+        end
+      end else if (eg_drop.valid) begin
+        fail("e/gamma drop strobe outside its cycle");
       end
     end
   end
@@ -756,6 +1005,9 @@ module tb_cand_path;
     xing = '0;
     cal_req = '0;
     iso_req = '0;
+    shape_req = '0;
+    hoe_req = '0;
+    captures_q = '0;
     pu_init_done = 1'b0;
     pu_sec_count = '0;
     pu_ded_count = '0;
@@ -764,6 +1016,8 @@ module tb_cand_path;
     pu_cap_addr = '0;
     foreach (cal_ref[bank, addr]) cal_ref[bank][addr] = CalDefault;
     foreach (iso_ref[bank, addr]) iso_ref[bank][addr] = 0;
+    foreach (shape_ref[bank, addr]) shape_ref[bank][addr] = 0;
+    foreach (hoe_ref[bank, addr]) hoe_ref[bank][addr] = 0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
 
@@ -780,6 +1034,8 @@ module tb_cand_path;
     @(negedge clk);
     if (!lut_status.init_done) fail("init pass did not finish");
     win_check(1'b1, IsoWords - 1);
+    win_check(3, ShapeWords - 1);
+    win_check(4, HoeWords - 1);
 
     // defaults seen through the lookups
     random_crossings(20, 1'b1);
@@ -799,6 +1055,8 @@ module tb_cand_path;
     for (int sample = 0; sample < 64; sample ++) begin
       win_check(1'b0, $urandom_range(CalWords - 1), 1'(sample % 2));
       win_check(1'b1, $urandom_range(IsoWords - 1), 1'(sample % 2));
+      win_check(3, $urandom_range(ShapeWords - 1), 1'(sample % 2));
+      win_check(4, $urandom_range(HoeWords - 1), 1'(sample % 2));
     end
 
     // out-of-range addresses are refused and alias nothing
@@ -808,7 +1066,14 @@ module tb_cand_path;
     if (!error) fail("calibration window accepted a write to the active bank");
     win_access(1'b1, 1'b0, 1'b0, IsoWords, 0, rdata, error);
     if (!error || rdata != 0) fail("isolation window read beyond the LUT");
+    win_access(3, 1'b1, 1'b0, ShapeWords, 77, rdata, error);
+    if (!error) fail("shape window accepted an address beyond the LUT");
+    win_access(4, 1'b0, 1'b0, HoeWords, 0, rdata, error);
+    if (!error || rdata != 0) fail("H/E window read beyond the LUT");
+    win_access(4, 1'b1, 1'b1, 3, 77, rdata, error);
+    if (!error) fail("H/E window accepted a write to the active bank");
     win_check(1'b0, 0);
+    win_check(4, 3);
 
     random_crossings(200, 1'b1);
     edge_crossing(1'b1);

@@ -15,7 +15,9 @@ module lut_bench #(
   import dtau_pkg::*;
 
   localparam int unsigned AddrBits = $clog2(Words);
-  localparam int unsigned CodeBits = (Width == 18) ? 24 : (Width == 10) ? 15 : 13;
+  localparam int unsigned CodeBits = (Width == 32) ? 39 : (Width == 18) ? 24 :
+      (Width == 16) ? 22 : (Width == 10) ? 15 : 13;
+  localparam logic [31:0] DataMask = 32'((64'd1 << Width) - 1);
   localparam int unsigned ReplicaBits = (Ports > 1) ? $clog2(Ports) : 1;
   localparam int unsigned EventBits = $clog2(3 * Ports + 1);
   localparam int unsigned CrossingCycles = 10;
@@ -111,7 +113,7 @@ module lut_bench #(
   int          poke_bank;
   int          poke_replica;
   int          poke_addr;
-  logic [31:0] poke_mask;
+  logic [63:0] poke_mask;
   event        poke_event;
 
   for (genvar bank = 0; bank < 2; bank++) begin : gen_door_bank
@@ -167,7 +169,7 @@ module lut_bench #(
   end
 
   task automatic upset(int bank, int replica, int addr, int flips);
-    logic [31:0] mask;
+    logic [63:0] mask;
     mask = '0;
     while ($countones(mask) < flips) mask[$urandom_range(CodeBits-1)] = 1'b1;
     @(negedge clk);
@@ -313,7 +315,7 @@ module lut_bench #(
     bit error;
     win_access(1'b1, 1'b0, addr, data, rdata, error);
     if (error) fail($sformatf("window write to %0d refused", addr));
-    contents[!active_bank][addr] = data & ((1 << Width) - 1);
+    contents[!active_bank][addr] = data & DataMask;
     forget(int'(!active_bank), addr);
   endtask
 
@@ -338,7 +340,7 @@ module lut_bench #(
 
   task automatic program_shadow();
     for (int addr = 0; addr < Words; addr++) begin
-      win_write(addr, $urandom_range((1 << Width) - 1) | (int'($urandom_range(1)) << 20));
+      win_write(addr, $urandom_range(DataMask) | (int'($urandom_range(1)) << 20));
     end
   endtask
 
@@ -357,7 +359,7 @@ module lut_bench #(
     do
       @(negedge clk);
     while (!(u_dut.scrub_start[shadow] && u_dut.scrub_addr_q[shadow] == AddrBits'(addr)));
-    data = $urandom_range((1 << Width) - 1);
+    data = $urandom_range(DataMask);
     @(posedge clk);
     fork
       win_access(1'b1, 1'b0, addr, data, rdata, error);

@@ -5,20 +5,26 @@ module tb_lut;
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int unsigned CalWords = 1 << cal_addr_bits(Cfg);
   localparam int unsigned IsoWords = 1 << iso_addr_bits(Cfg);
+  localparam int unsigned ShapeWords = 1 << eg_shape_addr_bits(Cfg);
+  localparam int unsigned HoeWords = 1 << eg_hoe_addr_bits(Cfg);
 
   logic clk;
   logic rst_n;
   bit cal_done;
   bit iso_done;
+  bit shape_done;
+  bit hoe_done;
   int cal_errors;
   int iso_errors;
-  bit [2:0] code_done;
-  int code_errors[3];
+  int shape_errors;
+  int hoe_errors;
+  bit [4:0] code_done;
+  int code_errors[5];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // SECDED CODES OF THE THREE LUT WIDTHS
+  // SECDED CODES OF THE FIVE LUT WIDTHS
   secded_check #(
       .Width   (CalFactorBits),
       .CodeBits(15)
@@ -43,7 +49,23 @@ module tb_lut;
       .errors_o(code_errors[2])
   );
 
-  // LUTS OF THE CALIBRATION AND ISOLATION SHAPES
+  secded_check #(
+      .Width   (EgShapeWordBits),
+      .CodeBits(39)
+  ) u_shape_code (
+      .done_o  (code_done[3]),
+      .errors_o(code_errors[3])
+  );
+
+  secded_check #(
+      .Width   (EgHoeWordBits),
+      .CodeBits(22)
+  ) u_hoe_code (
+      .done_o  (code_done[4]),
+      .errors_o(code_errors[4])
+  );
+
+  // LUTS OF THE CALIBRATION, ISOLATION, SHAPE AND H/E SHAPES
   lut_bench #(
       .Name   ("cal"),
       .Words  (CalWords),
@@ -72,6 +94,34 @@ module tb_lut;
       .errors_o(iso_errors)
   );
 
+  lut_bench #(
+      .Name   ("shape"),
+      .Words  (ShapeWords),
+      .Width  (EgShapeWordBits),
+      .Ports  (2),
+      .Default('0),
+      .Busy   (Cfg.NumOut / 2)
+  ) u_shape (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done_o  (shape_done),
+      .errors_o(shape_errors)
+  );
+
+  lut_bench #(
+      .Name   ("hoe"),
+      .Words  (HoeWords),
+      .Width  (EgHoeWordBits),
+      .Ports  (2),
+      .Default('0),
+      .Busy   (Cfg.NumOut / 2)
+  ) u_hoe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .done_o  (hoe_done),
+      .errors_o(hoe_errors)
+  );
+
   // SEQUENCE
   initial begin
     int seed;
@@ -82,7 +132,7 @@ module tb_lut;
     rst_n = 1'b1;
 
     fork
-      wait (cal_done && iso_done && &code_done);
+      wait (cal_done && iso_done && shape_done && hoe_done && &code_done);
       begin
         repeat (400000) @(negedge clk);
         $error("MISMATCH lut: watchdog expired");
@@ -90,8 +140,9 @@ module tb_lut;
     join_any
     disable fork;
 
-    errors = cal_errors + iso_errors + code_errors[0] + code_errors[1] + code_errors[2];
-    if (errors == 0 && cal_done && iso_done && &code_done) begin
+    errors = cal_errors + iso_errors + shape_errors + hoe_errors;
+    foreach (code_errors[index]) errors += code_errors[index];
+    if (errors == 0 && cal_done && iso_done && shape_done && hoe_done && &code_done) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
