@@ -1,4 +1,4 @@
-// Top level of the tau trigger processor.
+// Top level of the tau and e/gamma trigger processor.
 module dtau_top
   import dtau_pkg::*;
 #(
@@ -10,7 +10,7 @@ module dtau_top
     input  logic       rst_ni,
     input  logic       bc0_i,
     input  dtau_link_t link_rx_i [Cfg.NumLinks],
-    output dtau_link_t link_tx_o [           2],
+    output dtau_link_t link_tx_o [           4],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
     output logic       irq_o
@@ -130,13 +130,18 @@ module dtau_top
   localparam int unsigned PuEventBits = $clog2(Cfg.GridCols / 2 + 3);
 
   logic          [             1:0][     ThrBits-1:0]                 seed_thr;
+  logic          [             1:0][     ThrBits-1:0]                 eg_thr;
   logic          [             1:0][     ThrBits-1:0]                 ntt_thr;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] grid_et;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 grid_valid;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][   HoeBits-1:0] grid_hoe;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 grid_fg;
   logic                                                               grid_xing_valid;
   dtau_xing_t                                                         grid_xing;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] pu_et;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 pu_valid;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][   HoeBits-1:0] pu_hoe;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 pu_fg;
   logic                                                               pu_xing_valid;
   dtau_xing_t                                                         pu_xing;
   dtau_win_req_t                                                      pu_win_req;
@@ -167,6 +172,8 @@ module dtau_top
       .ntt_thr_i         (ntt_thr),
       .et_o              (grid_et),
       .valid_o           (grid_valid),
+      .hoe_o             (grid_hoe),
+      .fg_o              (grid_fg),
       .xing_valid_o      (grid_xing_valid),
       .xing_o            (grid_xing)
   );
@@ -179,10 +186,14 @@ module dtau_top
       .active_bank_i(timing_status.active_bank),
       .et_i         (grid_et),
       .valid_i      (grid_valid),
+      .hoe_i        (grid_hoe),
+      .fg_i         (grid_fg),
       .xing_valid_i (grid_xing_valid),
       .xing_i       (grid_xing),
       .et_o         (pu_et),
       .valid_o      (pu_valid),
+      .hoe_o        (pu_hoe),
+      .fg_o         (pu_fg),
       .xing_valid_o (pu_xing_valid),
       .xing_o       (pu_xing),
       .win_req_i    (pu_win_req),
@@ -202,9 +213,12 @@ module dtau_top
       .rst_ni      (rst_n),
       .et_i        (pu_et),
       .valid_i     (pu_valid),
+      .hoe_i       (pu_hoe),
+      .fg_i        (pu_fg),
       .xing_valid_i(pu_xing_valid),
       .xing_i      (pu_xing),
       .seed_thr_i  (seed_thr),
+      .eg_thr_i    (eg_thr),
       .row_valid_o (row_valid),
       .row_index_o (row_index),
       .clus_o      (row_clus),
@@ -219,31 +233,41 @@ module dtau_top
   dtau_win_rsp_t cal_win_rsp;
   dtau_win_req_t iso_win_req;
   dtau_win_rsp_t iso_win_rsp;
+  dtau_win_req_t eg_shape_win_req;
+  dtau_win_rsp_t eg_shape_win_rsp;
+  dtau_win_req_t eg_hoe_win_req;
+  dtau_win_rsp_t eg_hoe_win_rsp;
   dtau_drop_t    drop;
+  dtau_drop_t    eg_drop;
 
   dtau_cand_path #(
       .Cfg(Cfg)
   ) u_cand_path (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .active_bank_i (timing_status.active_bank),
-      .row_valid_i   (row_valid),
-      .row_index_i   (row_index),
-      .clus_i        (row_clus),
-      .xing_i        (row_xing),
-      .cal_win_req_i (cal_win_req),
-      .cal_win_rsp_o (cal_win_rsp),
-      .iso_win_req_i (iso_win_req),
-      .iso_win_rsp_o (iso_win_rsp),
-      .pu_init_done_i(pu_init_done),
-      .pu_sec_count_i(pu_sec_count),
-      .pu_ded_count_i(pu_ded_count),
-      .pu_cap_valid_i(pu_cap_valid),
-      .pu_cap_bank_i (pu_cap_bank),
-      .pu_cap_addr_i (pu_cap_addr),
-      .link_tx_o     (link_tx_o),
-      .lut_status_o  (lut_status),
-      .drop_o        (drop)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .active_bank_i     (timing_status.active_bank),
+      .row_valid_i       (row_valid),
+      .row_index_i       (row_index),
+      .clus_i            (row_clus),
+      .xing_i            (row_xing),
+      .cal_win_req_i     (cal_win_req),
+      .cal_win_rsp_o     (cal_win_rsp),
+      .iso_win_req_i     (iso_win_req),
+      .iso_win_rsp_o     (iso_win_rsp),
+      .eg_shape_win_req_i(eg_shape_win_req),
+      .eg_shape_win_rsp_o(eg_shape_win_rsp),
+      .eg_hoe_win_req_i  (eg_hoe_win_req),
+      .eg_hoe_win_rsp_o  (eg_hoe_win_rsp),
+      .pu_init_done_i    (pu_init_done),
+      .pu_sec_count_i    (pu_sec_count),
+      .pu_ded_count_i    (pu_ded_count),
+      .pu_cap_valid_i    (pu_cap_valid),
+      .pu_cap_bank_i     (pu_cap_bank),
+      .pu_cap_addr_i     (pu_cap_addr),
+      .link_tx_o         (link_tx_o),
+      .lut_status_o      (lut_status),
+      .drop_o            (drop),
+      .eg_drop_o         (eg_drop)
   );
 
 
@@ -256,31 +280,37 @@ module dtau_top
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
   ) u_csr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .axil_req_i     (axil_req_i),
-      .axil_rsp_o     (axil_rsp_o),
-      .orbit_len_o    (orbit_len),
-      .release_lat_o  (release_lat),
-      .relock_o       (relock),
-      .commit_valid_o (commit_valid),
-      .commit_orbit_o (commit_orbit),
-      .timing_status_i(timing_status),
-      .seed_thr_o     (seed_thr),
-      .ntt_thr_o      (ntt_thr),
-      .link_mask_o    (link_mask),
-      .lane_status_i  (lane_status),
-      .cal_win_req_o  (cal_win_req),
-      .cal_win_rsp_i  (cal_win_rsp),
-      .iso_win_req_o  (iso_win_req),
-      .iso_win_rsp_i  (iso_win_rsp),
-      .pu_win_req_o   (pu_win_req),
-      .pu_win_rsp_i   (pu_win_rsp),
-      .spy_win_req_o  (spy_win_req),
-      .spy_win_rsp_i  (spy_win_rsp),
-      .lut_status_i   (lut_status),
-      .drop_i         (drop),
-      .irq_o          (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .axil_req_i        (axil_req_i),
+      .axil_rsp_o        (axil_rsp_o),
+      .orbit_len_o       (orbit_len),
+      .release_lat_o     (release_lat),
+      .relock_o          (relock),
+      .commit_valid_o    (commit_valid),
+      .commit_orbit_o    (commit_orbit),
+      .timing_status_i   (timing_status),
+      .seed_thr_o        (seed_thr),
+      .eg_thr_o          (eg_thr),
+      .ntt_thr_o         (ntt_thr),
+      .link_mask_o       (link_mask),
+      .lane_status_i     (lane_status),
+      .cal_win_req_o     (cal_win_req),
+      .cal_win_rsp_i     (cal_win_rsp),
+      .iso_win_req_o     (iso_win_req),
+      .iso_win_rsp_i     (iso_win_rsp),
+      .eg_shape_win_req_o(eg_shape_win_req),
+      .eg_shape_win_rsp_i(eg_shape_win_rsp),
+      .eg_hoe_win_req_o  (eg_hoe_win_req),
+      .eg_hoe_win_rsp_i  (eg_hoe_win_rsp),
+      .pu_win_req_o      (pu_win_req),
+      .pu_win_rsp_i      (pu_win_rsp),
+      .spy_win_req_o     (spy_win_req),
+      .spy_win_rsp_i     (spy_win_rsp),
+      .lut_status_i      (lut_status),
+      .drop_i            (drop),
+      .eg_drop_i         (eg_drop),
+      .irq_o             (irq_o)
   );
 
   // ---------------------------------------------------------------------------
