@@ -92,7 +92,7 @@ module dtau_tb;
   logic           rst_ni;
   logic           bc0;
   dtau_link_t     link_rx        [NumLinks];
-  dtau_link_t     link_tx        [2];
+  dtau_link_t     link_tx        [4];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
@@ -123,7 +123,7 @@ module dtau_tb;
       .rst_ni    (rst_ni),
       .armed_i   (armed),
       .cycle_i   (cycle),
-      .link_tx_i (link_tx),
+      .link_tx_i (link_tx[0:1]),
       .axil_req_i(axil_req),
       .axil_rsp_i(axil_rsp),
       .irq_i     (irq),
