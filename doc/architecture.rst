@@ -75,10 +75,16 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 29 + i to R + 32 + i
      - four calibration lookups per row (LUT read latency 2), calibrated
        row into the sorter
+   * - R + 29 + i to R + 32 + i
+     - the e/gamma fields of row i wait in four register stages, so the
+       e/gamma sorter takes the row together with the calibrated row
    * - R + 42
-     - sorted list of the crossing and the dropped-candidate counts
+     - sorted tau and e/gamma lists of the crossing and the dropped-candidate
+       counts
    * - R + 43 + k
-     - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k
+     - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k,
+       and in the same cycles shower-shape and H/E lookups for e/gamma ranks
+       k and k + 6
    * - R + 46 (OutputOffset)
      - word 0 of both output frames, words 1 to 9 on the next nine cycles
 
@@ -141,15 +147,41 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   overflow and unmerged counts final in the last row cycle.
 
 ``dtau_cand_path``
-  Calibration, sort, isolation decision, output framer and their LUTs.
-  Inputs the row pipeline outputs, the calibration and isolation window
-  requests (``dtau_win_req_t``) and the pile-up LUT status. Outputs
-  ``link_tx_o[2]``, the window responses, ``lut_status_o``
-  (``dtau_lut_status_t``) and ``drop_o`` (``dtau_drop_t``). The LUT status
-  sums the events of all three LUTs, and its capture takes calibration
-  first, then isolation, then pile-up. The isolation decision sets the LUT
-  quality bit of every candidate of a crossing with ``pu_ded``, and the
-  framer copies ``pu_sec`` and ``pu_ded`` into the summary word.
+  The tau branch (calibration, sort, isolation decision, output framer) and
+  the e/gamma branch (sort, ``dtau_eg_decision``, output framer), with their
+  four LUTs. Inputs the row pipeline outputs, the calibration, isolation,
+  shower-shape and H/E window requests (``dtau_win_req_t``) and the pile-up
+  LUT status. Outputs ``link_tx_o[4]``, the window responses,
+  ``lut_status_o`` (``dtau_lut_status_t``), ``drop_o`` and ``eg_drop_o``
+  (``dtau_drop_t``). The LUT status sums the events of all five LUTs, and its
+  capture takes calibration first, then isolation, pile-up, shower shape and
+  H/E. Both decisions set the LUT quality bit of every candidate of a
+  crossing with ``pu_ded``, and both framers copy ``pu_sec`` and ``pu_ded``
+  into their summary words.
+
+  One ``dtau_sorter`` serves both kinds. Its candidate type is a parameter
+  that must have the fields ``valid``, ``et``, ``phi`` and ``eta``, and it
+  ranks by ``et``, then lower phi and lower eta. The tau instance sorts
+  ``dtau_cand_t`` by calibrated ET and the e/gamma instance sorts
+  ``dtau_eg_cand_t`` by cluster ET. The e/gamma fields of the kept seeds are
+  delayed by the four cycles of calibration, so both sorters see the same
+  rows in the same cycles, carry the same crossing summary and give their lists
+  in the same cycle.
+
+  ``dtau_eg_decision`` reads ranks k and k + 6 in the cycle the isolation
+  decision reads its pair, one port per rank in each e/gamma LUT, so the
+  last configuration read of a crossing stays at R + 48 and inside the
+  commit hold. It tells both LUTs the bank one cycle ahead, as calibration
+  and isolation do. ``dtau_out_framer`` takes a parameter for the frame kind,
+  which sets header bit 22 and leaves nTT and the unmerged count out of the
+  e/gamma summaries. The shape and H/E events take the calibration and
+  isolation places of the summary on link 3.
+
+  Several LUTs can report events in one cycle (up to 12 calibration, 6 for
+  each of the other RAM LUTs and 20 pile-up). The counts are added into a
+  16-bit backlog that leaves as one ``ev_sec`` or ``ev_ded`` pulse per
+  cycle, so no event is lost below 65,535 waiting events, at the cost of a
+  late count when many arrive together.
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
@@ -160,15 +192,16 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 RAMs and wrappers
 -----------------
 
-Each calibration and isolation LUT bank has one replica per read port
-(calibration 4, isolation 2), each a ``dtau_ram_1p`` that holds SECDED
-codewords. The port of a replica
+Each calibration, isolation, shower-shape and H/E LUT bank has one replica
+per read port (calibration 4, the others 2), each a ``dtau_ram_1p`` that
+holds SECDED codewords. The port of a replica
 serves, in priority order, the init pass, lookups, a scrub write-back, window
 accesses and scrub reads. Calibration and isolation tell the LUT one cycle
 ahead which bank they will read, so a scrub pair never meets a lookup. A
 testbench reaches a stored word at
-``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``)
-below the candidate path, for bank B, replica R and address A.
+``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``,
+``u_eg_shape_lut`` and ``u_eg_hoe_lut``) below the candidate path, for bank
+B, replica R and address A.
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +219,16 @@ below the candidate path, for bank B, replica R and address A.
    * - isolation
      - 2,048 (512 reduced)
      - 24
+     - 2
+     - ``dtau_ram_1p``
+   * - shower shape
+     - 2,048 (512 reduced)
+     - 39
+     - 2
+     - ``dtau_ram_1p``
+   * - H/E
+     - 256 (64 reduced)
+     - 22
      - 2
      - ``dtau_ram_1p``
    * - pile-up
@@ -212,8 +255,9 @@ writes, so bits can be flipped into it between clock edges.
 
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and, with ``DTAU_RAM_MACROS`` defined, maps arrays over 4,096
-bits to the PDK's one-port macros. An array up to 39 bits wide takes one
-2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
+bits to the PDK's one-port macros. An array of up to 256 words of up to 32
+bits takes one 256 x 32 macro (the H/E replicas of the full and min builds),
+and any other array up to 39 bits wide one 2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
 address bits selecting a row of tiles and a registered copy of them choosing
 the read data.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
