@@ -87,7 +87,7 @@ def main():
             module = re.sub(r"__\w+$", "", page.split("/", 1)[1])
             if module == "dtau_cover_lut":
                 # Each LUT counts on its own, named by the instance above it
-                tables = [re.match(r"u_(cal|iso|pu)", part) for part in reversed(hier[:index])]
+                tables = [re.match(r"u_(?:eg_)?(cal|iso|pu|shape|hoe)", part) for part in reversed(hier[:index])]
                 tables = [match.group(1) for match in tables if match]
                 module += f"[{tables[0] if tables else hier[index - 1]}]"
             name = ".".join([module] + hier[index + 1:])
