@@ -21,6 +21,7 @@ crossings: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rt
 crossings: prep -top dtau_top
 crossings: cutpoint -blackbox
 crossings: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr
+crossings: cutpoint w:u_cand_path.shape_lookup_addr w:u_cand_path.hoe_lookup_addr
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
 cal_lut: prep -top dtau_lut

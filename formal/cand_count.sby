@@ -15,6 +15,8 @@ prep -top dtau_cand_count
 cutpoint -blackbox
 cutpoint w:u_cand_path.cal_lookup_data w:u_cand_path.cal_lookup_sec w:u_cand_path.cal_lookup_ded
 cutpoint w:u_cand_path.iso_lookup_data w:u_cand_path.iso_lookup_sec w:u_cand_path.iso_lookup_ded
+cutpoint w:u_cand_path.shape_lookup_data w:u_cand_path.shape_lookup_sec w:u_cand_path.shape_lookup_ded
+cutpoint w:u_cand_path.hoe_lookup_data w:u_cand_path.hoe_lookup_sec w:u_cand_path.hoe_lookup_ded
 
 [files]
 rtl

@@ -5,6 +5,7 @@ bind dtau_top dtau_bank_props u_bank_props (
     .rel(rel),
     .seed_thr(seed_thr),
     .ntt_thr(ntt_thr),
+    .eg_thr(eg_thr),
     .link_mask(link_mask),
     .lane_mask({
       gen_lane[3].u_lane.u_fsm.mask_q,
@@ -20,6 +21,8 @@ bind dtau_top dtau_bank_props u_bank_props (
     .cal_bank(u_cand_path.cal_lookup_bank),
     .iso_valid(u_cand_path.iso_lookup_valid),
     .iso_bank(u_cand_path.iso_lookup_bank),
+    .eg_valid(u_cand_path.eg_lookup_valid),
+    .eg_bank(u_cand_path.eg_lookup_bank),
     .cal_win_write(u_cand_path.u_cal_lut.win_issue && u_cand_path.u_cal_lut.win_req_i.write),
     .cal_win_bank(u_cand_path.u_cal_lut.win_bank),
     .iso_win_write(u_cand_path.u_iso_lut.win_issue && u_cand_path.u_iso_lut.win_req_i.write),
@@ -27,7 +30,11 @@ bind dtau_top dtau_bank_props u_bank_props (
     .pu_valid(u_pileup.gen_lut.u_lut.read_valid_q),
     .pu_bank(u_pileup.gen_lut.u_lut.read_bank_q),
     .pu_win_write(u_pileup.gen_lut.u_lut.win_write),
-    .pu_win_bank(u_pileup.gen_lut.u_lut.win_bank)
+    .pu_win_bank(u_pileup.gen_lut.u_lut.win_bank),
+    .shape_win_write(u_cand_path.u_eg_shape_lut.win_issue && u_cand_path.u_eg_shape_lut.win_req_i.write),
+    .shape_win_bank(u_cand_path.u_eg_shape_lut.win_bank),
+    .hoe_win_write(u_cand_path.u_eg_hoe_lut.win_issue && u_cand_path.u_eg_hoe_lut.win_req_i.write),
+    .hoe_win_bank(u_cand_path.u_eg_hoe_lut.win_bank)
 );
 
 bind dtau_top dtau_formal_reset u_reset (.*);

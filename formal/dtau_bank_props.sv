@@ -10,6 +10,7 @@ module dtau_bank_props #(
     input dtau_pkg::dtau_rel_t rel,
     input logic [1:0][ThrBits-1:0] seed_thr,
     input logic [1:0][ThrBits-1:0] ntt_thr,
+    input logic [1:0][ThrBits-1:0] eg_thr,
     input logic [1:0][MaxLinks-1:0] link_mask,
     input logic [Links-1:0] lane_mask,  // mask bit each lane holds
     input logic grid_write,  // tower words entering the grid
@@ -20,6 +21,8 @@ module dtau_bank_props #(
     input logic [Keep-1:0] cal_bank,
     input logic [1:0] iso_valid,
     input logic [1:0] iso_bank,
+    input logic [1:0] eg_valid,  // shape and H/E lookups share their slots
+    input logic [1:0] eg_bank,
     input logic pu_valid,
     input logic pu_bank,
     input logic cal_win_write,  // window write issued to a RAM
@@ -27,7 +30,11 @@ module dtau_bank_props #(
     input logic iso_win_write,
     input logic iso_win_bank,
     input logic pu_win_write,
-    input logic pu_win_bank
+    input logic pu_win_bank,
+    input logic shape_win_write,
+    input logic shape_win_bank,
+    input logic hoe_win_write,
+    input logic hoe_win_bank
 );
 
   import dtau_pkg::*;
@@ -115,11 +122,13 @@ module dtau_bank_props #(
   // REGISTER VALUES OF THE LAST CYCLE
   logic [1:0][ ThrBits-1:0] seed_thr_q;
   logic [1:0][ ThrBits-1:0] ntt_thr_q;
+  logic [1:0][ ThrBits-1:0] eg_thr_q;
   logic [1:0][MaxLinks-1:0] link_mask_q;
 
   always_ff @(posedge clk_i) begin
     seed_thr_q  <= seed_thr;
     ntt_thr_q   <= ntt_thr;
+    eg_thr_q    <= eg_thr;
     link_mask_q <= link_mask;
   end
 
@@ -185,11 +194,21 @@ module dtau_bank_props #(
     end
   end
 
+  for (genvar port = 0; port < 2; port++) begin : g_eg
+    always_comb begin
+      if (rst_n && eg_valid[port]) begin
+        eg_slot_of_one_crossing : assert (one_release_in(IsoFirst, LastRead));
+        eg_lookup_of_tag_bank : assert (eg_bank[port] == iso_slot_bank);
+      end
+    end
+  end
+
   for (genvar b = 0; b < 2; b++) begin : g_bank
     always_comb begin
       if (rst_n && reg_busy[b]) begin
         seed_thr_held : assert (seed_thr[b] == seed_thr_q[b]);
         ntt_thr_held : assert (ntt_thr[b] == ntt_thr_q[b]);
+        eg_thr_held : assert (eg_thr[b] == eg_thr_q[b]);
         link_mask_held : assert (link_mask[b] == link_mask_q[b]);
       end
     end
@@ -200,6 +219,8 @@ module dtau_bank_props #(
       cal_no_window_write_in_use : assert (!(cal_win_write && lut_busy[cal_win_bank]));
       iso_no_window_write_in_use : assert (!(iso_win_write && lut_busy[iso_win_bank]));
       pu_no_window_write_in_use : assert (!(pu_win_write && lut_busy[pu_win_bank]));
+      shape_no_window_write_in_use : assert (!(shape_win_write && lut_busy[shape_win_bank]));
+      hoe_no_window_write_in_use : assert (!(hoe_win_write && lut_busy[hoe_win_bank]));
     end
   end
 

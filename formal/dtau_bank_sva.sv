@@ -70,6 +70,25 @@ module dtau_bank_sva #(
     assign pu_win_bank  = 1'b0;
   end
 
+  // E/GAMMA LOOKUPS, WINDOW WRITES AND THRESHOLD
+  logic [1:0]              eg_valid;
+  logic [1:0]              eg_bank;
+  logic                    shape_win_write;
+  logic                    shape_win_bank;
+  logic                    hoe_win_write;
+  logic                    hoe_win_bank;
+  logic [1:0][ThrBits-1:0] eg_thr;
+
+  assign eg_valid = u_cand_path.eg_lookup_valid;
+  assign eg_bank = u_cand_path.eg_lookup_bank;
+  assign shape_win_write = u_cand_path.u_eg_shape_lut.win_issue &&
+      u_cand_path.u_eg_shape_lut.win_req_i.write;
+  assign shape_win_bank = u_cand_path.u_eg_shape_lut.win_bank;
+  assign hoe_win_write = u_cand_path.u_eg_hoe_lut.win_issue &&
+      u_cand_path.u_eg_hoe_lut.win_req_i.write;
+  assign hoe_win_bank = u_cand_path.u_eg_hoe_lut.win_bank;
+  assign eg_thr = u_csr.eg_thr_o;
+
   // RELEASES OF THE LAST CYCLES
   logic              release_start;
   logic [LastRead:1] started_q;
@@ -135,6 +154,13 @@ module dtau_bank_sva #(
     ) |-> ##IsoFirst(&iso_valid && iso_bank == {2{b}}) [* Pairs];
   endproperty
 
+  property eg_lookups_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##IsoFirst(&eg_valid && eg_bank == {2{b}}) [* Pairs];
+  endproperty
+
   property pu_lookup_in_bank;
     logic b;
     (release_start && rel.tag.lut_ready,
@@ -177,21 +203,29 @@ module dtau_bank_sva #(
   iso_slot_of_one_crossing :
   assert property (reads_in_slot(started_q, |iso_valid, IsoFirst, LastRead));
 
+  eg_lookup_of_tag_bank :
+  assert property (eg_lookups_in_bank);
+
+  eg_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, |eg_valid, IsoFirst, LastRead));
+
   // NO WRITE BEFORE THE LAST READ
   logic [1:0][ ThrBits-1:0] seed_thr_q;
   logic [1:0][ ThrBits-1:0] ntt_thr_q;
+  logic [1:0][ ThrBits-1:0] eg_thr_q;
   logic [1:0][MaxLinks-1:0] link_mask_q;
   logic [1:0]               held;
 
   always_ff @(posedge clk_i) begin
     seed_thr_q  <= seed_thr;
     ntt_thr_q   <= ntt_thr;
+    eg_thr_q    <= eg_thr;
     link_mask_q <= link_mask;
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_held
     assign held[b] = seed_thr[b] == seed_thr_q[b] && ntt_thr[b] == ntt_thr_q[b]
-        && link_mask[b] == link_mask_q[b];
+        && eg_thr[b] == eg_thr_q[b] && link_mask[b] == link_mask_q[b];
   end
 
   property registers_stable;
@@ -205,7 +239,8 @@ module dtau_bank_sva #(
     logic b;
     (release_start && rel.tag.lut_ready,
     b = rel.tag.bank
-    ) |-> !(cal_win_write && cal_win_bank == b || iso_win_write && iso_win_bank == b)
+    ) |-> !(cal_win_write && cal_win_bank == b || iso_win_write && iso_win_bank == b ||
+            shape_win_write && shape_win_bank == b || hoe_win_write && hoe_win_bank == b)
         [* LastRead + 1];
   endproperty
 

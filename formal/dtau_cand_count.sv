@@ -1,42 +1,47 @@
 module dtau_cand_count #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
 ) (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       start_i,
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      start_i,
     input dtau_pkg::dtau_cluster_t [Cfg.RowKeep-1:0] clus_i,
-    input dtau_pkg::dtau_xing_t                       xing_i
+    input dtau_pkg::dtau_xing_t                      xing_i
 );
 
   import dtau_pkg::*;
 
-  logic       row_valid;
-  logic [2:0] row_index;
-  dtau_link_t link_tx   [2];
+  logic             row_valid;
+  logic       [2:0] row_index;
+  dtau_link_t       link_tx   [4];
 
   dtau_cand_path #(
       .Cfg(Cfg)
   ) u_cand_path (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_bank_i(xing_i.tag.bank),
-      .row_valid_i  (row_valid),
-      .row_index_i  (row_index),
-      .clus_i       (clus_i),
-      .xing_i       (xing_i),
-      .cal_win_req_i('0),
-      .cal_win_rsp_o(),
-      .iso_win_req_i('0),
-      .iso_win_rsp_o (),
-      .pu_init_done_i(1'b1),
-      .pu_sec_count_i('0),
-      .pu_ded_count_i('0),
-      .pu_cap_valid_i(1'b0),
-      .pu_cap_bank_i (1'b0),
-      .pu_cap_addr_i ('0),
-      .link_tx_o     (link_tx),
-      .lut_status_o  (),
-      .drop_o        ()
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .active_bank_i     (xing_i.tag.bank),
+      .row_valid_i       (row_valid),
+      .row_index_i       (row_index),
+      .clus_i            (clus_i),
+      .xing_i            (xing_i),
+      .cal_win_req_i     ('0),
+      .cal_win_rsp_o     (),
+      .iso_win_req_i     ('0),
+      .iso_win_rsp_o     (),
+      .eg_shape_win_req_i('0),
+      .eg_shape_win_rsp_o(),
+      .eg_hoe_win_req_i  ('0),
+      .eg_hoe_win_rsp_o  (),
+      .pu_init_done_i    (1'b1),
+      .pu_sec_count_i    ('0),
+      .pu_ded_count_i    ('0),
+      .pu_cap_valid_i    (1'b0),
+      .pu_cap_bank_i     (1'b0),
+      .pu_cap_addr_i     ('0),
+      .link_tx_o         (link_tx),
+      .lut_status_o      (),
+      .drop_o            (),
+      .eg_drop_o         ()
   );
 
   // ENVIRONMENT AND PROPERTIES
@@ -54,6 +59,13 @@ module dtau_cand_count #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .link_tx({link_tx[1], link_tx[0]})
+  );
+
+  // The e/gamma links carry the same counts in the same fields.
+  dtau_seed_count_props u_eg_props (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .link_tx({link_tx[3], link_tx[2]})
   );
 
   dtau_formal_reset u_reset (

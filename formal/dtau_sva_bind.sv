@@ -26,7 +26,7 @@ bind dtau_top dtau_seed_sva #(
     .row_index(row_index),
     .clus     (row_clus),
     .xing     (row_xing),
-    .link_tx_o(link_tx_o)
+    .link_tx_o(link_tx_o[0:1])
 );
 
 bind dtau_seed_finder dtau_presort_sva #(.Cfg(Cfg)) u_presort_sva (.*);

@@ -1,10 +1,10 @@
 module dtau_top_latency_props #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild
 ) (
-    input logic                 clk_i,
-    input logic                 rst_n,
-    input dtau_pkg::dtau_rel_t  rel,
-    input dtau_pkg::dtau_link_t [1:0] link_tx
+    input logic                       clk_i,
+    input logic                       rst_n,
+    input dtau_pkg::dtau_rel_t        rel,
+    input dtau_pkg::dtau_link_t [3:0] link_tx
 );
 
   localparam int unsigned Offset = dtau_pkg::OutputOffset;
@@ -25,6 +25,8 @@ module dtau_top_latency_props #(
     if (rst_n) begin
       link0_word0_at_offset : assert (link_tx[0].sof == start_q[Offset-1]);
       link1_word0_at_offset : assert (link_tx[1].sof == start_q[Offset-1]);
+      link2_word0_at_offset : assert (link_tx[2].sof == start_q[Offset-1]);
+      link3_word0_at_offset : assert (link_tx[3].sof == start_q[Offset-1]);
     end
   end
 
