@@ -49,6 +49,7 @@ module dtau_cand_path #(
   localparam int unsigned EgEventBits = $clog2(3 * 2 + 1);
   localparam int unsigned CalibDelay = 4;  // row in to calibrated row out
   localparam int unsigned BacklogBits = 16;
+  localparam int unsigned EventSumBits = 8;  // events of all five LUTs in one cycle
 
   // Sorted list to frame start. Row 0 reaches the sorted list ten cycles
   // after the input and word 0 leaves eight cycles after that.
@@ -525,25 +526,45 @@ module dtau_cand_path #(
   // LUT STATUS
   // The event bits carry one count per cycle. Events found together wait in
   // a saturating backlog and leave as one pulse per cycle, so the counters
-  // in the register block see every one of them.
-  logic [BacklogBits-1:0] sec_backlog_q;
-  logic [BacklogBits-1:0] ded_backlog_q;
-  logic [  BacklogBits:0] sec_pending;
-  logic [  BacklogBits:0] ded_pending;
-  logic                   ev_sec_q;
-  logic                   ev_ded_q;
-  logic                   cap_valid_q;
-  logic [LutCodeBits-1:0] cap_lut_q;
-  logic                   cap_bank_q;
-  logic [            1:0] cap_replica_q;
-  logic [           10:0] cap_addr_q;
+  // in the register block see every one of them. The counts of the five LUTs
+  // are added in a stage of their own, because the sum and the backlog
+  // update together miss the clock, and the capture waits one cycle with
+  // them so it stays beside its ev_ded pulse.
+  logic [EventSumBits-1:0] sec_sum_q;
+  logic [EventSumBits-1:0] ded_sum_q;
+  logic [ BacklogBits-1:0] sec_backlog_q;
+  logic [ BacklogBits-1:0] ded_backlog_q;
+  logic [   BacklogBits:0] sec_pending;
+  logic [   BacklogBits:0] ded_pending;
+  logic                    ev_sec_q;
+  logic                    ev_ded_q;
+  logic                    cap_found_q;
+  logic [ LutCodeBits-1:0] cap_found_lut_q;
+  logic                    cap_found_bank_q;
+  logic [             1:0] cap_found_replica_q;
+  logic [            10:0] cap_found_addr_q;
+  logic                    cap_valid_q;
+  logic [ LutCodeBits-1:0] cap_lut_q;
+  logic                    cap_bank_q;
+  logic [             1:0] cap_replica_q;
+  logic [            10:0] cap_addr_q;
 
-  assign sec_pending = (BacklogBits + 1)'(sec_backlog_q) + (BacklogBits + 1)'(cal_sec_count) +
-      (BacklogBits + 1)'(iso_sec_count) + (BacklogBits + 1)'(pu_sec_count_i) +
-      (BacklogBits + 1)'(shape_sec_count) + (BacklogBits + 1)'(hoe_sec_count);
-  assign ded_pending = (BacklogBits + 1)'(ded_backlog_q) + (BacklogBits + 1)'(cal_ded_count) +
-      (BacklogBits + 1)'(iso_ded_count) + (BacklogBits + 1)'(pu_ded_count_i) +
-      (BacklogBits + 1)'(shape_ded_count) + (BacklogBits + 1)'(hoe_ded_count);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_sum_q <= '0;
+      ded_sum_q <= '0;
+    end else begin
+      sec_sum_q <= EventSumBits'(cal_sec_count) + EventSumBits'(iso_sec_count) +
+          EventSumBits'(pu_sec_count_i) + EventSumBits'(shape_sec_count) +
+          EventSumBits'(hoe_sec_count);
+      ded_sum_q <= EventSumBits'(cal_ded_count) + EventSumBits'(iso_ded_count) +
+          EventSumBits'(pu_ded_count_i) + EventSumBits'(shape_ded_count) +
+          EventSumBits'(hoe_ded_count);
+    end
+  end
+
+  assign sec_pending = (BacklogBits + 1)'(sec_backlog_q) + (BacklogBits + 1)'(sec_sum_q);
+  assign ded_pending = (BacklogBits + 1)'(ded_backlog_q) + (BacklogBits + 1)'(ded_sum_q);
 
   function automatic logic [BacklogBits-1:0] drain(logic [BacklogBits:0] pending);
     logic [BacklogBits:0] left;
@@ -557,14 +578,16 @@ module dtau_cand_path #(
       ded_backlog_q <= '0;
       ev_sec_q      <= 1'b0;
       ev_ded_q      <= 1'b0;
+      cap_found_q   <= 1'b0;
       cap_valid_q   <= 1'b0;
     end else begin
       sec_backlog_q <= drain(sec_pending);
       ded_backlog_q <= drain(ded_pending);
       ev_sec_q <= sec_pending != '0;
       ev_ded_q <= ded_pending != '0;
-      cap_valid_q   <= cal_cap_valid || iso_cap_valid || pu_cap_valid_i || shape_cap_valid ||
+      cap_found_q   <= cal_cap_valid || iso_cap_valid || pu_cap_valid_i || shape_cap_valid ||
           hoe_cap_valid;
+      cap_valid_q <= cap_found_q;
     end
   end
 
@@ -572,31 +595,38 @@ module dtau_cand_path #(
   // LUTs capture in one cycle.
   always_ff @(posedge clk_i) begin
     if (cal_cap_valid) begin
-      cap_lut_q     <= 3'd0;
-      cap_bank_q    <= cal_cap_bank;
-      cap_replica_q <= 2'(cal_cap_replica);
-      cap_addr_q    <= 11'(cal_cap_addr);
+      cap_found_lut_q     <= 3'd0;
+      cap_found_bank_q    <= cal_cap_bank;
+      cap_found_replica_q <= 2'(cal_cap_replica);
+      cap_found_addr_q    <= 11'(cal_cap_addr);
     end else if (iso_cap_valid) begin
-      cap_lut_q     <= 3'd1;
-      cap_bank_q    <= iso_cap_bank;
-      cap_replica_q <= 2'(iso_cap_replica);
-      cap_addr_q    <= 11'(iso_cap_addr);
+      cap_found_lut_q     <= 3'd1;
+      cap_found_bank_q    <= iso_cap_bank;
+      cap_found_replica_q <= 2'(iso_cap_replica);
+      cap_found_addr_q    <= 11'(iso_cap_addr);
     end else if (pu_cap_valid_i) begin
-      cap_lut_q     <= 3'd2;
-      cap_bank_q    <= pu_cap_bank_i;
-      cap_replica_q <= 2'd0;
-      cap_addr_q    <= pu_cap_addr_i;
+      cap_found_lut_q     <= 3'd2;
+      cap_found_bank_q    <= pu_cap_bank_i;
+      cap_found_replica_q <= 2'd0;
+      cap_found_addr_q    <= pu_cap_addr_i;
     end else if (shape_cap_valid) begin
-      cap_lut_q     <= 3'd3;
-      cap_bank_q    <= shape_cap_bank;
-      cap_replica_q <= 2'(shape_cap_replica);
-      cap_addr_q    <= 11'(shape_cap_addr);
+      cap_found_lut_q     <= 3'd3;
+      cap_found_bank_q    <= shape_cap_bank;
+      cap_found_replica_q <= 2'(shape_cap_replica);
+      cap_found_addr_q    <= 11'(shape_cap_addr);
     end else begin
-      cap_lut_q     <= 3'd4;
-      cap_bank_q    <= hoe_cap_bank;
-      cap_replica_q <= 2'(hoe_cap_replica);
-      cap_addr_q    <= 11'(hoe_cap_addr);
+      cap_found_lut_q     <= 3'd4;
+      cap_found_bank_q    <= hoe_cap_bank;
+      cap_found_replica_q <= 2'(hoe_cap_replica);
+      cap_found_addr_q    <= 11'(hoe_cap_addr);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cap_lut_q     <= cap_found_lut_q;
+    cap_bank_q    <= cap_found_bank_q;
+    cap_replica_q <= cap_found_replica_q;
+    cap_addr_q    <= cap_found_addr_q;
   end
 
   always_comb begin

@@ -871,18 +871,21 @@ module tb_cand_path;
     ded_places.delete();
   endtask
 
-  // Capture priority: calibration, isolation, pile-up, shape, H/E
+  // Capture priority: calibration, isolation, pile-up, shape, H/E. The
+  // capture leaves two cycles after the LUTs report it.
   logic [4:0] captures_q;
+  logic [4:0] captures_q2;
 
   always @(posedge clk) begin
     if (rst_n && lut_status.cap_valid) begin
       int first;
       first = 0;
-      while (first < 5 && !captures_q[first]) first++;
+      while (first < 5 && !captures_q2[first]) first++;
       if (first == 5 || int'(lut_status.cap_lut) != first) begin
-        fail($sformatf("capture of LUT %0d, LUT captures %b", lut_status.cap_lut, captures_q));
+        fail($sformatf("capture of LUT %0d, LUT captures %b", lut_status.cap_lut, captures_q2));
       end
     end
+    captures_q2 <= captures_q;
     captures_q <= {
       u_dut.hoe_cap_valid,
       u_dut.shape_cap_valid,
@@ -1008,6 +1011,7 @@ module tb_cand_path;
     shape_req = '0;
     hoe_req = '0;
     captures_q = '0;
+    captures_q2 = '0;
     pu_init_done = 1'b0;
     pu_sec_count = '0;
     pu_ded_count = '0;
