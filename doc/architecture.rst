@@ -178,10 +178,14 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   isolation places of the summary on link 3.
 
   Several LUTs can report events in one cycle (up to 12 calibration, 6 for
-  each of the other RAM LUTs and 20 pile-up). The counts are added into a
-  16-bit backlog that leaves as one ``ev_sec`` or ``ev_ded`` pulse per
-  cycle, so no event is lost below 65,535 waiting events, at the cost of a
-  late count when many arrive together.
+  each of the other RAM LUTs and 20 pile-up). The counts of one cycle are
+  summed in a register stage of their own and then added to a 16-bit backlog
+  that leaves as one ``ev_sec`` or ``ev_ded`` pulse per cycle, so no event
+  is lost below 65,535 waiting events, at the cost of a late count when many
+  arrive together. The sum and the backlog update missed the clock in one
+  cycle. The capture is delayed by the same stage, so ``cap_valid`` stays
+  beside the ``ev_ded`` pulse of its event, two cycles after the LUT reports
+  it.
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
