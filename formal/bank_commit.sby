@@ -2,18 +2,24 @@
 crossings
 cal_lut
 iso_lut
+shape_lut
+hoe_lut
 
 [options]
 crossings: mode bmc
 crossings: depth 60
 cal_lut: mode prove
 iso_lut: mode prove
+shape_lut: mode prove
+hoe_lut: mode prove
 timeout 1800
 
 [engines]
 crossings: abc bmc3
 cal_lut: abc pdr
 iso_lut: abc pdr
+shape_lut: abc pdr
+hoe_lut: abc pdr
 
 [script]
 crossings: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_bank_props.sv --top dtau_formal_reset --top dtau_bank_props
@@ -30,6 +36,14 @@ iso_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=512 -G Width=18 -G Ports=2 -G
 iso_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=512 -G Width=18 -G Ports=2 -G Default=0 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
 iso_lut: prep -top dtau_lut
 iso_lut: cutpoint -blackbox
+shape_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=512 -G Width=32 -G Ports=2 -G Default=0 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
+shape_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=512 -G Width=32 -G Ports=2 -G Default=0 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
+shape_lut: prep -top dtau_lut
+shape_lut: cutpoint -blackbox
+hoe_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=64 -G Width=16 -G Ports=2 -G Default=0 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
+hoe_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=64 -G Width=16 -G Ports=2 -G Default=0 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
+hoe_lut: prep -top dtau_lut
+hoe_lut: cutpoint -blackbox
 
 [files]
 rtl
