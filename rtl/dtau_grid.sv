@@ -15,6 +15,8 @@ module dtau_grid #(
     input logic col_valid_strobe_i,
     input logic [1:0][8:0] ntt_thr_i,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_o,
+    output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][dtau_pkg::HoeBits-1:0] hoe_o,
+    output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] fg_o,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] valid_o,
     output logic xing_valid_o,
     output dtau_pkg::dtau_xing_t xing_o
@@ -36,6 +38,8 @@ module dtau_grid #(
   localparam int unsigned Groups = (CoreCols + GroupCols - 1) / GroupCols;
   localparam int unsigned GroupBits = $clog2(GroupCols * Rows + 1);
   localparam logic [NttBits-1:0] CompMax = NttBits'((1 << CompNttBits) - 1);
+  localparam int unsigned HoeLsb = 9;  // tower slot fields
+  localparam int unsigned FineGrainBit = 12;
 
   // The grid shows a crossing at R + 13, and the three stages of dtau_pileup
   // bring it to the row pipeline at R + GridPresent. Rows 2k and 2k + 1 must
@@ -82,32 +86,45 @@ module dtau_grid #(
   end
 
   // TOWER BUFFERS
-  logic [     1:0][Links-1:0]             link_valid_q;
-  logic [Rows-1:0][ Cols-1:0][EtBits-1:0] et_in;
-  logic [Rows-1:0][ Cols-1:0]             et_write;
-  logic                                   select_q;  // buffer on the read port
-  logic [Rows-1:0][ Cols-1:0][EtBits-1:0] et_gated;
-  logic [Rows-1:0][ Cols-1:0]             valid_gated;
+  typedef struct packed {
+    logic               fg;
+    logic [HoeBits-1:0] hoe;
+    logic [EtBits-1:0]  et;
+  } tower_t;
+
+  logic   [     1:0][Links-1:0]             link_valid_q;
+  logic   [Rows-1:0][ Cols-1:0][EtBits-1:0] et_in;
+  logic   [Rows-1:0][ Cols-1:0]             et_write;
+  logic                                     select_q;  // buffer on the read port
+  tower_t [Rows-1:0][ Cols-1:0]             tower_gated;
+  logic   [Rows-1:0][ Cols-1:0]             valid_gated;
 
   for (genvar row = 0; row < Rows; row++) begin : g_row
     for (genvar col = 0; col < Cols; col++) begin : g_col
       localparam int unsigned Link = tower_link(row, col);
       localparam int unsigned Slot = tower_slot(row, col);
 
-      logic [1:0][EtBits-1:0] et_q;
+      localparam int unsigned SlotLsb = (Slot % 2) * TowerBits;
 
-      assign et_in[row][col] = word_i[Link][(Slot%2)*TowerBits+:EtBits];
+      tower_t       tower_in;
+      tower_t [1:0] tower_q;
+
+      assign tower_in.et = word_i[Link][SlotLsb+:EtBits];
+      assign tower_in.hoe = word_i[Link][SlotLsb+HoeLsb+:HoeBits];
+      assign tower_in.fg = word_i[Link][SlotLsb+FineGrainBit];
+      assign et_in[row][col] = tower_in.et;
       assign et_write[row][col] = word_valid_i && (word_index_i == 3'(Slot / 2));
 
       always_ff @(posedge clk_i) begin
         if (et_write[row][col]) begin
-          et_q[fill_q] <= et_in[row][col];
+          tower_q[fill_q] <= tower_in;
         end
       end
 
-      // Gated read, so every reader sees an invalid tower as ET 0
+      // Gated read, so every reader sees an invalid tower as ET 0, H/E 0 and
+      // fine grain 0
       assign valid_gated[row][col] = link_valid_q[select_q][Link];
-      assign et_gated[row][col] = valid_gated[row][col] ? et_q[select_q] : '0;
+      assign tower_gated[row][col] = valid_gated[row][col] ? tower_q[select_q] : '0;
     end
   end
 
@@ -233,8 +250,8 @@ module dtau_grid #(
   assign xing_o       = xing_q;
 
   // READ REGISTER
-  logic [Rows-1:0][Cols-1:0][EtBits-1:0] et_read_q;
-  logic [Rows-1:0][Cols-1:0]             valid_read_q;
+  tower_t [Rows-1:0][Cols-1:0] tower_read_q;
+  logic   [Rows-1:0][Cols-1:0] valid_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,10 +270,17 @@ module dtau_grid #(
   end
 
   always_ff @(posedge clk_i) begin
-    et_read_q <= et_gated;
+    tower_read_q <= tower_gated;
   end
 
-  assign et_o    = et_read_q;
+  for (genvar row = 0; row < Rows; row++) begin : g_out_row
+    for (genvar col = 0; col < Cols; col++) begin : g_out_col
+      assign et_o[row][col]  = tower_read_q[row][col].et;
+      assign hoe_o[row][col] = tower_read_q[row][col].hoe;
+      assign fg_o[row][col]  = tower_read_q[row][col].fg;
+    end
+  end
+
   assign valid_o = valid_read_q;
 
   // ASSERTIONS

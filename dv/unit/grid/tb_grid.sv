@@ -16,19 +16,21 @@ module tb_grid;
   localparam logic [8:0] ThrBank1 = (EtBits > 4) ? 9'd100 : 9'd9;
 
   // DUT
-  logic                                         clk = 1'b0;
-  logic                                         rst_n;
-  dtau_rel_t                                    rel;
-  logic       [Links-1:0][    31:0]             word;
-  logic                                         word_valid;
-  logic       [      2:0]                       word_index;
-  logic       [Links-1:0]                       col_valid;
-  logic                                         col_valid_strobe;
-  logic       [      1:0][     8:0]             ntt_thr;
-  logic       [ Rows-1:0][Cols-1:0][EtBits-1:0] et;
-  logic       [ Rows-1:0][Cols-1:0]             valid;
-  logic                                         xing_valid;
-  dtau_xing_t                                   xing;
+  logic                                          clk = 1'b0;
+  logic                                          rst_n;
+  dtau_rel_t                                     rel;
+  logic       [Links-1:0][    31:0]              word;
+  logic                                          word_valid;
+  logic       [      2:0]                        word_index;
+  logic       [Links-1:0]                        col_valid;
+  logic                                          col_valid_strobe;
+  logic       [      1:0][     8:0]              ntt_thr;
+  logic       [ Rows-1:0][Cols-1:0][ EtBits-1:0] et;
+  logic       [ Rows-1:0][Cols-1:0][HoeBits-1:0] hoe;
+  logic       [ Rows-1:0][Cols-1:0]              fg;
+  logic       [ Rows-1:0][Cols-1:0]              valid;
+  logic                                          xing_valid;
+  dtau_xing_t                                    xing;
 
   always #5 clk = ~clk;
 
@@ -45,6 +47,8 @@ module tb_grid;
       .col_valid_strobe_i(col_valid_strobe),
       .ntt_thr_i         (ntt_thr),
       .et_o              (et),
+      .hoe_o             (hoe),
+      .fg_o              (fg),
       .valid_o           (valid),
       .xing_valid_o      (xing_valid),
       .xing_o            (xing)
@@ -55,6 +59,8 @@ module tb_grid;
   bit link_ok[NumXings][Links];
   int errors = 0;
   int checks = 0;
+  bit hoe_seen[1 << HoeBits];
+  bit fg_seen[2];
 
   function automatic bit bank_of(input int n);
     return ((n / 4) % 2) == 1;
@@ -115,15 +121,32 @@ module tb_grid;
   endtask
 
   // REFERENCE
-  function automatic int tower_et(input int n, input int row, input int col);
+  // Tower slot of a valid link, all zero for an invalid one
+  function automatic logic [15:0] tower_slot(input int n, input int row, input int col);
     int t, k, s;
-    logic [15:0] slot;
     t = col * Rows + row;
     k = t / TowersPerLink;
     s = t % TowersPerLink;
-    if (!link_ok[n][k]) return 0;
-    slot = payload[n][k][s/2][16*(s%2)+:16];
+    if (!link_ok[n][k]) return '0;
+    return payload[n][k][s/2][16*(s%2)+:16];
+  endfunction
+
+  function automatic int tower_et(input int n, input int row, input int col);
+    logic [15:0] slot;
+    slot = tower_slot(n, row, col);
     return int'(slot[EtBits-1:0]);
+  endfunction
+
+  function automatic int tower_hoe(input int n, input int row, input int col);
+    logic [15:0] slot;
+    slot = tower_slot(n, row, col);
+    return int'(slot[11:9]);
+  endfunction
+
+  function automatic bit tower_fg(input int n, input int row, input int col);
+    logic [15:0] slot;
+    slot = tower_slot(n, row, col);
+    return slot[12];
   endfunction
 
   function automatic bit tower_valid(input int n, input int row, input int col);
@@ -202,6 +225,18 @@ module tb_grid;
             mismatch(c, $sformatf("valid[%0d][%0d] of crossing %0d", row, col, n), tower_valid(
                      n, row, col), valid[row][col]);
           end
+          if (hoe[row][col] !== HoeBits'(tower_hoe(n, row, col))) begin
+            mismatch(c, $sformatf("hoe[%0d][%0d] of crossing %0d", row, col, n), tower_hoe(
+                     n, row, col), hoe[row][col]);
+          end
+          if (fg[row][col] !== tower_fg(n, row, col)) begin
+            mismatch(c, $sformatf("fg[%0d][%0d] of crossing %0d", row, col, n), tower_fg(n, row, col
+                     ), fg[row][col]);
+          end
+          if (tower_valid(n, row, col)) begin
+            hoe_seen[tower_hoe(n, row, col)] = 1'b1;
+            fg_seen[tower_fg(n, row, col)]   = 1'b1;
+          end
         end
       end
     end
@@ -258,6 +293,15 @@ module tb_grid;
       end
     end
     $display("largest compressed nTT per bank: %0d %0d", ntt_seen[0], ntt_seen[1]);
+
+    // Every H/E code and both fine-grain values must have been read from a valid
+    // tower
+    foreach (hoe_seen[code]) begin
+      if (!hoe_seen[code]) mismatch(last, $sformatf("H/E code %0d never shown", code), 1, 0);
+    end
+    foreach (fg_seen[value]) begin
+      if (!fg_seen[value]) mismatch(last, $sformatf("fine grain %0d never shown", value), 1, 0);
+    end
 
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) begin
