@@ -17,10 +17,14 @@ module dtau_pileup #(
     input logic active_bank_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_i,
+    input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][dtau_pkg::HoeBits-1:0] hoe_i,
+    input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] fg_i,
     input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] valid_i,
     input logic xing_valid_i,
     input dtau_pkg::dtau_xing_t xing_i,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_o,
+    output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][dtau_pkg::HoeBits-1:0] hoe_o,
+    output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] fg_o,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] valid_o,
     output logic xing_valid_o,
     output dtau_pkg::dtau_xing_t xing_o,
@@ -141,10 +145,13 @@ module dtau_pileup #(
 
   // TOWER PIPELINE
   // Two plain stages line the towers up with the values of their crossing.
-  logic [Stages-2:0][Rows-1:0][  Cols-1:0][EtBits-1:0] et_q;
-  logic [Stages-1:0][Rows-1:0][  Cols-1:0]             valid_q;
-  logic [  Rows-1:0][Cols-1:0][EtBits-1:0]             et_next;
-  logic [  Rows-1:0][Cols-1:0][EtBits-1:0]             et_out_q;
+  // H/E and fine grain are not subtracted and take all three stages as they are.
+  logic [Stages-2:0][Rows-1:0][  Cols-1:0][ EtBits-1:0] et_q;
+  logic [Stages-1:0][Rows-1:0][  Cols-1:0]              valid_q;
+  logic [Stages-1:0][Rows-1:0][  Cols-1:0][HoeBits-1:0] hoe_q;
+  logic [Stages-1:0][Rows-1:0][  Cols-1:0]              fg_q;
+  logic [  Rows-1:0][Cols-1:0][EtBits-1:0]              et_next;
+  logic [  Rows-1:0][Cols-1:0][EtBits-1:0]              et_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,6 +164,8 @@ module dtau_pileup #(
   always_ff @(posedge clk_i) begin
     et_q     <= {et_q[Stages-3:0], et_i};
     et_out_q <= et_next;
+    hoe_q    <= {hoe_q[Stages-2:0], hoe_i};
+    fg_q     <= {fg_q[Stages-2:0], fg_i};
   end
 
   // SUBTRACTION
@@ -179,6 +188,8 @@ module dtau_pileup #(
   end
 
   assign et_o    = et_out_q;
+  assign hoe_o   = hoe_q[Stages-1];
+  assign fg_o    = fg_q[Stages-1];
   assign valid_o = valid_q[Stages-1];
 
   // ASSERTIONS

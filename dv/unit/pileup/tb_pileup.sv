@@ -18,25 +18,29 @@ module tb_pileup;
   localparam int Slots = 4;
 
   // DUT
-  logic                                                clk = 1'b0;
-  logic                                                rst_n;
-  logic                                                active_bank;
-  logic          [     Rows-1:0][Cols-1:0][EtBits-1:0] et_in;
-  logic          [     Rows-1:0][Cols-1:0]             valid_in;
-  logic                                                xing_valid_in;
-  dtau_xing_t                                          xing_in;
-  logic          [     Rows-1:0][Cols-1:0][EtBits-1:0] et_out;
-  logic          [     Rows-1:0][Cols-1:0]             valid_out;
-  logic                                                xing_valid_out;
-  dtau_xing_t                                          xing_out;
-  dtau_win_req_t                                       win_req;
-  dtau_win_rsp_t                                       win_rsp;
-  logic                                                init_done;
-  logic          [EventBits-1:0]                       sec_count;
-  logic          [EventBits-1:0]                       ded_count;
-  logic                                                cap_valid;
-  logic                                                cap_bank;
-  logic          [         10:0]                       cap_addr;
+  logic                                                 clk = 1'b0;
+  logic                                                 rst_n;
+  logic                                                 active_bank;
+  logic          [     Rows-1:0][Cols-1:0][ EtBits-1:0] et_in;
+  logic          [     Rows-1:0][Cols-1:0][HoeBits-1:0] hoe_in;
+  logic          [     Rows-1:0][Cols-1:0]              fg_in;
+  logic          [     Rows-1:0][Cols-1:0]              valid_in;
+  logic                                                 xing_valid_in;
+  dtau_xing_t                                           xing_in;
+  logic          [     Rows-1:0][Cols-1:0][ EtBits-1:0] et_out;
+  logic          [     Rows-1:0][Cols-1:0][HoeBits-1:0] hoe_out;
+  logic          [     Rows-1:0][Cols-1:0]              fg_out;
+  logic          [     Rows-1:0][Cols-1:0]              valid_out;
+  logic                                                 xing_valid_out;
+  dtau_xing_t                                           xing_out;
+  dtau_win_req_t                                        win_req;
+  dtau_win_rsp_t                                        win_rsp;
+  logic                                                 init_done;
+  logic          [EventBits-1:0]                        sec_count;
+  logic          [EventBits-1:0]                        ded_count;
+  logic                                                 cap_valid;
+  logic                                                 cap_bank;
+  logic          [         10:0]                        cap_addr;
 
   always #5 clk = ~clk;
 
@@ -47,10 +51,14 @@ module tb_pileup;
       .rst_ni       (rst_n),
       .active_bank_i(active_bank),
       .et_i         (et_in),
+      .hoe_i        (hoe_in),
+      .fg_i         (fg_in),
       .valid_i      (valid_in),
       .xing_valid_i (xing_valid_in),
       .xing_i       (xing_in),
       .et_o         (et_out),
+      .hoe_o        (hoe_out),
+      .fg_o         (fg_out),
       .valid_o      (valid_out),
       .xing_valid_o (xing_valid_out),
       .xing_o       (xing_out),
@@ -223,6 +231,8 @@ module tb_pileup;
   int slot_start[Slots];
   bit slot_used[Slots];
   int slot_et[Slots][Rows][Cols];
+  int slot_hoe[Slots][Rows][Cols];
+  bit slot_fg[Slots][Rows][Cols];
   bit slot_valid[Slots][Rows][Cols];
   int slot_pileup[Slots][Entries];
   bit slot_sec[Slots];
@@ -271,6 +281,8 @@ module tb_pileup;
         slot_valid[slot][row][col] = (plan.mode != 3) && ($urandom_range(9) != 0);
         slot_et[slot][row][col] = slot_valid[slot][row][col] ?
             pick_et(ref_value[plan.bank][plan.bin][ieta_bin(col)], plan.mode) : 0;
+        slot_hoe[slot][row][col] = slot_valid[slot][row][col] ? $urandom_range(7) : 0;
+        slot_fg[slot][row][col] = slot_valid[slot][row][col] ? 1'($urandom) : 1'b0;
       end
     end
     combos_seen[plan.bank][plan.bin] |= plan.ready;
@@ -290,12 +302,16 @@ module tb_pileup;
       for (int row = 0; row < Rows; row++) begin
         for (int col = 0; col < Cols; col++) begin
           et_in[row][col]    = EtBits'(slot_et[drive_slot][row][col]);
+          hoe_in[row][col]   = HoeBits'(slot_hoe[drive_slot][row][col]);
+          fg_in[row][col]    = slot_fg[drive_slot][row][col];
           valid_in[row][col] = slot_valid[drive_slot][row][col];
         end
       end
       drive_left--;
     end else begin
       et_in    = {Rows{{Cols{EtBits'($urandom)}}}};
+      hoe_in   = {Rows{{Cols{HoeBits'($urandom)}}}};
+      fg_in    = {Rows{Cols'($urandom)}};
       valid_in = {Rows{Cols'($urandom)}};
       xing_in  = dtau_xing_t'({$urandom, $urandom});
     end
@@ -366,10 +382,12 @@ module tb_pileup;
               if (slot_et[slot][row][col] > 0 && want == 0) floor_hits++;
             end
             towers_checked++;
-            if (int'(et_out[row][col]) != want || valid_out[row][col] !== slot_valid[slot][row][col])
+            if (int'(et_out[row][col]) != want || valid_out[row][col] !== slot_valid[slot][row][col]
+                || hoe_out[row][col] !== HoeBits'(slot_hoe[slot][row][col])
+                || fg_out[row][col] !== slot_fg[slot][row][col])
             begin
               fail($sformatf(
-                   "tower %0d %0d: in %0d valid %0d, P %0d, out %0d valid %0d",
+                   "tower %0d %0d: in %0d valid %0d, P %0d, out %0d valid %0d, H/E %0d fg %0d, out %0d %0d",
                    row,
                    col,
                    slot_et[slot][row][col],
@@ -378,7 +396,11 @@ module tb_pileup;
                        col
                    )],
                    et_out[row][col],
-                   valid_out[row][col]
+                   valid_out[row][col],
+                   slot_hoe[slot][row][col],
+                   slot_fg[slot][row][col],
+                   hoe_out[row][col],
+                   fg_out[row][col]
                    ));
             end
           end
@@ -567,6 +589,8 @@ module tb_pileup;
     xing_valid_in = 1'b0;
     xing_in = '0;
     et_in = '0;
+    hoe_in = '0;
+    fg_in = '0;
     valid_in = '0;
     combos_seen = '0;
     foreach (ref_value[bank, bin, entry]) ref_value[bank][bin][entry] = 0;
