@@ -12,6 +12,7 @@ rtl/dtau_spy.sv
 rtl/dtau_grid.sv
 rtl/dtau_seed_finder.sv
 rtl/dtau_clusterer.sv
+rtl/dtau_eg_cluster.sv
 rtl/dtau_isolation.sv
 rtl/dtau_veto.sv
 rtl/dtau_row_pipe.sv

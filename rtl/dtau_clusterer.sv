@@ -18,6 +18,7 @@ module dtau_clusterer #(
     input logic [CoreCols-1:0] valid_below_i,
     input logic [CoreCols-1:0][dtau_pkg::RawEtBits-1:0] merge_et_i,  // ET of the maxima merged in
     input logic [CoreCols-1:0] merged_i,
+    output logic [CoreCols-1:0][dtau_pkg::RawEtBits-1:0] merge_et_o,  // stage 1
     output dtau_pkg::dtau_cluster_t [CoreCols-1:0] clus_o,  // stage 2
     output logic [CoreCols-1:0][Cfg.EtBits:0] core_et_o  // stage 2
 );
@@ -105,6 +106,8 @@ module dtau_clusterer #(
       merged_q <= merged_i;
     end
   end
+
+  assign merge_et_o = merge_et_q;
 
   // ---------------------------------------------------------------------------
   // STAGE 2: CORE SUM AND CLUSTER FIELDS

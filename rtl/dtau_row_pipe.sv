@@ -9,10 +9,17 @@ module dtau_row_pipe #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_i,
+    // Only the seed's own H/E code and fine grain are read, so the halo ones
+    // are unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][dtau_pkg::HoeBits-1:0] hoe_i,
+    input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] fg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] valid_i,
     input logic xing_valid_i,
     input dtau_pkg::dtau_xing_t xing_i,
     input logic [1:0][8:0] seed_thr_i,  // per bank
+    input logic [1:0][dtau_pkg::ThrBits-1:0] eg_thr_i,  // per bank
     output logic row_valid_o,
     output logic [2:0] row_index_o,
     output dtau_pkg::dtau_cluster_t [Cfg.RowKeep-1:0] clus_o,  // slot 0 has the highest seed ET
@@ -62,8 +69,10 @@ module dtau_row_pipe #(
   logic load;
   dtau_xing_t xing_in_q;
   logic [ThrBits-1:0] thr_in_q;
+  logic [ThrBits-1:0] eg_thr_in_q;
   dtau_xing_t xing_run_q;
   logic [ThrBits-1:0] thr_run_q;
+  logic [ThrBits-1:0] eg_thr_run_q;
 
   assign load = xing_delay_q[LoadDelay-1];
 
@@ -74,17 +83,21 @@ module dtau_row_pipe #(
       xing_delay_q <= '0;
       xing_in_q    <= '0;
       thr_in_q     <= '0;
+      eg_thr_in_q  <= '0;
       xing_run_q   <= '0;
       thr_run_q    <= '0;
+      eg_thr_run_q <= '0;
     end else begin
       xing_delay_q <= {xing_delay_q[LoadDelay-2:0], xing_valid_i};
       if (xing_valid_i) begin
-        xing_in_q <= xing_i;
-        thr_in_q  <= seed_thr_i[xing_i.tag.bank];
+        xing_in_q   <= xing_i;
+        thr_in_q    <= seed_thr_i[xing_i.tag.bank];
+        eg_thr_in_q <= eg_thr_i[xing_i.tag.bank];
       end
       if (load) begin
-        xing_run_q <= xing_in_q;
-        thr_run_q  <= thr_in_q;
+        xing_run_q   <= xing_in_q;
+        thr_run_q    <= thr_in_q;
+        eg_thr_run_q <= eg_thr_in_q;
       end
     end
   end
@@ -180,6 +193,25 @@ module dtau_row_pipe #(
     end else if (stream_q) begin
       shift_survivor_q <= {{CoreCols{1'b0}}, shift_survivor_q[CoreRows-1:1]};
       shift_owner_q    <= {{(GridCols * WinSlots) {1'b0}}, shift_owner_q[OwnerRows-1:1]};
+    end
+  end
+
+  // H/E and fine grain of the core rows, shifted with the survivors
+  logic [CoreRows-1:0][CoreCols-1:0][HoeBits-1:0] shift_hoe_q;
+  logic [CoreRows-1:0][CoreCols-1:0] shift_fg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_hoe_q <= '0;
+      shift_fg_q  <= '0;
+    end else if (load) begin
+      for (int unsigned j = 0; j < CoreRows; j++) begin
+        shift_hoe_q[j] <= hoe_i[Cfg.HaloRows+j][Cfg.HaloCols+:CoreCols];
+        shift_fg_q[j]  <= fg_i[Cfg.HaloRows+j][Cfg.HaloCols+:CoreCols];
+      end
+    end else if (stream_q) begin
+      shift_hoe_q <= {{(CoreCols * HoeBits) {1'b0}}, shift_hoe_q[CoreRows-1:1]};
+      shift_fg_q  <= {{CoreCols{1'b0}}, shift_fg_q[CoreRows-1:1]};
     end
   end
 
@@ -319,6 +351,7 @@ module dtau_row_pipe #(
 
   dtau_cluster_t [CoreCols-1:0] col_clus;
   logic [CoreCols-1:0][EtBits:0] core_et;
+  logic [CoreCols-1:0][RawEtBits-1:0] merge_et_held;
 
   dtau_clusterer #(
       .Cfg(Cfg)
@@ -334,9 +367,52 @@ module dtau_row_pipe #(
       .valid_below_i (shift_valid_q[Cfg.HaloRows+1][Cfg.IsoHalfCols+:CoreCols]),
       .merge_et_i    (merge_et),
       .merged_i      (merged),
+      .merge_et_o    (merge_et_held),
       .clus_o        (col_clus),
       .core_et_o     (core_et)
   );
+
+  // The e/gamma cluster reuses the merged ET that the clusterer holds.
+  logic [CoreCols-1:0][RawEtBits-1:0] eg_et;
+  logic [CoreCols-1:0][EgShapeBits-1:0] eg_shape;
+  logic [CoreCols-1:0][HoeBits-1:0] eg_hoe;
+  logic [CoreCols-1:0] eg_fg;
+  logic [CoreCols-1:0] eg_q_cluster;
+
+  dtau_eg_cluster #(
+      .Cfg(Cfg)
+  ) u_eg_cluster (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .thr_i         (eg_thr_run_q),
+      .et_above_i    (shift_et_q[Centre-1][Cfg.HaloCols-1+:CoreCols+2]),
+      .et_centre_i   (shift_et_q[Centre][Cfg.HaloCols-1+:CoreCols+2]),
+      .et_below_i    (shift_et_q[Centre+1][Cfg.HaloCols-1+:CoreCols+2]),
+      .valid_above_i (shift_valid_q[Cfg.HaloRows-1][Cfg.IsoHalfCols-1+:CoreCols+2]),
+      .valid_centre_i(shift_valid_q[Cfg.HaloRows][Cfg.IsoHalfCols-1+:CoreCols+2]),
+      .valid_below_i (shift_valid_q[Cfg.HaloRows+1][Cfg.IsoHalfCols-1+:CoreCols+2]),
+      .hoe_i         (shift_hoe_q[0]),
+      .fg_i          (shift_fg_q[0]),
+      .merge_et_i    (merge_et_held),
+      .et_o          (eg_et),
+      .shape_o       (eg_shape),
+      .hoe_o         (eg_hoe),
+      .fg_o          (eg_fg),
+      .q_cluster_o   (eg_q_cluster)
+  );
+
+  dtau_cluster_t [CoreCols-1:0] col_clus_full;
+
+  always_comb begin
+    for (int unsigned i = 0; i < CoreCols; i++) begin
+      col_clus_full[i]              = col_clus[i];
+      col_clus_full[i].eg_et        = eg_et[i];
+      col_clus_full[i].eg_shape     = eg_shape[i];
+      col_clus_full[i].hoe          = eg_hoe[i];
+      col_clus_full[i].fg           = eg_fg[i];
+      col_clus_full[i].eg_q_cluster = eg_q_cluster[i];
+    end
+  end
 
   logic [CoreCols-1:0][IsoBits-1:0] iso;
   logic [CoreCols-1:0] q_window;
@@ -393,7 +469,7 @@ module dtau_row_pipe #(
       overflow4_q   <= '0;
       overflow5_q   <= '0;
     end else begin
-      col_clus_q    <= col_clus;
+      col_clus_q    <= col_clus_full;
       slot4_q       <= slot_clus;
       slot5_q       <= slot4_q;
       sel4_q        <= sel;
@@ -510,6 +586,17 @@ module dtau_row_pipe #(
       ))
       else $error("slot %0d keeps column %0d, which is no maximum", k, i);
     end
+  end
+
+  // The seed is always in its own e/gamma cluster, and a core flag always
+  // raises the cluster flag.
+  for (genvar k = 0; k < RowKeep; k++) begin : g_assert_eg
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clus_o[k].valid |-> clus_o[k].eg_et >= RawEtBits'(clus_o[k].seed_et))
+    else $error("slot %0d has an e/gamma cluster ET below its seed", k);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clus_o[k].q_core |-> clus_o[k].eg_q_cluster)
+    else $error("slot %0d has an invalid core but a valid e/gamma cluster", k);
   end
 
   for (genvar k = 0; k + 1 < RowKeep; k++) begin : g_assert_order

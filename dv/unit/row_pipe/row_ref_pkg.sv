@@ -12,6 +12,7 @@ package row_ref_pkg;
   localparam int RowKeep = Cfg.RowKeep;
   localparam int EtMax = (1 << Cfg.EtBits) - 1;
   localparam int IsoLimit = (1 << IsoBits) - 1;
+  localparam int EgEtLimit = (1 << RawEtBits) - 1;
 
   typedef dtau_cluster_t [RowKeep-1:0] slots_t;
 
@@ -34,8 +35,10 @@ package row_ref_pkg;
   // simulator may otherwise copy and unroll them at every call.
   class row_ref;
 
-    // Grid under test, ET already gated by validity
+    // Grid under test, ET, H/E and fine grain already gated by validity
     int et[Rows][Cols];
+    int hoe[Rows][Cols];
+    bit fg[Rows][Cols];
     bit valid[Rows][Cols];
 
     // Veto result of the grid, filled by resolve()
@@ -48,10 +51,14 @@ package row_ref_pkg;
     // GRID SET-UP
     // ---------------------------------------------------------------------------
 
+    // H/E and fine grain are random everywhere, so that the seed's own are
+    // told apart from its neighbours'.
     function void clear_grid();
       for (int r = 0; r < Rows; r++) begin
         for (int c = 0; c < Cols; c++) begin
           et[r][c] = 0;
+          hoe[r][c] = $urandom_range((1 << HoeBits) - 1);
+          fg[r][c] = 1'($urandom);
           valid[r][c] = 1'b1;
         end
       end
@@ -61,6 +68,8 @@ package row_ref_pkg;
     function void invalidate_column(int col);
       for (int r = 0; r < Rows; r++) begin
         et[r][col] = 0;
+        hoe[r][col] = 0;
+        fg[r][col] = 1'b0;
         valid[r][col] = 1'b0;
       end
     endfunction
@@ -72,6 +81,8 @@ package row_ref_pkg;
           valid[r][c] = 1'b1;
           if ($urandom_range(99) < zero_pct) et[r][c] = 0;
           else et[r][c] = $urandom_range(max_et);
+          hoe[r][c] = $urandom_range((1 << HoeBits) - 1);
+          fg[r][c]  = 1'($urandom);
         end
       end
     endfunction
@@ -275,7 +286,55 @@ package row_ref_pkg;
       return ((ieta < 0) ? -ieta : ieta) - 1;
     endfunction
 
-    function dtau_cluster_t cluster(int r, int c);
+    // ---------------------------------------------------------------------------
+    // E/GAMMA CLUSTER OF A SEED
+    // ---------------------------------------------------------------------------
+
+    // Neighbour n of the shape, row by row from (r-1, c-1) to (r+1, c+1)
+    function void eg_neighbour(int n, output int dr, output int dc);
+      int k = (n < 4) ? n : n + 1;
+      dr = k / 3 - 1;
+      dc = k % 3 - 1;
+    endfunction
+
+    function bit eg_included(int eg_thr, int r, int c, int n);
+      int dr, dc;
+      eg_neighbour(n, dr, dc);
+      return et[r+dr][c+dc] > eg_thr;
+    endfunction
+
+    // Cluster ET before saturation: the seed, every neighbour above the
+    // threshold and the maxima the seed merges
+    function int eg_sum(int eg_thr, int r, int c);
+      bit merged;
+      int sum = et[r][c] + merged_et(r, c, merged);
+      for (int n = 0; n < EgShapeBits; n++) begin
+        int dr, dc;
+        eg_neighbour(n, dr, dc);
+        if (eg_included(eg_thr, r, c, n)) sum += et[r+dr][c+dc];
+      end
+      return sum;
+    endfunction
+
+    function void eg_fields(int eg_thr, int r, int c, ref dtau_cluster_t cl);
+      int sum = eg_sum(eg_thr, r, c);
+      cl.eg_et = RawEtBits'((sum > EgEtLimit) ? EgEtLimit : sum);
+      for (int n = 0; n < EgShapeBits; n++) cl.eg_shape[n] = eg_included(eg_thr, r, c, n);
+      cl.eg_q_cluster = 1'b0;
+      for (int dr = -1; dr <= 1; dr++) begin
+        for (int dc = -1; dc <= 1; dc++) begin
+          if (!valid[r+dr][c+dc]) cl.eg_q_cluster = 1'b1;
+        end
+      end
+      cl.hoe = HoeBits'(hoe[r][c]);
+      cl.fg  = fg[r][c];
+    endfunction
+
+    // ---------------------------------------------------------------------------
+    // BOTH CLUSTERS OF A SEED
+    // ---------------------------------------------------------------------------
+
+    function dtau_cluster_t cluster(int eg_thr, int r, int c);
       dtau_cluster_t cl = '0;
       int nr, nc, dir, merge;
       bit merged;
@@ -291,6 +350,7 @@ package row_ref_pkg;
       cl.iso = IsoBits'(iso_sum(r, c));
       cl.q_core = !valid[r][c] || !valid[r-1][c] || !valid[r+1][c] || !valid[r][c-1] || !valid[r][c+1];
       cl.q_window = window_invalid(r, c);
+      eg_fields(eg_thr, r, c, cl);
       return cl;
     endfunction
 
@@ -300,7 +360,7 @@ package row_ref_pkg;
 
     // Seeds of grid row r, greatest seed ET first, ties to the lower column.
     // The grid must have been resolved.
-    function row_t row_result(int thr, int r);
+    function row_t row_result(int thr, int eg_thr, int r);
       row_t res = '0;
       int cols[$];
       for (int c = HaloCols; c < Cols - HaloCols; c++) begin
@@ -319,7 +379,9 @@ package row_ref_pkg;
       res.seeds = cols.size();
       res.overflow = (cols.size() > RowKeep) ? cols.size() - RowKeep : 0;
       res.unmerged = row_unmerged(thr, r);
-      for (int k = 0; k < RowKeep && k < cols.size(); k++) res.slots[k] = cluster(r, cols[k]);
+      for (int k = 0; k < RowKeep && k < cols.size(); k++) begin
+        res.slots[k] = cluster(eg_thr, r, cols[k]);
+      end
       return res;
     endfunction
 
@@ -327,7 +389,10 @@ package row_ref_pkg;
 
   function automatic string cluster_str(dtau_cluster_t cl);
     return $sformatf(
-        "v%0d raw %0d seed %0d eta %0d phi %0d bin %0d shape %0d iso %0d qc %0d qw %0d",
+        {
+          "v%0d raw %0d seed %0d eta %0d phi %0d bin %0d shape %0d iso %0d qc %0d qw %0d, ",
+          "eg %0d shape %b hoe %0d fg %0d qc %0d"
+        },
         cl.valid,
         cl.raw_et,
         cl.seed_et,
@@ -337,7 +402,12 @@ package row_ref_pkg;
         cl.shape,
         cl.iso,
         cl.q_core,
-        cl.q_window
+        cl.q_window,
+        cl.eg_et,
+        cl.eg_shape,
+        cl.hoe,
+        cl.fg,
+        cl.eg_q_cluster
     );
   endfunction
 

@@ -10,13 +10,26 @@ module tb_row_pipe;
   localparam bit HaloOwners = HaloRows > 1 || HaloCols > 1;
   localparam int Slots = 4;  // crossings in flight, ring size
 
+  // Pattern grids hold RowKeep seeds on every third core row, each with its own
+  // 3 x 3, until every neighbour pattern has been sent once.
+  localparam int Patterns = 1 << EgShapeBits;
+  localparam int PatternRows = (CoreRows + 2) / 3;
+  localparam int NumPattern = (Patterns + PatternRows * RowKeep - 1) / (PatternRows * RowKeep);
+
+  // Nine towers and four merged maxima can pass the 12-bit limit only with
+  // the wide ET of the full grid.
+  localparam bit EgCanSaturate = 13 * EtMax > EgEtLimit;
+
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
   logic [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] et_i;
   logic [Rows-1:0][Cols-1:0] valid_i;
   logic xing_valid_i;
   dtau_xing_t xing_i;
+  logic [Rows-1:0][Cols-1:0][HoeBits-1:0] hoe_i;
+  logic [Rows-1:0][Cols-1:0] fg_i;
   logic [1:0][8:0] seed_thr_i;
+  logic [1:0][ThrBits-1:0] eg_thr_i;
   logic row_valid_o;
   logic [2:0] row_index_o;
   dtau_cluster_t [RowKeep-1:0] clus_o;
@@ -28,10 +41,13 @@ module tb_row_pipe;
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .et_i        (et_i),
+      .hoe_i       (hoe_i),
+      .fg_i        (fg_i),
       .valid_i     (valid_i),
       .xing_valid_i(xing_valid_i),
       .xing_i      (xing_i),
       .seed_thr_i  (seed_thr_i),
+      .eg_thr_i    (eg_thr_i),
       .row_valid_o (row_valid_o),
       .row_index_o (row_index_o),
       .clus_o      (clus_o),
@@ -49,10 +65,13 @@ module tb_row_pipe;
   int release_cycle[Slots];
   bit in_use[Slots];
   int grid_et[Slots][Rows][Cols];
+  int grid_hoe[Slots][Rows][Cols];
+  bit grid_fg[Slots][Rows][Cols];
   bit grid_valid[Slots][Rows][Cols];
   dtau_xing_t xing_sent[Slots];
   row_t expected[Slots][CoreRows];
   int threshold[Slots];
+  int eg_threshold[Slots];
 
   int cycle_count = 0;
   int errors = 0;
@@ -65,6 +84,13 @@ module tb_row_pipe;
   int saturated_seen = 0;
   int merged_seen = 0;
   int unmerged_seen = 0;
+  int pattern_next = 0;
+  bit eg_shape_seen[Patterns];
+  int eg_edge_out_seen = 0;  // neighbour at the threshold, left out
+  int eg_edge_in_seen = 0;  // neighbour one above it, taken in
+  int eg_saturated_seen = 0;
+  int eg_q_only_seen = 0;  // invalid tower in the 3 x 3 but not in the core
+  int eg_halo_seen[4];  // neighbour taken in from the halo above, below, left, right
 
   // Invalid links as the grid sees them, one or two columns per link
   function automatic void invalidate_link(int link);
@@ -127,7 +153,8 @@ module tb_row_pipe;
   // ---------------------------------------------------------------------------
 
   localparam int DirectedThr = 10;
-  localparam int NumDirected = (Rows > 8) ? 6 : 0;
+  localparam int DirectedEgThr = 3;
+  localparam int NumDirected = (Rows > 8) ? 8 : 0;
 
   // The reference itself is held to hand-computed results on these grids.
   task automatic expect_seed(string name, int r, int c, int raw, bit merged);
@@ -137,11 +164,22 @@ module tb_row_pipe;
       $display("REFERENCE %s: (%0d,%0d) expected to be a seed", name, r, c);
       return;
     end
-    cl = model.cluster(r, c);
+    cl = model.cluster(DirectedEgThr, r, c);
     if (cl.raw_et != raw || cl.shape[1] != merged) begin
       errors++;
       $display("REFERENCE %s: (%0d,%0d) expected raw %0d merged %0d, model has %0d %0d", name, r,
                c, raw, merged, cl.raw_et, cl.shape[1]);
+    end
+  endtask
+
+  task automatic expect_eg(string name, int r, int c, int eg_et, logic [EgShapeBits-1:0] shape,
+                           bit q_cluster);
+    dtau_cluster_t cl;
+    cl = model.cluster(DirectedEgThr, r, c);
+    if (cl.eg_et != eg_et || cl.eg_shape != shape || cl.eg_q_cluster != q_cluster) begin
+      errors++;
+      $display("REFERENCE %s: (%0d,%0d) expected e/gamma %0d shape %b q %0d, model has %0d %b %0d",
+               name, r, c, eg_et, shape, q_cluster, cl.eg_et, cl.eg_shape, cl.eg_q_cluster);
     end
   endtask
 
@@ -223,7 +261,7 @@ module tb_row_pipe;
         expect_seed("halo owner", 4, 24, 65, 1'b1);
         expect_unmerged("halo owner", 3);
       end
-      default: begin
+      5: begin
         for (int j = 0; j < 8; j++) model.et[(j%2==0)?5 : 7][6+j] = 300 - 20 * j;
         model.resolve();
         expect_seed("long chain", 5, 6, 580, 1'b1);
@@ -236,19 +274,110 @@ module tb_row_pipe;
         expect_seed("long chain", 7, 13, 160, 1'b0);
         expect_unmerged("long chain", 0);
       end
+      // The merged maximum adds to the e/gamma cluster as to the tau one, and
+      // a seed on the core corner takes a halo neighbour in.
+      6: begin
+        model.et[6][10] = 120;
+        model.et[8][10] = 90;
+        model.et[7][10] = 5;
+        model.et[6][9] = 7;
+        model.et[5][11] = 2;
+        model.et[4][4] = 100;
+        model.et[3][3] = 50;
+        model.et[4][3] = 3;
+        model.valid[5][5] = 1'b0;
+        model.resolve();
+        expect_seed("e/gamma merge", 6, 10, 217, 1'b1);
+        expect_eg("e/gamma merge", 6, 10, 222, 8'b0100_1000, 1'b0);
+        expect_no_seed("e/gamma merge", 8, 10);
+        expect_seed("e/gamma corner", 4, 4, 103, 1'b0);
+        expect_eg("e/gamma corner", 4, 4, 150, 8'b0000_0001, 1'b1);
+        expect_unmerged("e/gamma merge", 0);
+      end
+      // Cluster sums of 4591, 4094, 4095 and 4096
+      7: begin
+        for (int dr = -1; dr <= 1; dr++) begin
+          for (int dc = -1; dc <= 1; dc++) begin
+            model.et[5+dr][8+dc] = 510;
+            for (int k = 0; k < 3; k++) begin
+              model.et[9+dr][14+6*k+dc] = (dr < 0 || (dr == 0 && dc < 0)) ? 510 : 511;
+            end
+          end
+        end
+        model.et[5][8]   = 511;
+        model.et[10][15] = 10;
+        model.et[10][21] = 11;
+        model.et[10][27] = 12;
+        model.resolve();
+        expect_seed("e/gamma saturation", 5, 8, 1021, 1'b0);
+        expect_eg("e/gamma saturation", 5, 8, 4095, 8'hff, 1'b0);
+        expect_seed("e/gamma 4094", 9, 14, 1022, 1'b0);
+        expect_eg("e/gamma 4094", 9, 14, 4094, 8'hff, 1'b0);
+        expect_seed("e/gamma 4095", 9, 20, 1022, 1'b0);
+        expect_eg("e/gamma 4095", 9, 20, 4095, 8'hff, 1'b0);
+        expect_seed("e/gamma 4096", 9, 26, 1022, 1'b0);
+        expect_eg("e/gamma 4096", 9, 26, 4095, 8'hff, 1'b0);
+        expect_unmerged("e/gamma saturation", 0);
+      end
+      default: $fatal(1, "no directed grid %0d", index);
     endcase
+  endtask
+
+  // Seeds of the greatest ET, RowKeep to a row on every third core row, from
+  // the top left or the bottom right corner of the core. Every neighbour is
+  // either above the e/gamma threshold or at most the threshold, often on
+  // the edge.
+  task automatic pattern_grid(output int thr, output int eg_thr);
+    bit from_end = ((pattern_next / (PatternRows * RowKeep)) % 2) == 1;
+    model.clear_grid();
+    eg_thr = $urandom_range(EtMax - 2);
+    thr = $urandom_range(EtMax - 1);
+    for (int p = 0; p < PatternRows; p++) begin
+      for (int k = 0; k < RowKeep; k++) begin
+        int r = from_end ? Rows - HaloRows - 1 - 3 * p : HaloRows + 3 * p;
+        int c = from_end ? Cols - HaloCols - 1 - 3 * k : HaloCols + 3 * k;
+        logic [EgShapeBits-1:0] shape = EgShapeBits'(pattern_next);
+        pattern_next++;
+        model.et[r][c] = EtMax;
+        for (int n = 0; n < EgShapeBits; n++) begin
+          int dr, dc, value;
+          model.eg_neighbour(n, dr, dc);
+          case ($urandom_range(
+              2
+          ))
+            0: value = shape[n] ? eg_thr + 1 : eg_thr;
+            default:
+            value = shape[n] ? $urandom_range(eg_thr + 1, EtMax - 1) : $urandom_range(eg_thr);
+          endcase
+          model.et[r+dr][c+dc] = value;
+        end
+      end
+    end
+    model.resolve();
   endtask
 
   task automatic new_crossing(int slot, int release_at, int mode, int directed);
     int thr;
+    int eg_thr;
     if (directed >= 0) begin
       directed_grid(directed);
       thr = DirectedThr;
+      eg_thr = DirectedEgThr;
+    end else if (mode == 9) begin
+      pattern_grid(thr, eg_thr);
     end else begin
       make_grid(mode);
       model.resolve();
       thr = (mode == 1) ? $urandom_range(1) : $urandom_range(EtMax / 3);
       if ($urandom_range(19) == 0) thr = EtMax;
+      eg_thr = (mode == 1) ? $urandom_range(3) : $urandom_range(EtMax / 4);
+      case ($urandom_range(
+          19
+      ))
+        0: eg_thr = 0;
+        1: eg_thr = $urandom_range(EtMax, (1 << ThrBits) - 1);
+        default: ;
+      endcase
     end
     in_use[slot] = 1'b1;
     release_cycle[slot] = release_at;
@@ -261,11 +390,41 @@ module tb_row_pipe;
     for (int r = 0; r < Rows; r++) begin
       for (int c = 0; c < Cols; c++) begin
         grid_et[slot][r][c] = model.et[r][c];
+        grid_hoe[slot][r][c] = model.hoe[r][c];
+        grid_fg[slot][r][c] = model.fg[r][c];
         grid_valid[slot][r][c] = model.valid[r][c];
       end
     end
-    for (int i = 0; i < CoreRows; i++) expected[slot][i] = model.row_result(thr, HaloRows + i);
+    for (int i = 0; i < CoreRows; i++) begin
+      expected[slot][i] = model.row_result(thr, eg_thr, HaloRows + i);
+      for (int k = 0; k < RowKeep; k++) begin
+        if (expected[slot][i].slots[k].valid) begin
+          eg_coverage(eg_thr, HaloRows + i, HaloCols + int'(expected[slot][i].slots[k].eta),
+                      expected[slot][i].slots[k]);
+        end
+      end
+    end
     threshold[slot] = thr;
+    eg_threshold[slot] = eg_thr;
+  endtask
+
+  // What the kept seeds of a crossing exercise in the e/gamma cluster
+  task automatic eg_coverage(int eg_thr, int r, int c, dtau_cluster_t cl);
+    eg_shape_seen[cl.eg_shape] = 1'b1;
+    if (model.eg_sum(eg_thr, r, c) > EgEtLimit) eg_saturated_seen++;
+    if (cl.eg_q_cluster && !cl.q_core) eg_q_only_seen++;
+    for (int n = 0; n < EgShapeBits; n++) begin
+      int dr, dc;
+      model.eg_neighbour(n, dr, dc);
+      if (model.et[r+dr][c+dc] == eg_thr) eg_edge_out_seen++;
+      if (model.et[r+dr][c+dc] == eg_thr + 1) eg_edge_in_seen++;
+      if (cl.eg_shape[n]) begin
+        if (r + dr < HaloRows) eg_halo_seen[0]++;
+        if (r + dr >= Rows - HaloRows) eg_halo_seen[1]++;
+        if (c + dc < HaloCols) eg_halo_seen[2]++;
+        if (c + dc >= Cols - HaloCols) eg_halo_seen[3]++;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -279,6 +438,7 @@ module tb_row_pipe;
     xing_valid_i = 1'b0;
     xing_i = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     seed_thr_i = {$urandom(), $urandom()};
+    eg_thr_i = {$urandom(), $urandom()};
     for (int s = 0; s < Slots; s++) begin
       if (in_use[s] && t >= release_cycle[s] + GridPresent &&
           t < release_cycle[s] + GridPresent + GridHold) begin
@@ -289,19 +449,24 @@ module tb_row_pipe;
       for (int c = 0; c < Cols; c++) begin
         if (shown >= 0) begin
           et_i[r][c] = Cfg.EtBits'(grid_et[shown][r][c]);
+          hoe_i[r][c] = HoeBits'(grid_hoe[shown][r][c]);
+          fg_i[r][c] = grid_fg[shown][r][c];
           valid_i[r][c] = grid_valid[shown][r][c];
         end else begin
           et_i[r][c] = Cfg.EtBits'($urandom());
+          hoe_i[r][c] = HoeBits'($urandom());
+          fg_i[r][c] = 1'($urandom());
           valid_i[r][c] = 1'($urandom());
         end
       end
     end
-    // The threshold of the crossing's bank is only correct with the strobe.
+    // The thresholds of the crossing's bank are only correct with the strobe.
     for (int s = 0; s < Slots; s++) begin
       if (in_use[s] && t == release_cycle[s] + GridPresent) begin
         xing_valid_i = 1'b1;
         xing_i = xing_sent[s];
         seed_thr_i[xing_sent[s].tag.bank] = 9'(threshold[s]);
+        eg_thr_i[xing_sent[s].tag.bank] = ThrBits'(eg_threshold[s]);
       end
     end
   endtask
@@ -384,6 +549,12 @@ module tb_row_pipe;
     if (errors > 20) $fatal(1, "too many mismatches");
   endtask
 
+  function automatic int eg_shapes_count();
+    int count = 0;
+    foreach (eg_shape_seen[shape]) count += eg_shape_seen[shape];
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -399,10 +570,13 @@ module tb_row_pipe;
     created = 0;
 
     et_i = '0;
+    hoe_i = '0;
+    fg_i = '0;
     valid_i = '0;
     xing_valid_i = 1'b0;
     xing_i = '0;
     seed_thr_i = '0;
+    eg_thr_i = '0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 
@@ -413,7 +587,8 @@ module tb_row_pipe;
       cycle_count++;
       check_outputs(cycle_count);
       if (created < crossings && cycle_count == next_release) begin
-        new_crossing(created % Slots, next_release, created % 9,
+        new_crossing(created % Slots, next_release,
+                     (created < NumDirected + NumPattern) ? 9 : created % 10,
                      (created < NumDirected) ? created : -1);
         created++;
         next_release += CyclesPerBx * (($urandom_range(11) == 0) ? $urandom_range(2, 4) : 1);
@@ -432,8 +607,15 @@ module tb_row_pipe;
         "crossings %0d, rows %0d, seeds %0d, overflow %0d, merged %0d, unmerged %0d, q_core %0d, q_window %0d, saturated %0d",
         crossings_checked, rows_checked, seeds_seen, overflow_seen, merged_seen, unmerged_seen,
         q_core_seen, q_window_seen, saturated_seen);
+    $display(
+        "e/gamma: shapes %0d of %0d, at threshold %0d, one above %0d, saturated %0d, cluster flag only %0d, halo above %0d below %0d left %0d right %0d",
+        eg_shapes_count(), Patterns, eg_edge_out_seen, eg_edge_in_seen, eg_saturated_seen,
+        eg_q_only_seen, eg_halo_seen[0], eg_halo_seen[1], eg_halo_seen[2], eg_halo_seen[3]);
     if (errors == 0 && seeds_seen > 0 && overflow_seen > 0 && q_window_seen > 0 && q_core_seen > 0 &&
-        merged_seen > 0 && (unmerged_seen > 0 || !HaloOwners)) begin
+        merged_seen > 0 && (unmerged_seen > 0 || !HaloOwners) && eg_shapes_count() == Patterns &&
+        eg_edge_out_seen > 0 && eg_edge_in_seen > 0 && (eg_saturated_seen > 0 || !EgCanSaturate) &&
+        eg_q_only_seen > 0 && eg_halo_seen[0] > 0 && eg_halo_seen[1] > 0 && eg_halo_seen[2] > 0 &&
+        eg_halo_seen[3] > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
