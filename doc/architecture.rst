@@ -68,8 +68,9 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
      - the row pipeline loads the whole grid, the survivor map and the
        owner map into row shift registers
    * - R + 22 + i to R + 27 + i
-     - row step i: maxima and neighbour choice, pre-sort ranks, column sums,
-       window sum, saturation
+     - row step i: maxima and neighbour choice, e/gamma neighbours and
+       column sums, pre-sort ranks, e/gamma cluster sum, column sums, window
+       sum, saturation
    * - R + 28 + i (RowOut)
      - the row pipeline gives core row i, up to four clusters
    * - R + 29 + i to R + 32 + i
@@ -117,10 +118,11 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_grid``
   Inputs ``rel_i``, the words and validity from the spy, and
-  ``ntt_thr_i[2]``.
-  Outputs ``et_o[GridRows][GridCols]`` and ``valid_o[GridRows][GridCols]``,
-  gated, and ``xing_valid_o`` with ``xing_o`` (``dtau_xing_t``: tag, nTT,
-  compressed nTT and link-valid mask) at R + 13.
+  ``ntt_thr_i[2]``. Each buffer holds the ET, H/E code and fine-grain bit of
+  every tower. Outputs ``et_o``, ``hoe_o``, ``fg_o`` and ``valid_o``, each
+  ``[GridRows][GridCols]`` and gated by validity, and ``xing_valid_o`` with
+  ``xing_o`` (``dtau_xing_t``: tag, nTT, compressed nTT and link-valid mask)
+  at R + 13.
 
 ``dtau_pileup``
   Three register stages between the grid and the row pipeline in every
@@ -130,15 +132,28 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   response, and the LUT init-done flag, event counts and capture, which
   ``dtau_cand_path`` merges into the LUT status. In builds with pile-up it
   contains ``dtau_pileup_lut``. In the min build the stages are plain
-  registers and the window answers with an error.
+  registers and the window answers with an error. H/E code and fine grain
+  (``hoe_i``, ``fg_i``) pass through the three stages unchanged in every
+  build.
 
 ``dtau_row_pipe``
   Contains ``dtau_veto`` (maxima, resolution passes and owners over the
-  whole grid), ``dtau_seed_finder``, ``dtau_clusterer`` and
-  ``dtau_isolation``. Inputs the pile-up stage outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
-  ``row_index_o``, ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted) and
-  ``xing_o``, which is valid in every row cycle and has its seed, pre-sort
-  overflow and unmerged counts final in the last row cycle.
+  whole grid), ``dtau_seed_finder``, ``dtau_clusterer``, ``dtau_eg_cluster``
+  and ``dtau_isolation``. Inputs the pile-up stage outputs, ``seed_thr_i[2]``
+  and ``eg_thr_i[2]``. Outputs ``row_valid_o``, ``row_index_o``,
+  ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted, with the tau and
+  e/gamma fields of each kept seed) and ``xing_o``, which is valid in every
+  row cycle and has its seed, pre-sort overflow and unmerged counts final in
+  the last row cycle.
+
+  ``dtau_eg_cluster`` builds the e/gamma cluster of every core column in the
+  same two stages as the tau core. The first compares each tower of the
+  three rows once with the e/gamma threshold and registers the sum of the
+  included towers of every column, with the seed always counted in its own
+  column. The second adds the three column sums to the merged ET that
+  ``dtau_clusterer`` already holds for the tau cluster and saturates at
+  4095. H/E code and fine grain of the core rows are loaded with the grid and
+  shifted with the survivor map, so only the seed's own are kept.
 
 ``dtau_cand_path``
   Calibration, sort, isolation decision, output framer and their LUTs.
