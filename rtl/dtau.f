@@ -26,5 +26,7 @@ rtl/dtau_iso_decision.sv
 rtl/dtau_out_framer.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_link_count.sv
+rtl/dtau_csr_counters.sv
+rtl/dtau_csr_window.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv

@@ -92,6 +92,8 @@ module dtau_csr
     TargetSpy
   } win_e;
 
+  localparam int unsigned NumTargets = 4;
+
   typedef struct packed {
     sel_e        sel;
     logic [5:0]  link;
@@ -341,88 +343,49 @@ module dtau_csr
   // WINDOW FORWARDING
   // ---------------------------------------------------------------------------
 
-  logic     write_pending;
-  logic     read_pending;
-  logic     write_older_q;  // the write window request came first
-  logic     window_busy_q;
-  logic     window_write_q;
-  win_e     window_target_q;
-  win_req_t window_req_q;
-  win_rsp_t window_rsp;
-  logic     launch_write;
-  logic     launch_read;
+  logic                      write_pending;
+  logic                      read_pending;
+  win_req_t [NumTargets-1:0] window_req;
+  win_rsp_t [NumTargets-1:0] window_rsp;
 
   assign write_pending = write_state_q == WriteWindow;
   assign read_pending  = read_state_q == ReadWindow;
 
-  // Requests run in handshake order, and a read taken in the same cycle as a
-  // write goes first, so that it returns the old value like a register does.
-  assign launch_write  = !window_busy_q && write_pending && (!read_pending || write_older_q);
-  assign launch_read   = !window_busy_q && read_pending && !launch_write;
+  dtau_csr_window #(
+      .Cfg       (Cfg),
+      .NumTargets(NumTargets),
+      .win_req_t (win_req_t),
+      .win_rsp_t (win_rsp_t)
+  ) u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_pending_i(write_pending),
+      .write_start_i  (write_taken && write_to_window),
+      .write_target_i (write_decode_q.win),
+      .write_word_i   (write_decode_q.word),
+      .write_data_i   (write_data_q),
+      .read_pending_i (read_pending),
+      .read_start_i   (read_taken && read_to_window),
+      .read_target_i  (read_decode_q.win),
+      .read_active_i  (read_decode_q.active),
+      .read_word_i    (read_decode_q.word),
+      .write_done_o   (window_write_done),
+      .read_done_o    (window_read_done),
+      .error_o        (window_error),
+      .rdata_o        (window_rdata),
+      .win_req_o      (window_req),
+      .win_rsp_i      (window_rsp)
+  );
 
-  always_comb begin
-    unique case (window_target_q)
-      TargetCal: window_rsp = cal_win_rsp_i;
-      TargetIso: window_rsp = iso_win_rsp_i;
-      TargetPileup: window_rsp = pu_win_rsp_i;
-      default: window_rsp = spy_win_rsp_i;
-    endcase
-  end
+  assign cal_win_req_o = window_req[TargetCal];
+  assign iso_win_req_o = window_req[TargetIso];
+  assign pu_win_req_o = window_req[TargetPileup];
+  assign spy_win_req_o = window_req[TargetSpy];
 
-  assign window_write_done = window_busy_q && window_write_q && window_rsp.done;
-  assign window_read_done = window_busy_q && !window_write_q && window_rsp.done;
-  assign window_error = window_rsp.error;
-  assign window_rdata = window_rsp.rdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_older_q <= 1'b0;
-      window_busy_q <= 1'b0;
-      window_write_q <= 1'b0;
-      window_target_q <= TargetCal;
-      window_req_q <= '0;
-    end else begin
-      if (write_taken && write_to_window && read_taken && read_to_window) write_older_q <= 1'b0;
-      else if (write_taken && write_to_window) write_older_q <= !read_pending;
-      else if (read_taken && read_to_window) write_older_q <= write_pending;
-
-      if (window_busy_q) begin
-        if (window_rsp.done) begin
-          window_busy_q <= 1'b0;
-          window_req_q.valid <= 1'b0;
-        end
-      end else if (launch_write) begin
-        window_busy_q <= 1'b1;
-        window_write_q <= 1'b1;
-        window_target_q <= write_decode_q.win;
-        window_req_q.valid <= 1'b1;
-        window_req_q.write <= 1'b1;
-        window_req_q.active <= 1'b0;
-        window_req_q.addr <= write_decode_q.word;
-        window_req_q.wdata <= write_data_q;
-      end else if (launch_read) begin
-        window_busy_q <= 1'b1;
-        window_write_q <= 1'b0;
-        window_target_q <= read_decode_q.win;
-        window_req_q.valid <= 1'b1;
-        window_req_q.write <= 1'b0;
-        window_req_q.active <= read_decode_q.active;
-        window_req_q.addr <= read_decode_q.word;
-        window_req_q.wdata <= '0;
-      end
-    end
-  end
-
-  always_comb begin
-    cal_win_req_o = window_req_q;
-    iso_win_req_o = window_req_q;
-    pu_win_req_o = window_req_q;
-    spy_win_req_o = window_req_q;
-    cal_win_req_o.valid = window_req_q.valid && window_target_q == TargetCal;
-    iso_win_req_o.valid = window_req_q.valid && window_target_q == TargetIso;
-    pu_win_req_o.valid = window_req_q.valid && window_target_q == TargetPileup;
-    spy_win_req_o.valid = window_req_q.valid && window_target_q == TargetSpy;
-  end
+  assign window_rsp[TargetCal] = cal_win_rsp_i;
+  assign window_rsp[TargetIso] = iso_win_rsp_i;
+  assign window_rsp[TargetPileup] = pu_win_rsp_i;
+  assign window_rsp[TargetSpy] = spy_win_rsp_i;
 
   // ---------------------------------------------------------------------------
   // CONTROL REGISTERS
@@ -526,61 +489,24 @@ module dtau_csr
   // LUT AND DROP COUNTERS
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned SumBits = 16;
+  logic [31:0] lut_err_count;
+  logic [31:0] lut_err_capture;
+  logic [31:0] drop_count;
 
-  logic [SumBits-1:0] sec_count_q;
-  logic [SumBits-1:0] ded_count_q;
-  logic [SumBits-1:0] presort_sum_q;
-  logic [SumBits-1:0] sort_sum_q;
-  logic [       31:0] capture_q;
-  logic               clear_lut_count;
-  logic               clear_capture;
-  logic               clear_drop;
-
-  // Saturating sum, an addition in the cycle of a clear starts from zero
-  function automatic logic [SumBits-1:0] next_sum(logic [SumBits-1:0] sum,
-                                                  logic [SumBits-1:0] increment, logic clear);
-    logic [SumBits:0] total;
-    // The clear is applied after the adder to keep the write handshake off
-    // the carry chain.
-    total = {1'b0, sum} + {1'b0, increment};
-    if (clear) return increment;
-    return total[SumBits] ? '1 : total[SumBits-1:0];
-  endfunction
-
-  assign clear_lut_count = write_accepted && write_decode_q.sel == SelLutErrCount;
-  assign clear_capture = write_accepted && write_decode_q.sel == SelLutErrCapture;
-  assign clear_drop = write_accepted && write_decode_q.sel == SelDropCount;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sec_count_q <= '0;
-      ded_count_q <= '0;
-      presort_sum_q <= '0;
-      sort_sum_q <= '0;
-      capture_q <= '0;
-    end else begin
-      sec_count_q <= next_sum(sec_count_q, SumBits'(lut_status_i.ev_sec), clear_lut_count);
-      ded_count_q <= next_sum(ded_count_q, SumBits'(lut_status_i.ev_ded), clear_lut_count);
-      presort_sum_q <= next_sum(
-          presort_sum_q, drop_i.valid ? SumBits'(drop_i.presort) : '0, clear_drop
-      );
-      sort_sum_q <= next_sum(sort_sum_q, drop_i.valid ? SumBits'(drop_i.sort) : '0, clear_drop);
-      if (lut_status_i.cap_valid && (!capture_q[31] || clear_capture)) begin
-        capture_q <= {
-          1'b1,
-          lut_status_i.cap_lut[1:0],
-          lut_status_i.cap_bank,
-          lut_status_i.cap_replica,
-          lut_status_i.cap_lut[2],
-          14'b0,
-          lut_status_i.cap_addr
-        };
-      end else if (clear_capture) begin
-        capture_q <= '0;
-      end
-    end
-  end
+  dtau_csr_counters #(
+      .Cfg(Cfg)
+  ) u_counters (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lut_status_i     (lut_status_i),
+      .drop_i           (drop_i),
+      .clear_lut_count_i(write_accepted && write_decode_q.sel == SelLutErrCount),
+      .clear_capture_i  (write_accepted && write_decode_q.sel == SelLutErrCapture),
+      .clear_drop_i     (write_accepted && write_decode_q.sel == SelDropCount),
+      .lut_err_count_o  (lut_err_count),
+      .lut_err_capture_o(lut_err_capture),
+      .drop_count_o     (drop_count)
+  );
 
   // ---------------------------------------------------------------------------
   // LINK STATUS
@@ -623,9 +549,9 @@ module dtau_csr
         read_value = {29'b0, timing_status_i.active_bank, commit_busy, lut_status_i.init_done};
       end
       SelLutCommit: read_value = commit_orbit_q;
-      SelLutErrCount: read_value = {ded_count_q, sec_count_q};
-      SelLutErrCapture: read_value = capture_q;
-      SelDropCount: read_value = {sort_sum_q, presort_sum_q};
+      SelLutErrCount: read_value = lut_err_count;
+      SelLutErrCapture: read_value = lut_err_capture;
+      SelDropCount: read_value = drop_count;
       SelLinkStatus: read_value = link_status[read_decode_q.link[$clog2(Cfg.NumLinks)-1:0]];
       default: read_value = '0;
     endcase
@@ -686,16 +612,6 @@ module dtau_csr
   one_read_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axil_rsp_o.arready |-> !axil_rsp_o.rvalid && !read_pending);
-
-  window_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    window_req_q.valid && !window_rsp.done |=> window_req_q.valid && $stable(
-      window_req_q
-  ));
-
-  window_drops_after_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    window_req_q.valid && window_rsp.done |=> !window_req_q.valid);
 
   one_commit_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o |=> !commit_valid_o);
