@@ -23,6 +23,7 @@ module dtau_csr
     input  dtau_timing_status_t                                    timing_status_i,
     output logic                [               1:0][ ThrBits-1:0] seed_thr_o,
     output logic                [               1:0][ ThrBits-1:0] ntt_thr_o,
+    output logic                [               1:0][ ThrBits-1:0] eg_thr_o,
     output logic                [               1:0][MaxLinks-1:0] link_mask_o,
     input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]               lane_status_i,
     output win_req_t                                               cal_win_req_o,
@@ -33,8 +34,13 @@ module dtau_csr
     input  win_rsp_t                                               pu_win_rsp_i,
     output win_req_t                                               spy_win_req_o,
     input  win_rsp_t                                               spy_win_rsp_i,
+    output win_req_t                                               eg_shape_win_req_o,
+    input  win_rsp_t                                               eg_shape_win_rsp_i,
+    output win_req_t                                               eg_hoe_win_req_o,
+    input  win_rsp_t                                               eg_hoe_win_rsp_i,
     input  dtau_lut_status_t                                       lut_status_i,
     input  dtau_drop_t                                             drop_i,
+    input  dtau_drop_t                                             eg_drop_i,
     output logic                                                   irq_o
 );
 
@@ -44,6 +50,8 @@ module dtau_csr
 
   localparam int unsigned CalWords = 1 << cal_addr_bits(Cfg);
   localparam int unsigned IsoWords = 1 << iso_addr_bits(Cfg);
+  localparam int unsigned EgShapeWords = 1 << eg_shape_addr_bits(Cfg);
+  localparam int unsigned EgHoeWords = 1 << eg_hoe_addr_bits(Cfg);
   localparam int unsigned PileupIetaBins = Cfg.GridCols / 2;
   localparam int unsigned PileupWords = PileupBins * 32;
   localparam int unsigned SpyLinkWords = 8 * Cfg.NumLinks;
@@ -56,7 +64,8 @@ module dtau_csr
     5'(Cfg.GridRows),
     2'b0,
     6'(Cfg.NumLinks),
-    6'b0,
+    5'b0,
+    1'b1,  // e/gamma
     Cfg.HasPileup,
     Cfg.HasSpy
   };
@@ -81,18 +90,22 @@ module dtau_csr
     SelLutErrCount,
     SelLutErrCapture,
     SelDropCount,
+    SelEgThr,
+    SelEgDropCount,
     SelLinkStatus,
     SelWindow
   } sel_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TargetCal,
     TargetIso,
     TargetPileup,
-    TargetSpy
+    TargetSpy,
+    TargetEgShape,
+    TargetEgHoe
   } win_e;
 
-  localparam int unsigned NumTargets = 4;
+  localparam int unsigned NumTargets = 6;
 
   typedef struct packed {
     sel_e        sel;
@@ -125,6 +138,8 @@ module dtau_csr
         RegLutErrCount[7:0]: result.sel = SelLutErrCount;
         RegLutErrCapture[7:0]: result.sel = SelLutErrCapture;
         RegDropCount[7:0]: result.sel = SelDropCount;
+        RegEgThr[7:0]: result.sel = SelEgThr;
+        RegEgDropCount[7:0]: result.sel = SelEgDropCount;
         RegSpyCtrl[7:0]: begin
           if (Cfg.HasSpy) begin
             result.sel  = SelWindow;
@@ -156,6 +171,18 @@ module dtau_csr
       if (Cfg.HasPileup && 32'(addr[11:2]) < PileupWords && 32'(addr[6:2]) < PileupIetaBins) begin
         result.sel = SelWindow;
       end
+    end else if (addr[AddrBits-1:13] == WinEgShapeShadow[AddrBits-1:13] ||
+                 addr[AddrBits-1:13] == WinEgShapeActive[AddrBits-1:13]) begin
+      result.win = TargetEgShape;
+      result.active = addr[AddrBits-1:13] == WinEgShapeActive[AddrBits-1:13];
+      result.word = {5'b0, addr[12:2]};
+      if (32'(addr[12:2]) < EgShapeWords) result.sel = SelWindow;
+    end else if (addr[AddrBits-1:12] == WinEgHoeShadow[AddrBits-1:12] ||
+                 addr[AddrBits-1:12] == WinEgHoeActive[AddrBits-1:12]) begin
+      result.win = TargetEgHoe;
+      result.active = addr[AddrBits-1:12] == WinEgHoeActive[AddrBits-1:12];
+      result.word = {6'b0, addr[11:2]};
+      if (32'(addr[11:2]) < EgHoeWords) result.sel = SelWindow;
     end else if (addr[AddrBits-1] == WinSpy[AddrBits-1]) begin
       result.win  = TargetSpy;
       result.word = {1'b0, addr[16:2]};
@@ -205,7 +232,7 @@ module dtau_csr
           write_error = 1'b1;
         end
       end
-      SelSeedThr, SelNttThr, SelLinkMask0, SelLinkMask1, SelLutCommit: begin
+      SelSeedThr, SelNttThr, SelEgThr, SelLinkMask0, SelLinkMask1, SelLutCommit: begin
         if (commit_busy) write_error = 1'b1;
       end
       SelWindow: begin
@@ -381,11 +408,15 @@ module dtau_csr
   assign iso_win_req_o = window_req[TargetIso];
   assign pu_win_req_o = window_req[TargetPileup];
   assign spy_win_req_o = window_req[TargetSpy];
+  assign eg_shape_win_req_o = window_req[TargetEgShape];
+  assign eg_hoe_win_req_o = window_req[TargetEgHoe];
 
   assign window_rsp[TargetCal] = cal_win_rsp_i;
   assign window_rsp[TargetIso] = iso_win_rsp_i;
   assign window_rsp[TargetPileup] = pu_win_rsp_i;
   assign window_rsp[TargetSpy] = spy_win_rsp_i;
+  assign window_rsp[TargetEgShape] = eg_shape_win_rsp_i;
+  assign window_rsp[TargetEgHoe] = eg_hoe_win_rsp_i;
 
   // ---------------------------------------------------------------------------
   // CONTROL REGISTERS
@@ -399,6 +430,7 @@ module dtau_csr
   logic [       ErrBits-1:0]               irq_enable_q;
   logic [               1:0][ ThrBits-1:0] seed_thr_q;
   logic [               1:0][ ThrBits-1:0] ntt_thr_q;
+  logic [               1:0][ ThrBits-1:0] eg_thr_q;
   logic [               1:0][MaxLinks-1:0] link_mask_q;
   logic                                    shadow;  // bank written and read by software
 
@@ -419,6 +451,7 @@ module dtau_csr
       irq_enable_q <= '0;
       seed_thr_q <= '0;
       ntt_thr_q <= '0;
+      eg_thr_q <= '0;
       link_mask_q <= '0;
     end else begin
       relock_q <= write_to(SelCtrl) && write_data_q[0];
@@ -429,6 +462,7 @@ module dtau_csr
       if (write_to(SelIrqEnable)) irq_enable_q <= write_data_q[ErrBits-1:0];
       if (write_to(SelSeedThr)) seed_thr_q[shadow] <= write_data_q[ThrBits-1:0];
       if (write_to(SelNttThr)) ntt_thr_q[shadow] <= write_data_q[ThrBits-1:0];
+      if (write_to(SelEgThr)) eg_thr_q[shadow] <= write_data_q[ThrBits-1:0];
       if (write_to(SelLinkMask0)) link_mask_q[shadow][31:0] <= write_data_q;
       if (write_to(SelLinkMask1)) begin
         link_mask_q[shadow][MaxLinks-1:32] <= write_data_q[MaxLinks-33:0];
@@ -443,6 +477,7 @@ module dtau_csr
   assign commit_orbit_o = commit_orbit_q;
   assign seed_thr_o = seed_thr_q;
   assign ntt_thr_o = ntt_thr_q;
+  assign eg_thr_o = eg_thr_q;
   assign link_mask_o = link_mask_q;
 
   // ---------------------------------------------------------------------------
@@ -467,8 +502,9 @@ module dtau_csr
         sticky_set[ErrLinkDown] |= lane_status_i[link].ev_down;
       end
     end
-    sticky_set[ErrLutDed]   = lut_status_i.ev_ded;
-    sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0);
+    sticky_set[ErrLutDed] = lut_status_i.ev_ded;
+    sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0) ||
+        eg_drop_i.valid && eg_drop_i.sort != '0;
   end
 
   assign sticky_clear = write_accepted && write_decode_q.sel == SelErrSticky ? write_data_q[ErrBits-1:0] : '0;
@@ -492,6 +528,7 @@ module dtau_csr
   logic [31:0] lut_err_count;
   logic [31:0] lut_err_capture;
   logic [31:0] drop_count;
+  logic [31:0] eg_drop_count;
 
   dtau_csr_counters #(
       .Cfg(Cfg)
@@ -500,12 +537,15 @@ module dtau_csr
       .rst_ni           (rst_ni),
       .lut_status_i     (lut_status_i),
       .drop_i           (drop_i),
+      .eg_drop_i        (eg_drop_i),
       .clear_lut_count_i(write_accepted && write_decode_q.sel == SelLutErrCount),
       .clear_capture_i  (write_accepted && write_decode_q.sel == SelLutErrCapture),
       .clear_drop_i     (write_accepted && write_decode_q.sel == SelDropCount),
+      .clear_eg_drop_i  (write_accepted && write_decode_q.sel == SelEgDropCount),
       .lut_err_count_o  (lut_err_count),
       .lut_err_capture_o(lut_err_capture),
-      .drop_count_o     (drop_count)
+      .drop_count_o     (drop_count),
+      .eg_drop_count_o  (eg_drop_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -540,6 +580,7 @@ module dtau_csr
       SelReleaseLat: read_value = 32'(release_lat_q);
       SelSeedThr: read_value = 32'(seed_thr_q[shadow]);
       SelNttThr: read_value = 32'(ntt_thr_q[shadow]);
+      SelEgThr: read_value = 32'(eg_thr_q[shadow]);
       SelLinkMask0: read_value = link_mask_q[shadow][31:0];
       SelLinkMask1: read_value = 32'(link_mask_q[shadow][MaxLinks-1:32]);
       SelOrbitCount: read_value = timing_status_i.orbit;
@@ -552,6 +593,7 @@ module dtau_csr
       SelLutErrCount: read_value = lut_err_count;
       SelLutErrCapture: read_value = lut_err_capture;
       SelDropCount: read_value = drop_count;
+      SelEgDropCount: read_value = eg_drop_count;
       SelLinkStatus: read_value = link_status[read_decode_q.link[$clog2(Cfg.NumLinks)-1:0]];
       default: read_value = '0;
     endcase
