@@ -5,6 +5,24 @@ module tb_csr;
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam longint WatchdogCycles = 200_000;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned NumWindows = 6;
+
+  // Window indices of the responders
+  localparam int unsigned CalWin = 0;
+  localparam int unsigned IsoWin = 1;
+  localparam int unsigned PileupWin = 2;
+  localparam int unsigned SpyWin = 3;
+  localparam int unsigned EgShapeWin = 4;
+  localparam int unsigned EgHoeWin = 5;
+
+  // E/gamma LUT sizes of the Interface specification
+`ifdef DTAU_BUILD_REDUCED
+  localparam int unsigned EgShapeWords = 512;
+  localparam int unsigned EgHoeWords = 64;
+`else
+  localparam int unsigned EgShapeWords = 2048;
+  localparam int unsigned EgHoeWords = 256;
+`endif
 
   logic                                                   clk;
   logic                                                   rst_n;
@@ -18,42 +36,50 @@ module tb_csr;
   dtau_timing_status_t                                    timing_status;
   logic                [               1:0][ ThrBits-1:0] seed_thr;
   logic                [               1:0][ ThrBits-1:0] ntt_thr;
+  logic                [               1:0][ ThrBits-1:0] eg_thr;
   logic                [               1:0][MaxLinks-1:0] link_mask;
   dtau_lane_status_t   [      NumLinks-1:0]               lane_status;
-  dtau_win_req_t                                          win_req       [4];
-  dtau_win_rsp_t                                          win_rsp       [4];
+  dtau_win_req_t                                          win_req       [NumWindows];
+  dtau_win_rsp_t                                          win_rsp       [NumWindows];
   dtau_lut_status_t                                       lut_status;
   dtau_drop_t                                             drop;
+  dtau_drop_t                                             eg_drop;
   logic                                                   irq;
 
   dtau_csr #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .axil_req_i     (axil_req),
-      .axil_rsp_o     (axil_rsp),
-      .orbit_len_o    (orbit_len),
-      .release_lat_o  (release_lat),
-      .relock_o       (relock),
-      .commit_valid_o (commit_valid),
-      .commit_orbit_o (commit_orbit),
-      .timing_status_i(timing_status),
-      .seed_thr_o     (seed_thr),
-      .ntt_thr_o      (ntt_thr),
-      .link_mask_o    (link_mask),
-      .lane_status_i  (lane_status),
-      .cal_win_req_o  (win_req[0]),
-      .cal_win_rsp_i  (win_rsp[0]),
-      .iso_win_req_o  (win_req[1]),
-      .iso_win_rsp_i  (win_rsp[1]),
-      .pu_win_req_o   (win_req[2]),
-      .pu_win_rsp_i   (win_rsp[2]),
-      .spy_win_req_o  (win_req[3]),
-      .spy_win_rsp_i  (win_rsp[3]),
-      .lut_status_i   (lut_status),
-      .drop_i         (drop),
-      .irq_o          (irq)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .axil_req_i        (axil_req),
+      .axil_rsp_o        (axil_rsp),
+      .orbit_len_o       (orbit_len),
+      .release_lat_o     (release_lat),
+      .relock_o          (relock),
+      .commit_valid_o    (commit_valid),
+      .commit_orbit_o    (commit_orbit),
+      .timing_status_i   (timing_status),
+      .seed_thr_o        (seed_thr),
+      .ntt_thr_o         (ntt_thr),
+      .eg_thr_o          (eg_thr),
+      .link_mask_o       (link_mask),
+      .lane_status_i     (lane_status),
+      .cal_win_req_o     (win_req[CalWin]),
+      .cal_win_rsp_i     (win_rsp[CalWin]),
+      .iso_win_req_o     (win_req[IsoWin]),
+      .iso_win_rsp_i     (win_rsp[IsoWin]),
+      .pu_win_req_o      (win_req[PileupWin]),
+      .pu_win_rsp_i      (win_rsp[PileupWin]),
+      .spy_win_req_o     (win_req[SpyWin]),
+      .spy_win_rsp_i     (win_rsp[SpyWin]),
+      .eg_shape_win_req_o(win_req[EgShapeWin]),
+      .eg_shape_win_rsp_i(win_rsp[EgShapeWin]),
+      .eg_hoe_win_req_o  (win_req[EgHoeWin]),
+      .eg_hoe_win_rsp_i  (win_rsp[EgHoeWin]),
+      .lut_status_i      (lut_status),
+      .drop_i            (drop),
+      .eg_drop_i         (eg_drop),
+      .irq_o             (irq)
   );
 
   initial clk = 1'b0;
@@ -88,13 +114,14 @@ module tb_csr;
 
   // One memory per window and bank, answered after 0 to max_wait cycles.
   // Word error_word of every window answers with an error.
-  logic [31:0] shadow_mem            [4] [int];
-  logic [31:0] active_mem            [4] [int];
+  logic [31:0] shadow_mem            [NumWindows] [int];
+  logic [31:0] active_mem            [NumWindows] [int];
   int          max_wait = 4;
   int          error_word = 16'h0077;
-  int          win_count             [4];
+  int          win_count             [NumWindows];
+  int          overlap_count = 0;
 
-  for (genvar w = 0; w < 4; w++) begin : gen_responder
+  for (genvar w = 0; w < NumWindows; w++) begin : gen_responder
     int wait_left = -1;
 
     always @(negedge clk) begin
@@ -126,6 +153,14 @@ module tb_csr;
         end
       end
     end
+  end
+
+  // Only one window is asked at a time
+  always @(negedge clk) begin
+    int asked;
+    asked = 0;
+    for (int w = 0; w < NumWindows; w++) asked += int'(win_req[w].valid);
+    if (asked > 1) overlap_count++;
   end
 
   // ---------------------------------------------------------------------------
@@ -243,7 +278,8 @@ module tb_csr;
       5'(Cfg.GridRows),
       2'b0,
       6'(Cfg.NumLinks),
-      6'b0,
+      5'b0,
+      1'b1,  // e/gamma, in every build
       Cfg.HasPileup,
       Cfg.HasSpy
     };
@@ -264,6 +300,7 @@ module tb_csr;
     regs.push_back('{32'h00034, 32'h0, 32'h0000_01FF, 0});
     regs.push_back('{32'h00038, 32'h0, 32'h0, 1});
     regs.push_back('{32'h0003C, 32'h0, 32'hFFFF_FFFF, 0});
+    regs.push_back('{32'h00050, 32'h0, 32'h0000_01FF, 0});
   end
 
   // ---------------------------------------------------------------------------
@@ -276,6 +313,7 @@ module tb_csr;
     lane_status = '0;
     lut_status = '0;
     drop = '0;
+    eg_drop = '0;
   endtask
 
   task automatic clear_counts();
@@ -283,6 +321,7 @@ module tb_csr;
     write_expect(32'h00040, 32'h0, AxiOkay);
     write_expect(32'h00044, 32'h0, AxiOkay);
     write_expect(32'h00048, 32'h0, AxiOkay);
+    write_expect(32'h00054, 32'h0, AxiOkay);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
   endtask
 
@@ -292,7 +331,9 @@ module tb_csr;
     read_expect(32'h00040, 32'h0);
     read_expect(32'h00044, 32'h0);
     read_expect(32'h00048, 32'h0);
+    read_expect(32'h00054, 32'h0);
     for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
+    if (eg_thr !== '0) fail("eg_thr_o after reset");
     if (orbit_len !== 12'd3564 || release_lat !== 10'd64) fail("timing outputs after reset");
     if (irq !== 1'b0 || relock !== 1'b0 || commit_valid !== 1'b0) fail("pulses after reset");
   endtask
@@ -362,13 +403,15 @@ module tb_csr;
     write_expect(32'h00040, 32'h0, AxiOkay);
     write_expect(32'h00044, 32'h0, AxiOkay);
     write_expect(32'h00048, 32'h0, AxiOkay);
+    write_expect(32'h00054, 32'h0, AxiOkay);
     write_expect(32'h00100, 32'h0, AxiOkay);
   endtask
 
   task automatic test_slverr();
     logic [31:0] unmapped[$] = '{
         32'h0000_002C,
-        32'h0000_0050,
+        32'h0000_0058,
+        32'h0000_005C,
         32'h0000_00FC,
         32'h0000_0100 + 4 * NumLinks,
         32'h0000_01FC,
@@ -413,8 +456,41 @@ module tb_csr;
       read_expect(32'h0002_0000 + 4 * (8 * NumLinks), 32'h0,
                   8 * NumLinks < 288 ? AxiSlvErr : AxiOkay);
     end
-    if (win_count[2] != 0 && !Cfg.HasPileup) fail("pile-up window forwarded");
-    if (win_count[3] != 0 && !Cfg.HasSpy) fail("spy window forwarded");
+    if (win_count[PileupWin] != 0 && !Cfg.HasPileup) fail("pile-up window forwarded");
+    if (win_count[SpyWin] != 0 && !Cfg.HasSpy) fail("spy window forwarded");
+
+    // E/gamma windows past the build's LUT sizes and the gaps behind them
+    begin
+      int shape_before;
+      int hoe_before;
+      shape_before = win_count[EgShapeWin];
+      hoe_before   = win_count[EgHoeWin];
+      if (EgShapeWords < 2048) begin
+        write_expect(32'h0000_A000 + 4 * EgShapeWords, 32'h1, AxiSlvErr);
+        read_expect(32'h0000_A000 + 4 * EgShapeWords, 32'h0, AxiSlvErr);
+        read_expect(32'h0000_BFFC, 32'h0, AxiSlvErr);
+        read_expect(32'h0000_C000 + 4 * EgShapeWords, 32'h0, AxiSlvErr);
+        read_expect(32'h0000_DFFC, 32'h0, AxiSlvErr);
+      end
+      write_expect(32'h0000_E000 + 4 * EgHoeWords, 32'h1, AxiSlvErr);
+      read_expect(32'h0000_E000 + 4 * EgHoeWords, 32'h0, AxiSlvErr);
+      read_expect(32'h0000_EFFC, 32'h0, AxiSlvErr);
+      write_expect(32'h0000_F000 + 4 * EgHoeWords, 32'h1, AxiSlvErr);
+      read_expect(32'h0000_F000 + 4 * EgHoeWords, 32'h0, AxiSlvErr);
+      read_expect(32'h0000_FFFC, 32'h0, AxiSlvErr);
+      if (win_count[EgShapeWin] != shape_before || win_count[EgHoeWin] != hoe_before) begin
+        fail("unmapped e/gamma address forwarded");
+      end
+
+      // The last word of each is mapped
+      read_expect(32'h0000_A000 + 4 * (EgShapeWords - 1), 32'h0);
+      read_expect(32'h0000_C000 + 4 * (EgShapeWords - 1), 32'h0);
+      read_expect(32'h0000_E000 + 4 * (EgHoeWords - 1), 32'h0);
+      read_expect(32'h0000_F000 + 4 * (EgHoeWords - 1), 32'h0);
+      if (win_count[EgShapeWin] != shape_before + 2 || win_count[EgHoeWin] != hoe_before + 2) begin
+        fail("e/gamma window read not forwarded");
+      end
+    end
 
     // Commit pending refuses shadowed writes and LUT_COMMIT
     @(negedge clk);
@@ -426,13 +502,22 @@ module tb_csr;
     write_expect(32'h0003C, 32'h9, AxiSlvErr);
     write_expect(32'h0000_1004, 32'h11, AxiSlvErr);
     write_expect(32'h0000_2004, 32'h11, AxiSlvErr);
+    write_expect(32'h00050, 32'h11, AxiSlvErr);
+    write_expect(32'h0000_A004, 32'h11, AxiSlvErr);
+    write_expect(32'h0000_E004, 32'h11, AxiSlvErr);
+    if (shadow_mem[EgShapeWin].exists(1) || shadow_mem[EgHoeWin].exists(1)) begin
+      fail("e/gamma shadow write during a pending commit");
+    end
     read_expect(32'h00038, 32'h2);
     read_expect(32'h0000_1004, 32'h0);
+    read_expect(32'h0000_A004, 32'h0);
+    read_expect(32'h0000_E004, 32'h0);
     write_expect(32'h00034, 32'h1, AxiOkay);
     write_expect(32'h00034, 32'h0, AxiOkay);
     @(negedge clk);
     timing_status.commit_pending = 1'b0;
     read_expect(32'h00018, 32'h0);
+    read_expect(32'h00050, 32'h0);
     read_expect(32'h0003C, 32'h1234_5678);
 
     // Pending raised by the timing unit after a commit refuses the next one
@@ -452,6 +537,17 @@ module tb_csr;
     write_expect(32'h0000_6000, 32'h1, AxiSlvErr);
     read_expect(32'h0000_1000 + 4 * error_word, 32'h0, AxiSlvErr);
     write_expect(32'h0000_2000 + 4 * error_word, 32'h1, AxiSlvErr);
+    write_expect(32'h0000_C000, 32'h1, AxiSlvErr);
+    write_expect(32'h0000_F000, 32'h1, AxiSlvErr);
+    if (shadow_mem[EgShapeWin].exists(0) || shadow_mem[EgHoeWin].exists(0)) begin
+      fail("e/gamma active window written");
+    end
+    read_expect(32'h0000_A000 + 4 * error_word, 32'h0, AxiSlvErr);
+    write_expect(32'h0000_A000 + 4 * error_word, 32'h1, AxiSlvErr);
+    if (error_word < EgHoeWords) begin
+      read_expect(32'h0000_F000 + 4 * error_word, 32'h0, AxiSlvErr);
+      write_expect(32'h0000_E000 + 4 * error_word, 32'h1, AxiSlvErr);
+    end
   endtask
 
   task automatic test_sticky();
@@ -497,6 +593,22 @@ module tb_csr;
     drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd0};
     @(negedge clk);
     drop = '0;
+    read_expect(32'h00030, 32'h0);
+
+    // E/gamma sort overflow sets the overflow bit, its pre-sort count does not
+    @(negedge clk);
+    eg_drop = '{valid: 1'b1, presort: 7'd9, sort: 5'd0};
+    @(negedge clk);
+    eg_drop = '{valid: 1'b0, presort: 7'd0, sort: 5'd3};
+    @(negedge clk);
+    eg_drop = '0;
+    read_expect(32'h00030, 32'h0);
+    @(negedge clk);
+    eg_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd1};
+    @(negedge clk);
+    eg_drop = '0;
+    read_expect(32'h00030, 32'h100);
+    write_expect(32'h00030, 32'h100, AxiOkay);
     read_expect(32'h00030, 32'h0);
 
     // Hardware set in the cycle of the clear wins
@@ -627,6 +739,48 @@ module tb_csr;
     read_expect(32'h00048, {16'd18600 + 16'd4, 16'hFFFF});
     write_expect(32'h00048, 32'h0, AxiOkay);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    read_expect(32'h00054, 32'h0);
+
+    // E/gamma drop sum, apart from the tau sums and without pre-sort counts
+    @(negedge clk);
+    eg_drop = '{valid: 1'b1, presort: 7'd50, sort: 5'd31};
+    drop = '{valid: 1'b1, presort: 7'd1, sort: 5'd7};
+    @(negedge clk);
+    eg_drop = '{valid: 1'b0, presort: 7'd0, sort: 5'd31};
+    drop = '0;
+    @(negedge clk);
+    eg_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd2};
+    @(negedge clk);
+    eg_drop = '0;
+    read_expect(32'h00054, 32'd33);
+    read_expect(32'h00048, {16'd7, 16'd1});
+    write_expect(32'h00048, 32'h0, AxiOkay);
+    read_expect(32'h00054, 32'd33);
+
+    // Clear with an e/gamma increment in the same cycle reads the increment
+    fork
+      write_expect(32'h00054, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        eg_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd6};
+        @(negedge clk);
+        eg_drop = '0;
+      end
+    join
+    read_expect(32'h00054, 32'd6);
+    write_expect(32'h00054, 32'h0, AxiOkay);
+    read_expect(32'h00054, 32'h0);
+
+    // Saturation of the e/gamma sum
+    @(negedge clk);
+    eg_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd31};
+    repeat (2200) @(negedge clk);
+    eg_drop = '0;
+    read_expect(32'h00054, 32'h0000_FFFF);
+    read_expect(32'h00048, 32'h0);
+    write_expect(32'h00054, 32'h0, AxiOkay);
+    read_expect(32'h00054, 32'h0);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
 
     // Capture keeps the first error until cleared
     @(negedge clk);
@@ -643,6 +797,35 @@ module tb_csr;
     read_expect(32'h00044, 32'hB400_05A5);
     write_expect(32'h00044, 32'h0, AxiOkay);
     read_expect(32'h00044, 32'h0);
+
+    // LUT codes 3 and 4 keep their low bits at [30:29] and the high bit at [25]
+    @(negedge clk);
+    lut_status.cap_valid = 1'b1;
+    lut_status.cap_lut = 3'd4;
+    lut_status.cap_bank = 1'b0;
+    lut_status.cap_replica = 2'd1;
+    lut_status.cap_addr = 11'h7FF;
+    @(negedge clk);
+    lut_status = '0;
+    read_expect(32'h00044, 32'h8600_07FF);
+
+    // A capture in the cycle of the clear is kept
+    fork
+      write_expect(32'h00044, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        lut_status.cap_valid = 1'b1;
+        lut_status.cap_lut = 3'd3;
+        lut_status.cap_bank = 1'b1;
+        lut_status.cap_replica = 2'd2;
+        lut_status.cap_addr = 11'h001;
+        @(negedge clk);
+        lut_status = '0;
+      end
+    join
+    read_expect(32'h00044, 32'hF800_0001);
+    write_expect(32'h00044, 32'h0, AxiOkay);
+    read_expect(32'h00044, 32'h0);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
   endtask
 
@@ -655,6 +838,8 @@ module tb_csr;
     if (seed_thr[1] !== 9'h0AB || seed_thr[0] !== 9'h0) fail("seed_thr_o banks");
     if (ntt_thr[1] !== 9'h0CD || ntt_thr[0] !== 9'h0) fail("ntt_thr_o banks");
     if (link_mask[1] !== 36'h9_A5A5_0001 || link_mask[0] !== 36'h0) fail("link_mask_o banks");
+    write_expect(32'h00050, 32'h0EF, AxiOkay);
+    if (eg_thr[1] !== 9'h0EF || eg_thr[0] !== 9'h0) fail("eg_thr_o banks");
 
     // After the swap the shadow is the retired bank 0
     @(negedge clk);
@@ -663,9 +848,14 @@ module tb_csr;
     read_expect(32'h00038, 32'h4);
     write_expect(32'h00018, 32'h011, AxiOkay);
     if (seed_thr[0] !== 9'h011 || seed_thr[1] !== 9'h0AB) fail("seed_thr_o after swap");
+    read_expect(32'h00050, 32'h0);
+    write_expect(32'h00050, 32'h022, AxiOkay);
+    if (eg_thr[0] !== 9'h022 || eg_thr[1] !== 9'h0EF) fail("eg_thr_o after swap");
     @(negedge clk);
     timing_status.active_bank = 1'b0;
     read_expect(32'h00018, 32'h0AB);
+    read_expect(32'h00050, 32'h0EF);
+    write_expect(32'h00050, 32'h0, AxiOkay);
     write_expect(32'h00018, 32'h0, AxiOkay);
     write_expect(32'h0001C, 32'h0, AxiOkay);
     write_expect(32'h00020, 32'h0, AxiOkay);
@@ -711,6 +901,18 @@ module tb_csr;
       fail($sformatf("same-cycle window read %0h", data));
     end
     read_expect(32'h0000_1000 + 4 * 9, 32'h222);
+
+    // And for an e/gamma window word
+    write_expect(32'h0000_E000 + 4 * 5, 32'h0333, AxiOkay);
+    fork
+      axi_write(32'h0000_E000 + 4 * 5, 32'h0444, 4'hF, bresp);
+      axi_read(32'h0000_E000 + 4 * 5, data, rresp);
+    join
+    checks++;
+    if (data !== 32'h0333 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle H/E window read %0h", data));
+    end
+    read_expect(32'h0000_E000 + 4 * 5, 32'h0444);
   endtask
 
   task automatic test_windows();
@@ -738,6 +940,28 @@ module tb_csr;
     active_mem[1][(1<<iso_addr_bits(Cfg))-1] = 32'h0002_0304;
     read_expect(32'h0000_5000 + 4 * 3, 32'h155);
     read_expect(32'h0000_6000 + 4 * ((1 << iso_addr_bits(Cfg)) - 1), 32'h0002_0304);
+
+    // E/gamma windows, full data words forwarded
+    for (int i = 0; i < 8; i++) begin
+      int word;
+      word = $urandom_range(EgShapeWords - 1, 0);
+      if (word == error_word) continue;
+      write_expect(32'h0000_A000 + 4 * word, 32'hA5A5_0000 + i, AxiOkay);
+      if (shadow_mem[EgShapeWin][word] !== 32'hA5A5_0000 + i) fail("shape window write");
+      read_expect(32'h0000_A000 + 4 * word, 32'hA5A5_0000 + i);
+    end
+    for (int i = 0; i < 8; i++) begin
+      int word;
+      word = $urandom_range(EgHoeWords - 1, 0);
+      if (word == error_word) continue;
+      write_expect(32'h0000_E000 + 4 * word, 32'h0000_C300 + i, AxiOkay);
+      if (shadow_mem[EgHoeWin][word] !== 32'h0000_C300 + i) fail("H/E window write");
+      read_expect(32'h0000_E000 + 4 * word, 32'h0000_C300 + i);
+    end
+    active_mem[EgShapeWin][EgShapeWords-1] = 32'hFFFF_FFFE;
+    active_mem[EgHoeWin][EgHoeWords-1] = 32'h0000_BEEF;
+    read_expect(32'h0000_C000 + 4 * (EgShapeWords - 1), 32'hFFFF_FFFE);
+    read_expect(32'h0000_F000 + 4 * (EgHoeWords - 1), 32'h0000_BEEF);
 
     // Pile-up and spy when built
     if (Cfg.HasPileup) begin
@@ -835,6 +1059,9 @@ module tb_csr;
 
     // Everything back at reset values
     test_reset_values();
+
+    if (overlap_count != 0)
+      fail($sformatf("two windows asked at once in %0d cycles", overlap_count));
 
     $display("checks: %0d accesses", checks);
     if (errors == 0 && checks > 200) begin
