@@ -21,6 +21,8 @@
 #define DTAU_LUT_ERR_CAPTURE    0x00044u
 #define DTAU_DROP_COUNT         0x00048u
 #define DTAU_SPY_CTRL           0x0004Cu
+#define DTAU_EG_THR             0x00050u
+#define DTAU_EG_DROP_COUNT      0x00054u
 #define DTAU_LINK_STATUS(k)     (0x00100u + 4u * (unsigned)(k))
 
 /* Windows, one 32-bit word per entry */
@@ -30,6 +32,10 @@
 #define DTAU_CAL_ACTIVE(a)      (0x05000u + 4u * (unsigned)(a))
 #define DTAU_ISO_ACTIVE(a)      (0x06000u + 4u * (unsigned)(a))
 #define DTAU_PU_ACTIVE(b, i)    (0x08000u + 4u * (32u * (unsigned)(b) + (unsigned)(i)))
+#define DTAU_EG_SHAPE_SHADOW(a) (0x0A000u + 4u * (unsigned)(a))
+#define DTAU_EG_SHAPE_ACTIVE(a) (0x0C000u + 4u * (unsigned)(a))
+#define DTAU_EG_HOE_SHADOW(a)   (0x0E000u + 4u * (unsigned)(a))
+#define DTAU_EG_HOE_ACTIVE(a)   (0x0F000u + 4u * (unsigned)(a))
 #define DTAU_SPY(x, k, w)       (0x20000u + 4u * (512u * (unsigned)(x) + 8u * (unsigned)(k) + (unsigned)(w)))
 #define DTAU_SPY_VALID_LO(x)    (0x20000u + 4u * (512u * (unsigned)(x) + 288u))
 #define DTAU_SPY_VALID_HI(x)    (0x20000u + 4u * (512u * (unsigned)(x) + 289u))
@@ -38,6 +44,10 @@
 #define DTAU_ID_VALUE           0x44544155u
 #define DTAU_CAL_WORDS          1024u
 #define DTAU_ISO_WORDS          2048u
+#define DTAU_EG_SHAPE_WORDS     2048u
+#define DTAU_EG_HOE_WORDS       256u
+#define DTAU_EG_SHAPE_WORDS_REDUCED 512u
+#define DTAU_EG_HOE_WORDS_REDUCED   64u
 #define DTAU_PU_NTT_BINS        8u
 #define DTAU_PU_IETA_BINS       18u
 #define DTAU_SPY_CROSSINGS      64u
@@ -47,6 +57,8 @@
 #define DTAU_CAPS_SPY_MASK          0x00000001u
 #define DTAU_CAPS_PILEUP_SHIFT      1
 #define DTAU_CAPS_PILEUP_MASK       0x00000002u
+#define DTAU_CAPS_EG_SHIFT          2
+#define DTAU_CAPS_EG_MASK           0x00000004u
 #define DTAU_CAPS_LINKS_SHIFT       8
 #define DTAU_CAPS_LINKS_MASK        0x00003F00u
 #define DTAU_CAPS_ROWS_SHIFT        16
@@ -74,7 +86,7 @@
 #define DTAU_RELEASE_LAT_MASK       0x000003FFu
 #define DTAU_RELEASE_LAT_RESET      64u
 
-/* SEED_THR, NTT_THR, LINK_MASK1 */
+/* SEED_THR, NTT_THR, EG_THR, LINK_MASK1 */
 #define DTAU_THR_SHIFT              0
 #define DTAU_THR_MASK               0x000001FFu
 #define DTAU_LINK_MASK1_SHIFT       0
@@ -109,6 +121,8 @@
 /* LUT_ERR_CAPTURE */
 #define DTAU_CAPTURE_ADDR_SHIFT     0
 #define DTAU_CAPTURE_ADDR_MASK      0x000007FFu
+#define DTAU_CAPTURE_LUT_HI_SHIFT   25
+#define DTAU_CAPTURE_LUT_HI_MASK    0x02000000u
 #define DTAU_CAPTURE_REPLICA_SHIFT  26
 #define DTAU_CAPTURE_REPLICA_MASK   0x0C000000u
 #define DTAU_CAPTURE_BANK_SHIFT     28
@@ -120,12 +134,20 @@
 #define DTAU_CAPTURE_LUT_CAL        0u
 #define DTAU_CAPTURE_LUT_ISO        1u
 #define DTAU_CAPTURE_LUT_PILEUP     2u
+#define DTAU_CAPTURE_LUT_SHAPE      3u
+#define DTAU_CAPTURE_LUT_HOE        4u
+#define DTAU_CAPTURE_LUT(v)         ((((v) & DTAU_CAPTURE_LUT_MASK) >> DTAU_CAPTURE_LUT_SHIFT) | \
+                                     (((v) & DTAU_CAPTURE_LUT_HI_MASK) >> (DTAU_CAPTURE_LUT_HI_SHIFT - 2)))
 
 /* DROP_COUNT */
 #define DTAU_DROP_PRESORT_SHIFT     0
 #define DTAU_DROP_PRESORT_MASK      0x0000FFFFu
 #define DTAU_DROP_SORT_SHIFT        16
 #define DTAU_DROP_SORT_MASK         0xFFFF0000u
+
+/* EG_DROP_COUNT */
+#define DTAU_EG_DROP_SORT_SHIFT     0
+#define DTAU_EG_DROP_SORT_MASK      0x0000FFFFu
 
 /* SPY_CTRL */
 #define DTAU_SPY_ARM_SHIFT          0
@@ -162,5 +184,55 @@
 #define DTAU_ISO_TIGHT_SHIFT        9
 #define DTAU_ISO_TIGHT_MASK         0x0003FE00u
 #define DTAU_PU_VALUE_MASK          0x000000FFu
+#define DTAU_EG_SHAPE_MASK          0xFFFFFFFFu
+#define DTAU_EG_HOE_MASK            0x0000FFFFu
+
+/* E/gamma LUT word address and decision bit */
+#define DTAU_EG_SHAPE_WORD(bin, et, shape) \
+    (((unsigned)(bin) << 7) | ((unsigned)(et) << 3) | ((unsigned)(shape) >> 5))
+#define DTAU_EG_SHAPE_BIT(shape)    ((unsigned)(shape) & 0x1Fu)
+#define DTAU_EG_HOE_WORD(bin, et)   (((unsigned)(bin) << 4) | (unsigned)(et))
+#define DTAU_EG_HOE_BIT(hoe, fg)    ((((unsigned)(hoe) & 0x7u) << 1) | ((unsigned)(fg) & 0x1u))
+
+/* Output frame header */
+#define DTAU_OUT_HDR_KIND_SHIFT     22
+#define DTAU_OUT_HDR_KIND_MASK      0x00400000u
+#define DTAU_OUT_HDR_KIND_TAU       0u
+#define DTAU_OUT_HDR_KIND_EG        1u
+
+/* E/gamma candidate word, links 2 and 3 */
+#define DTAU_EG_CAND_VALID_SHIFT    31
+#define DTAU_EG_CAND_VALID_MASK     0x80000000u
+#define DTAU_EG_CAND_ET_SHIFT       19
+#define DTAU_EG_CAND_ET_MASK        0x7FF80000u
+#define DTAU_EG_CAND_ETA_SHIFT      14
+#define DTAU_EG_CAND_ETA_MASK       0x0007C000u
+#define DTAU_EG_CAND_PHI_SHIFT      11
+#define DTAU_EG_CAND_PHI_MASK       0x00003800u
+#define DTAU_EG_CAND_SHAPE_PASS     (1u << 10)
+#define DTAU_EG_CAND_HOE_PASS       (1u << 9)
+#define DTAU_EG_CAND_Q_LUT          (1u << 8)
+#define DTAU_EG_CAND_Q_MERGED       (1u << 7)
+#define DTAU_EG_CAND_Q_CLUSTER      (1u << 6)
+#define DTAU_EG_CAND_FINE_GRAIN     (1u << 5)
+
+/* E/gamma summary word, link 2 */
+#define DTAU_EG_SUM_SEEDS_SHIFT     0
+#define DTAU_EG_SUM_SEEDS_MASK      0x0000007Fu
+#define DTAU_EG_SUM_PRESORT_SHIFT   7
+#define DTAU_EG_SUM_PRESORT_MASK    0x00003F80u
+#define DTAU_EG_SUM_SORT_SHIFT      14
+#define DTAU_EG_SUM_SORT_MASK       0x0007C000u
+
+/* E/gamma summary word, link 3 */
+#define DTAU_EG_SUM_SHAPE_SEC       (1u << 0)
+#define DTAU_EG_SUM_SHAPE_DED       (1u << 1)
+#define DTAU_EG_SUM_HOE_SEC         (1u << 2)
+#define DTAU_EG_SUM_HOE_DED         (1u << 3)
+#define DTAU_EG_SUM_PU_SEC          (1u << 4)
+#define DTAU_EG_SUM_PU_DED          (1u << 5)
+#define DTAU_EG_SUM_BANK            (1u << 6)
+#define DTAU_EG_SUM_INVALID_SHIFT   7
+#define DTAU_EG_SUM_INVALID_MASK    0x00001F80u
 
 #endif
