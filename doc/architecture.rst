@@ -155,7 +155,53 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
   parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It holds
   every register, both banks of the shadowed registers, the per-link counters
-  and the sticky errors, and drives ``irq_o``.
+  and the sticky errors, and drives ``irq_o``. The thresholds leave per bank
+  on ``seed_thr_o``, ``ntt_thr_o`` and ``eg_thr_o``, and the link masks on
+  ``link_mask_o``. It contains ``dtau_csr_window``, ``dtau_csr_counters``
+  and one ``dtau_csr_link_count`` per link.
+
+``dtau_csr_window``
+  Forwards one window access at a time to the unit that owns the window, in
+  handshake order, and holds the request until that unit answers ``done``.
+  The request carries the word address and all 32 data bits. A LUT unit
+  drops the bits above its word width on a write and reads them as 0, so the
+  register block needs no width per window.
+
+``dtau_csr_counters``
+  LUT_ERR_COUNT, LUT_ERR_CAPTURE, DROP_COUNT and EG_DROP_COUNT. The
+  e/gamma path shares the tau seeds and pre-sort, so only the e/gamma sort
+  overflow (``eg_drop_i.sort``) is summed, and the pre-sort count of
+  ``eg_drop_i`` is ignored.
+
+The register block decodes every window to one of six ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Windows
+     - Word address
+   * - ``cal_win_req_o``
+     - CAL_SHADOW, CAL_ACTIVE
+     - byte address [11:2]
+   * - ``iso_win_req_o``
+     - ISO_SHADOW, ISO_ACTIVE
+     - byte address [12:2]
+   * - ``pu_win_req_o``
+     - PU_SHADOW, PU_ACTIVE
+     - byte address [11:2], 32b + i
+   * - ``spy_win_req_o``
+     - SPY, SPY_CTRL
+     - byte address [16:2], 0x8000 for SPY_CTRL
+   * - ``eg_shape_win_req_o``
+     - EG_SHAPE_SHADOW, EG_SHAPE_ACTIVE
+     - byte address [12:2]
+   * - ``eg_hoe_win_req_o``
+     - EG_HOE_SHADOW, EG_HOE_ACTIVE
+     - byte address [11:2]
+
+The active-bank windows set ``active`` in the request. Addresses past the
+build's LUT size answer SLVERR without a request.
 
 RAMs and wrappers
 -----------------
