@@ -12,6 +12,7 @@ rtl/dtau_spy.sv
 rtl/dtau_grid.sv
 rtl/dtau_seed_finder.sv
 rtl/dtau_clusterer.sv
+rtl/dtau_eg_cluster.sv
 rtl/dtau_isolation.sv
 rtl/dtau_veto.sv
 rtl/dtau_row_pipe.sv
@@ -24,8 +25,11 @@ rtl/dtau_pileup.sv
 rtl/dtau_calib.sv
 rtl/dtau_sorter.sv
 rtl/dtau_iso_decision.sv
+rtl/dtau_eg_decision.sv
 rtl/dtau_out_framer.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_link_count.sv
+rtl/dtau_csr_counters.sv
+rtl/dtau_csr_window.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv
