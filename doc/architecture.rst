@@ -11,7 +11,7 @@ stalls. Only the AXI4-Lite slave has backpressure.
                     (rx, CRC, elastic      (capture,   (double     (LUT and      (maxima, clusters,
                      buffer, link FSM)      playback)   buffer)     subtraction)  isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
-                        -> dtau_out_framer -> link_tx_o[2]
+                        -> dtau_out_framer -> link_tx_o[4]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
    dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
 
@@ -80,7 +80,8 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 43 + k
      - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k
    * - R + 46 (OutputOffset)
-     - word 0 of both output frames, words 1 to 9 on the next nine cycles
+     - word 0 of all four output frames (tau on links 0 and 1, e/gamma on
+       links 2 and 3), words 1 to 9 on the next nine cycles
 
 The next crossing of the same parity overwrites row pair k of a grid buffer
 from R + 23 + k, after the read side has moved to the other buffer at

@@ -151,3 +151,25 @@ plan but the part it covers is not yet in RTL.
        pauses only around the swap.
      - LUT unit test (shadow-bank upsets rewritten by the scrubber, which
        has no hold on a pending commit)
+   * - G
+     - Maxima of 120 at (6, 10) and 90 at (8, 10) with 5 at (7, 10). The 90
+       is suppressed and owned by the 120, and the tau cluster merges it.
+       A plain 3 x 3 e/gamma cluster of the 120 stops at row 7 and the 90 is
+       no e/gamma seed, so 45 GeV leaves no trace on the e/gamma links.
+     - medium
+     - The e/gamma cluster ET adds the tower ET of every maximum its seed
+       owns, and the e/gamma word carries the merged bit.
+     - top case ``eg_merged_max`` (cluster ET 215 plus the included
+       neighbours, merged bit set), top case ``eg_dense_random`` (random
+       crossings with merge chains against the model), model self-test
+   * - H
+     - A double-bit upset in shower-shape bank 1 replica 1 word 0x5A3, and
+       one in the H/E LUT. The 2-bit LUT field of LUT_ERR_CAPTURE has only
+       code 3 left, so one of the two LUTs cannot be named.
+     - medium
+     - The LUT code is 3 bits, 3 for shower shape and 4 for H/E, and its
+       high bit takes reserved bit 25, so bank, replica and address keep
+       their positions. Capture priority is calibration, isolation, pile-up,
+       shower shape, H/E.
+     - top case ``eg_lut_upsets`` (double-bit upsets in each e/gamma LUT,
+       capture read back with LUT code, bank, replica and address)

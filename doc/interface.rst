@@ -3,8 +3,8 @@ Interface specification
 
 Desna-TAU is the tau stage of a level-1 calorimeter trigger. It receives one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
-links, finds tau candidates in every bunch crossing, and sends the 12 best on
-two framed output links. Everything runs on one clock at 400 MHz, ten cycles
+links, finds tau and e/gamma candidates in every bunch crossing, and sends
+the 12 best of each kind on two framed output links per kind. Everything runs on one clock at 400 MHz, ten cycles
 per bunch crossing (BX), on a fixed schedule with no stall. This document
 defines what is seen at the ports and registers, and is the reference for the
 transaction-level model and the tests.
@@ -57,8 +57,13 @@ pick the build with a define (``DTAU_BUILD_MIN`` or ``DTAU_BUILD_REDUCED``).
      - both
 
 The reduced build exists for formal proofs. Its |ieta| bin is 2 bits, so its
-calibration LUT has 256 words and its isolation LUT 512, and compressed nTT
-uses a shift of 2 instead of 5. All three builds have the same latency.
+calibration LUT has 256 words, its isolation and shower-shape LUTs 512 and
+its H/E LUT 64, and compressed nTT uses a shift of 2 instead of 5. All three
+builds have the same latency.
+
+E/gamma identification is built in every build. It uses the seeds of the tau
+path and sends as many e/gamma candidates as tau candidates (12, or 4 in the
+reduced build).
 
 Ports
 -----
@@ -86,10 +91,10 @@ Ports
      - in
      - ``dtau_link_t``
      - deserializer output per link: ``data`` (32), ``valid``, ``sof``
-   * - ``link_tx_o[2]``
+   * - ``link_tx_o[4]``
      - out
      - ``dtau_link_t``
-     - output links, same fields
+     - output links, same fields: links 0 and 1 tau, links 2 and 3 e/gamma
    * - ``axil_req_i``
      - in
      - ``axil_req_t``
@@ -159,8 +164,10 @@ back or with idle cycles (``valid`` low) between them.
      - CRC-32 of words 0 to 8
 
 A tower slot holds ET in [8:0] (0.5 GeV units), an H/E code in [11:9], a
-fine-grain bit in [12], and reserved bits [15:13]. Only ET is used. In the
-reduced build ET is the low 4 bits of the slot and bits [8:4] are ignored.
+fine-grain bit in [12], and reserved bits [15:13], which are ignored. In the
+reduced build ET is the low 4 bits of the slot and bits [8:4] are ignored,
+and the H/E code and fine-grain bit sit in [11:9] and [12] as in the other
+builds.
 
 The CRC is the IEEE 802.3 CRC-32 (reflected, polynomial 0x04C11DB7, initial
 value and final XOR all ones) over the 36 bytes of words 0 to 8, each word
@@ -324,17 +331,19 @@ CRC.
 Tower validity and the grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tower of an invalid lane enters the grid with ET 0 and its validity bit
-clear. Every reader (nTT, maxima, clusters, isolation) sees it as ET 0. In the
-full and min builds validity is per column, in the reduced build per pair of
-columns.
+The grid stores for every tower its ET, H/E code, fine-grain bit and
+validity. A tower of an invalid lane enters the grid with ET 0, H/E code 0,
+fine grain 0 and its validity bit clear. Every reader (nTT, maxima, clusters,
+isolation, e/gamma clusters) sees it that way. In the full and min builds
+validity is per column, in the reduced build per pair of columns.
 
 Algorithm
 ---------
 
 The algorithm sees, per crossing, the grid E(r, c) of tower ET after validity
-gating (and after pile-up subtraction in builds that have it), and the
-validity V(r, c).
+gating (and after pile-up subtraction in builds that have it), the validity
+V(r, c), and the H/E code H(r, c) and fine-grain bit G(r, c) after validity
+gating.
 
 nTT
 ~~~
@@ -347,7 +356,7 @@ Pile-up subtraction
 ~~~~~~~~~~~~~~~~~~~
 
 In builds that have it, every tower of the grid, halo included, becomes
-max(E - P, 0), where P is the pile-up LUT entry for the tower's |ieta| and
+max(E - P, 0) (H/E code and fine grain are left as they are), where P is the pile-up LUT entry for the tower's |ieta| and
 the crossing's compressed nTT. The LUT holds 8 bins of 18 entries (4 in the
 reduced build) of 8 bits each, all 0 after init. In the min build the grid is
 used as it is.
@@ -360,7 +369,7 @@ bit of every candidate of that crossing. We do not track which towers a
 window used, so the flag is conservative. A crossing released before the
 LUT init pass has finished uses P = 0 everywhere and reads no entry, so it
 counts no pile-up event and leaves the pile-up SEC and DED bits of its
-summary word at 0.
+summary words at 0.
 
 Local maxima
 ~~~~~~~~~~~~
@@ -471,7 +480,8 @@ All kept seeds of the crossing (up to 32) are ordered by calibrated ET,
 greater first, then by the lower phi index, then by the lower eta index. This
 order has no ties. The first 12 (4 in the reduced build) are sent, the rest
 add to the sort overflow count. Seed conservation holds in every crossing:
-seeds = sent + pre-sort overflow + sort overflow.
+seeds = sent + pre-sort overflow + sort overflow. The same holds for the
+e/gamma candidates with the e/gamma sort overflow (see E/gamma sort).
 
 Isolation decision
 ~~~~~~~~~~~~~~~~~~
@@ -483,18 +493,103 @@ most the tight threshold, and loose when it is at most the loose threshold.
 Both bits are 0 when the lookup was uncorrectable or the crossing was released
 before the LUT init pass had finished, whatever the sum.
 
+E/gamma cluster
+~~~~~~~~~~~~~~~
+
+Every kept seed of the row pre-sort is also an e/gamma seed, so each kept
+seed gives one tau candidate and one e/gamma candidate. A suppressed maximum
+is never an e/gamma seed. The cluster of a seed at (r, c) is built from its
+3 x 3 window, with these neighbour numbers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - 
+     - c - 1
+     - c
+     - c + 1
+   * - r - 1
+     - 0
+     - 1
+     - 2
+   * - r
+     - 3
+     - seed
+     - 4
+   * - r + 1
+     - 5
+     - 6
+     - 7
+
+Neighbour i is included when its E is strictly greater than the e/gamma
+tower threshold (EG_THR) of the crossing's bank. Halo towers are read like
+core towers, and an invalid tower reads E = 0, so it is never included.
+
+- Cluster ET is the seed E, plus the E of every included neighbour, plus the
+  tower ET of every suppressed maximum that the seed owns (the towers the
+  tau cluster merges, whatever their ET against EG_THR), saturated at 4095.
+  A merged maximum is never 8-adjacent to its owner, so no tower counts
+  twice. The result is 12 bits.
+- Shape (8 bits) has bit i set when neighbour i is included.
+- The H/E code and fine-grain bit are those of the seed tower.
+- The merged flag is the tau merged flag of the seed.
+- The cluster flag is set when any of the nine towers of the 3 x 3 window is
+  invalid, included or not. Merged maxima outside the window do not set it.
+
+The threshold is compared at 9 bits, so in the reduced build an EG_THR of 15
+or more includes no neighbour. There the cluster ET cannot exceed 225 and
+never saturates.
+
+E/gamma sort
+~~~~~~~~~~~~
+
+All kept seeds of the crossing are ordered by cluster ET, greater first, then
+by the lower phi index, then by the lower eta index, which leaves no ties. The
+first 12 (4 in the reduced build) are sent, the rest add to the e/gamma sort
+overflow count. Both kinds sort the same kept seeds and send the same number,
+so the e/gamma sort overflow equals the sort overflow of the tau path in
+every crossing, although the two lists may hold different seeds. Seed
+conservation for e/gamma: seeds = e/gamma sent + pre-sort overflow + e/gamma
+sort overflow.
+
+E/gamma identification
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every sent e/gamma candidate makes one lookup in each of two LUTs of the
+crossing's bank. Let b be the |ieta| bin of the seed column and k the
+compressed cluster ET (the compressed-ET table applied to the 12-bit cluster
+ET).
+
+- Shower shape. The word at address {b, k, shape[7:5]} (b in the high bits)
+  holds 32 decisions, and the shape pass bit is bit shape[4:0] of it.
+- H/E. The word at address {b, k} (b in the high bits) holds 16 decisions,
+  and the H/E pass bit is bit {H/E code, fine grain} of it, that is bit
+  2 x H/E code + fine grain.
+
+A LUT bit of 1 passes. Both pass bits are 0, and the candidate's LUT quality
+bit is set, when either lookup of the candidate was uncorrectable or the
+crossing was released before the LUT init pass had finished. An uncorrectable
+pile-up entry in the crossing also sets the LUT quality bit of every e/gamma
+candidate of that crossing, and leaves the pass bits as looked up. Errors in
+the calibration and isolation lookups do not touch the e/gamma candidates,
+and errors in the e/gamma lookups do not touch the tau candidates.
+
 Output frames
 -------------
 
-After lock, each output link sends one frame per crossing, ten words on ten
-consecutive cycles with ``valid`` high and ``sof`` on word 0, so ``valid``
-stays high from the first frame on while the block is locked. Word 0 of
-crossing n leaves at cycle R(n) + 46.
+Links 0 and 1 carry the tau candidates and links 2 and 3 the e/gamma
+candidates. After lock, each output link sends one frame per crossing, ten
+words on ten consecutive cycles with ``valid`` high and ``sof`` on word 0, so
+``valid`` stays high from the first frame on while the block is locked. Word
+0 of crossing n leaves at cycle R(n) + 46 on all four links.
 
 Latency is counted from the last word of the crossing on the latest link to
-word 0 of its output frame, with L set so that this link sits at the near
+word 0 of its output frames, with L set so that this link sits at the near
 edge of the deskew window (A = 3). That word is on the pins at R(n) + 6, so
-the latency is 40 cycles in every run, error runs included.
+the latency is 40 cycles on every output link in every run, error runs
+included.
+
+Link j of a kind is link j (tau) or link 2 + j (e/gamma), for j = 0 or 1.
 
 .. list-table::
    :header-rows: 1
@@ -506,8 +601,8 @@ the latency is 40 cycles in every run, error runs included.
    * - 1
      - tower-valid mask bits [31:0]
    * - 2 to 7
-     - candidates of rank 6j + (w - 2) on link j (rank (NumOut/2) j + (w - 2)
-       in the reduced build, other words zero)
+     - candidates of its kind, rank 6j + (w - 2) on link j of the kind (rank
+       (NumOut/2) j + (w - 2) in the reduced build, other words zero)
    * - 8
      - summary
    * - 9
@@ -525,23 +620,30 @@ Header:
    * - [12]
      - BC0 (BX number 0)
    * - [13]
-     - output link index
+     - link index j within its kind
    * - [17:14]
      - tower-valid mask bits [35:32] (zero in the reduced build)
    * - [18]
-     - pre-sort or sort overflow in this crossing
+     - pre-sort or sort overflow (tau links) or pre-sort or e/gamma sort
+       overflow (e/gamma links) in this crossing
    * - [19]
      - configuration bank of the crossing
    * - [20]
      - LUT ready: the init pass had finished when the crossing was released
    * - [21]
      - at least one link invalid in this crossing
-   * - [31:22]
+   * - [22]
+     - frame kind, 0 tau, 1 e/gamma
+   * - [31:23]
      - zero
+
+The headers of the four links of a crossing differ only in bits [13] and
+[22], because the two sort overflows are equal, and the four tower-valid
+masks are equal.
 
 Bit k of the tower-valid mask is set when link k's towers were valid.
 
-Candidate word, all zero for an empty slot:
+Tau candidate word, all zero for an empty slot:
 
 .. list-table::
    :header-rows: 1
@@ -581,13 +683,94 @@ and DED [3], pile-up SEC [4] and DED [5] (each set when a lookup of this
 crossing saw that event), configuration bank [6], invalid-link count [12:7],
 unmerged count [19:13], zero [31:20].
 
+E/gamma candidate word, all zero for an empty slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31]
+     - valid
+   * - [30:19]
+     - cluster ET
+   * - [18:14]
+     - core eta index
+   * - [13:11]
+     - core phi index
+   * - [10]
+     - shower-shape pass
+   * - [9]
+     - H/E pass
+   * - [8]
+     - quality: an e/gamma lookup for this candidate was uncorrectable or
+       made before init finished, or a pile-up entry of the crossing was
+       uncorrectable
+   * - [7]
+     - quality: merged secondary
+   * - [6]
+     - quality: invalid tower in the 3 x 3 cluster window
+   * - [5]
+     - fine-grain bit of the seed tower
+   * - [4:0]
+     - zero
+
+Summary word on link 2: seed count [6:0] (saturating), pre-sort overflow
+[13:7], e/gamma sort overflow [18:14], zero [31:19]. Seed count and pre-sort
+overflow equal those of link 0.
+
+Summary word on link 3: shower-shape SEC [0] and DED [1], H/E SEC [2] and DED
+[3], pile-up SEC [4] and DED [5] (each set when a lookup of this crossing
+saw that event), configuration bank [6], invalid-link count [12:7], zero
+[31:13].
+
 Protected LUTs
 --------------
 
-The calibration LUT (1,024 x 10 bits), the isolation LUT (2,048 x 18 bits)
-and, where built, the pile-up LUT (8 x 18 x 8 bits) each have two banks. One
+The calibration LUT (1,024 x 10 bits), the isolation LUT (2,048 x 18 bits),
+the shower-shape LUT (2,048 x 32 bits), the H/E LUT (256 x 16 bits) and,
+where built, the pile-up LUT (8 x 18 x 8 bits) each have two banks. One
 is active and one is the shadow that software writes. Every entry is protected
 by SECDED (Hamming code plus overall parity).
+
+The two e/gamma LUTs follow every rule of this section. Their own figures
+are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LUT
+     - Words per bank
+     - Data bits
+     - Code bits
+     - Replicas
+     - Default word
+     - Capture code
+     - Scrub pass
+   * - shower shape
+     - 2,048 (512 reduced)
+     - 32
+     - 39
+     - 2
+     - 0
+     - 3
+     - 2,048 crossings (512 reduced)
+   * - H/E
+     - 256 (64 reduced)
+     - 16
+     - 22
+     - 2
+     - 0
+     - 4
+     - 256 crossings (64 reduced)
+
+Ranks 0 to 5 of the e/gamma sort (0 and 1 in the reduced build) read
+replica 0 of each e/gamma LUT, and the other ranks replica 1. The default
+word is 0, whose codeword is 0, so after init every candidate fails both
+decisions. The capture address is the word address. The init pass writes
+all five LUTs before INIT_DONE is set. When more than one LUT captures in the
+same cycle,
+calibration is taken first, then isolation, pile-up, shower shape and H/E.
 
 - Lookups correct a single-bit error and count it. An uncorrectable
   (double-bit) error returns the default (factor 256, thresholds 0, pile-up
@@ -627,8 +810,9 @@ by SECDED (Hamming code plus overall parity).
   back.
 - Commit. Software writes the shadow bank through the windows, then writes
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
-  NTT_THR and LINK_MASK) swaps banks at the release of the first BX 0 whose
-  orbit number is that number or later (modulo 2^32, within half the range).
+  NTT_THR, EG_THR and LINK_MASK) swaps banks at the release of the first BX 0
+  whose orbit number is that number or later (modulo 2^32, within half the
+  range).
   The swap is a bit of the crossing tag, so every lookup and threshold of one
   crossing uses one bank. The commit stays pending for 64 cycles after the
   swapping release, until every crossing of the retiring bank has made its
@@ -658,8 +842,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - CAPS
      - RO
      - build
-     - [0] spy built, [1] pile-up built, [13:8] links, [20:16] grid rows,
-       [29:24] grid columns
+     - [0] spy built, [1] pile-up built, [2] e/gamma built (1 in every
+       build), [13:8] links, [20:16] grid rows, [29:24] grid columns
    * - 0x00008
      - CTRL
      - RW
@@ -735,8 +919,9 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - LUT_ERR_CAPTURE
      - RO, write clears
      - 0
-     - [31] valid, [30:29] LUT (0 calibration, 1 isolation, 2 pile-up), [28]
-       bank, [27:26] replica, [10:0] address
+     - [31] valid, [30:29] LUT code bits [1:0], [28] bank, [27:26] replica,
+       [25] LUT code bit [2], [10:0] address. LUT codes are 0 calibration,
+       1 isolation, 2 pile-up, 3 shower shape and 4 H/E
    * - 0x00048
      - DROP_COUNT
      - RO, write clears
@@ -748,6 +933,16 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - 0
      - [0] ARM, [1] PLAYBACK, [2] CAPTURE_DONE (RO), [3] BUSY (RO), see
        Spy and playback
+   * - 0x00050
+     - EG_THR
+     - RW, shadowed
+     - 0
+     - [8:0] e/gamma tower threshold
+   * - 0x00054
+     - EG_DROP_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] e/gamma sort overflow, saturating sum
    * - 0x00100 + 4k
      - LINK_STATUS[k]
      - RO, write clears
@@ -775,6 +970,26 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO
      - 
      - active-bank copies of the three windows above
+   * - 0x0A000 + 4a
+     - EG_SHAPE_SHADOW[a]
+     - RW, shadowed
+     - 0 after init
+     - [31:0] shower-shape decisions of word a
+   * - 0x0C000 + 4a
+     - EG_SHAPE_ACTIVE[a]
+     - RO
+     - 
+     - active-bank copy of EG_SHAPE_SHADOW
+   * - 0x0E000 + 4a
+     - EG_HOE_SHADOW[a]
+     - RW, shadowed
+     - 0 after init
+     - [15:0] H/E decisions of word a
+   * - 0x0F000 + 4a
+     - EG_HOE_ACTIVE[a]
+     - RO
+     - 
+     - active-bank copy of EG_HOE_SHADOW
    * - 0x20000 + 4(512x + 8k + w)
      - SPY[x][k][w]
      - RW
@@ -804,9 +1019,9 @@ Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
    * - 6
      - an unmasked lane leaving UP for DOWN (not by relock)
    * - 7
-     - uncorrectable LUT error
+     - uncorrectable error in any of the five LUTs
    * - 8
-     - pre-sort or sort overflow in a crossing
+     - pre-sort, sort or e/gamma sort overflow in a crossing
 
 ``irq_o`` is high while any sticky bit is set together with its enable.
 
@@ -843,7 +1058,10 @@ Access rules
 - LUT windows. A window write updates every replica of the shadow bank. A
   window read returns the corrected word of replica 0. Scrub pairs and window
   accesses to one replica never overlap. A shadow write made while a commit is
-  pending is refused, so it can never be split by the swap.
+  pending is refused, so it can never be split by the swap. The four e/gamma
+  windows follow the same rules as the other LUT windows. Shower-shape word a
+  is mapped for a below 2,048 (512 in the reduced build) and H/E word a below
+  256 (64), and H/E window bits [31:16] read as zero and ignore writes.
 - Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
   for ``bc0_i``. While locked but before the first release it drops the lock
   at once.
