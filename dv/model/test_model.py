@@ -8,7 +8,7 @@ import numpy as np
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames, secded  # noqa: E402
+from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames, generators, secded  # noqa: E402
 from dtau_model.algorithm import Candidate  # noqa: E402
 from dtau_model.config import *  # noqa: E402,F401,F403
 
@@ -393,6 +393,208 @@ def test_pileup_zero_before_init_and_absent_in_min():
     assert algorithm.process(FULL, et, valid, 0, 0, cal, iso, pileup, True).grid[8, 15] == 70
 
 
+# E/GAMMA
+
+def eg_run(cfg, et, valid=None, hoe=None, fine_grain=None, eg_thr=0, shape_lut=None,
+           hoe_lut=None, seed_thr=0, lut_ready=True):
+    valid = np.ones(et.shape, dtype=bool) if valid is None else valid
+    return algorithm.process(cfg, et, valid, seed_thr, 0, np.full(cfg.cal_words, 256),
+                             np.zeros(cfg.iso_words, dtype=np.int64),
+                             np.zeros((8, cfg.pileup_bins), dtype=np.int64), lut_ready,
+                             hoe=hoe, fine_grain=fine_grain, eg_thr=eg_thr,
+                             shape_lut=shape_lut, hoe_lut=hoe_lut)
+
+
+def test_secded_e_gamma_widths():
+    assert [secded.code_bits(bits) for bits in (32, 16)] == [39, 22]
+    assert secded.encode(0, 32) == 0 and secded.encode(0, 16) == 0
+    rng = np.random.default_rng(5)
+    for bits in (32, 16):
+        width = secded.code_bits(bits)
+        for data in [(1 << bits) - 1] + [int(v) for v in rng.integers(0, 1 << bits, 3)]:
+            code = secded.encode(data, bits)
+            assert code < 1 << width and secded.decode(code, bits) == (data, secded.OK)
+            for i in range(width):
+                assert secded.decode(code ^ 1 << i, bits) == (data, secded.CORRECTED)
+                for j in range(i + 1, width):
+                    assert secded.decode(code ^ 1 << i ^ 1 << j, bits)[1] == secded.UNCORRECTABLE
+
+
+def test_eg_lut_sizes():
+    assert (FULL.eg_shape_words, FULL.eg_hoe_words) == (2048, 256)
+    assert (MIN.eg_shape_words, MIN.eg_hoe_words) == (2048, 256)
+    assert (REDUCED.eg_shape_words, REDUCED.eg_hoe_words) == (512, 64)
+    assert caps_value(MIN) >> 2 & 1 and caps_value(REDUCED) >> 2 & 1
+
+
+def test_eg_vetoed_maximum_is_merged():
+    # finding G: the 90 two rows below is owned by the 120 and must reach the e/gamma word
+    et = grid(FULL, [(6, 10, 120), (8, 10, 90), (7, 10, 5)])
+    result = eg_run(FULL, et)
+    assert result.seeds == 1 and len(result.eg_sent) == 1
+    cand = result.eg_sent[0]
+    assert (cand.et, cand.shape, cand.merged) == (215, 1 << 6, True)
+    assert result.sent[0].raw_et == 215
+    word = frames.eg_candidate_word(cand)
+    assert word >> 19 & 0xFFF == 215 and word >> 7 & 1
+    cand = eg_run(FULL, et, eg_thr=5).eg_sent[0]
+    assert (cand.et, cand.shape, cand.merged) == (210, 0, True)
+
+
+def test_eg_every_neighbour_pattern():
+    offsets = algorithm.EG_NEIGHBOURS
+    for pattern in range(256):
+        towers = [(8, 15, 100)]
+        for index, (dr, dc) in enumerate(offsets):
+            towers.append((8 + dr, 15 + dc, 21 + index if pattern >> index & 1 else 20))
+        cand = eg_run(FULL, grid(FULL, towers), eg_thr=20).eg_sent[0]
+        expected = 100 + sum(21 + i for i in range(8) if pattern >> i & 1)
+        assert (cand.shape, cand.et) == (pattern, expected), pattern
+
+
+def test_eg_threshold_is_strict():
+    et = grid(FULL, [(8, 15, 100), (8, 16, 40)])
+    assert eg_run(FULL, et, eg_thr=39).eg_sent[0].shape == 1 << 4
+    assert eg_run(FULL, et, eg_thr=40).eg_sent[0].shape == 0
+    assert eg_run(FULL, et, eg_thr=0).eg_sent[0].et == 140
+    # an ET-0 neighbour is never included
+    assert eg_run(FULL, grid(FULL, [(8, 15, 100)]), eg_thr=0).eg_sent[0].shape == 0
+
+
+def test_eg_saturation():
+    et = grid(FULL, [(8, 15, 511)])
+    for index, (dr, dc) in enumerate(algorithm.EG_NEIGHBOURS):
+        et[8 + dr, 15 + dc] = 510 if index < 4 else 511
+    cand = eg_run(FULL, et).eg_sent[0]
+    assert cand.shape == 0xFF and cand.et == 4095
+    et[8, 15 + 1] = 0
+    et[8 - 1, 15 - 1] = 0
+    assert eg_run(FULL, et).eg_sent[0].et == 511 + 3 * 510 + 3 * 511
+
+
+def test_eg_seed_fields_and_invalid_cluster():
+    et = grid(FULL, [(4, 4, 100), (3, 3, 30), (4, 5, 30)])
+    hoe = grid(FULL, [(4, 4, 6), (3, 3, 7)])
+    fine = grid(FULL, [(4, 4, 1)])
+    valid = np.ones(et.shape, dtype=bool)
+    cand = eg_run(FULL, et, valid=valid, hoe=hoe, fine_grain=fine).eg_sent[0]
+    # core corner seed takes its halo neighbour (3, 3)
+    assert (cand.phi, cand.eta, cand.hoe, cand.fine_grain) == (0, 0, 6, True)
+    assert cand.shape == 1 << 0 | 1 << 4 and cand.et == 160 and not cand.q_cluster
+    valid[:, 3] = False
+    cand = eg_run(FULL, et, valid=valid, hoe=hoe, fine_grain=fine).eg_sent[0]
+    assert cand.shape == 1 << 4 and cand.et == 130 and cand.q_cluster
+    valid[:, 3] = True
+    valid[:, 6] = False
+    assert not eg_run(FULL, et, valid=valid).eg_sent[0].q_cluster
+
+
+def test_eg_lookup_addresses_and_bits():
+    shape = 0b10110101
+    towers = [(8, 15, 60)]
+    for index, (dr, dc) in enumerate(algorithm.EG_NEIGHBOURS):
+        if shape >> index & 1:
+            towers.append((8 + dr, 15 + dc, 8))
+    et = grid(FULL, towers)
+    hoe = grid(FULL, [(8, 15, 5)])
+    fine = grid(FULL, [(8, 15, 1)])
+    # |ieta| of column 15 is 3, bin 2; ET 60 + 5 x 8 = 100 compresses to 10
+    shape_lut = np.zeros(2048, dtype=np.int64)
+    hoe_lut = np.zeros(256, dtype=np.int64)
+    shape_lut[2 << 7 | 10 << 3 | 0b101] = 1 << 0b10101
+    hoe_lut[2 << 4 | 10] = 1 << 11
+    cand = eg_run(FULL, et, hoe=hoe, fine_grain=fine, shape_lut=shape_lut,
+                  hoe_lut=hoe_lut).eg_sent[0]
+    assert cand.et == 100 and (cand.shape_addr, cand.shape_bit) == (341, 21)
+    assert (cand.hoe_addr, cand.hoe_bit) == (42, 11)
+    assert cand.shape_pass and cand.hoe_pass and not cand.q_lut
+    cand = eg_run(FULL, et, hoe=hoe, fine_grain=fine, shape_lut=0xFFFFFFFF ^ shape_lut,
+                  hoe_lut=0xFFFF ^ hoe_lut).eg_sent[0]
+    assert not cand.shape_pass and not cand.hoe_pass
+    cand = eg_run(FULL, et, hoe=hoe, fine_grain=fine, shape_lut=shape_lut, hoe_lut=hoe_lut,
+                  lut_ready=False).eg_sent[0]
+    assert not cand.shape_pass and not cand.hoe_pass and cand.q_lut
+
+
+def test_eg_sort_and_conservation_on_random_grids():
+    rng = np.random.default_rng(11)
+    for cfg in (FULL, REDUCED):
+        for trial in range(60):
+            et = generators.dense(cfg, rng) & cfg.et_mask
+            if trial % 2:
+                et[:, ::3] = 0  # sparser columns give merge chains
+            valid = rng.random(et.shape) > 0.05
+            thr = int(rng.integers(0, 30 if cfg is FULL else 8))
+            result = eg_run(cfg, et, valid=valid, eg_thr=thr,
+                            seed_thr=int(rng.integers(0, 5)))
+            grid_et = result.grid
+            assert result.seeds == len(result.eg_sent) + result.presort_overflow \
+                + result.eg_sort_overflow
+            assert result.eg_sort_overflow == result.sort_overflow
+            assert len(result.eg_kept) == len(result.kept)
+            keys = [(-c.et, c.phi, c.eta) for c in result.eg_sent]
+            assert keys == sorted(keys) and len(set(keys)) == len(keys)
+            if result.eg_sent and result.eg_sort_overflow:
+                floor = min(c.et for c in result.eg_sent)
+                assert all(c.et <= floor for c in result.eg_kept if c not in result.eg_sent)
+            for cand in result.eg_kept:
+                r, c = cand.row, cand.col
+                seed = next(m for m in result.maxima if (m.row, m.col) == (r, c))
+                owned = [m for m in result.maxima if m.owner is seed]
+                total = grid_et[r, c] + sum(m.et for m in owned)
+                shape = 0
+                for index, (dr, dc) in enumerate(algorithm.EG_NEIGHBOURS):
+                    if grid_et[r + dr, c + dc] > thr:
+                        total += grid_et[r + dr, c + dc]
+                        shape |= 1 << index
+                    assert (r + dr, c + dc) not in {(m.row, m.col) for m in owned}
+                assert (cand.et, cand.shape) == (min(total, 4095), shape)
+                assert cand.merged == bool(owned)
+                assert cand.q_cluster == (not valid[r - 1:r + 2, c - 1:c + 2].all())
+
+
+def test_eg_frames():
+    from dtau_model.block import Crossing
+    et = grid(FULL, [(6, 10, 120), (8, 10, 90), (7, 10, 5), (10, 20, 300)])
+    hoe = grid(FULL, [(10, 20, 3)])
+    fine = grid(FULL, [(10, 20, 1)])
+    result = eg_run(FULL, et, hoe=hoe, fine_grain=fine)
+    result.eg_lut_flags = 0b100101
+    xing = Crossing(1, 0, 0, 0, 0, 1, True, [], [], [True] * 35 + [False])
+    out = frames.output_frames(FULL, xing, result)
+    assert len(out) == 4
+    for link in range(4):
+        header = out[link][0]
+        assert header >> 22 == int(link >= 2) and header >> 13 & 1 == link % 2
+        assert header >> 19 & 1 == 1 and header >> 21 & 1 == 1 and header >> 12 & 1 == 1
+        assert out[link][9] == zlib.crc32(b"".join(w.to_bytes(4, "little") for w in out[link][:9]))
+    assert out[2][1] == out[0][1] == 0xFFFFFFFF and out[2][0] & 0xF << 14 == 0x7 << 14
+    first, second = out[2][2], out[2][3]
+    assert first == (1 << 31 | 300 << 19 | 16 << 14 | 6 << 11 | 1 << 5)
+    assert second == (1 << 31 | 215 << 19 | 6 << 14 | 2 << 11 | 1 << 7)
+    assert out[2][4:8] == [0] * 4 and out[3][2:8] == [0] * 6
+    assert out[2][8] == 2 and out[3][8] == 0b100101 | 1 << 6 | 1 << 7
+
+
+def test_eg_reduced_frames_split():
+    towers = [(row, 1 + 2 * k, 3 + row + 2 * k) for row in (1, 4) for k in range(3)]
+    result = eg_run(REDUCED, grid(REDUCED, towers))
+    assert len(result.eg_sent) == 4 and result.presort_overflow == 2
+    from dtau_model.block import Crossing
+    xing = Crossing(1, 0, 0, 5, 0, 0, True, [], [], [True] * 4)
+    out = frames.output_frames(REDUCED, xing, result)
+    words = [out[2][2], out[2][3], out[3][2], out[3][3]]
+    assert [w >> 19 & 0xFFF for w in words] == [c.et for c in result.eg_sent]
+    assert out[2][4:8] == [0] * 4 and out[3][4:8] == [0] * 4
+
+
+def test_capture_lut_code_split():
+    from dtau_model.lut_errors import capture_field
+    assert capture_field(0, 3, 29) == 3 << 29
+    assert capture_field(0, 4, 29) == 1 << 25
+    assert capture_field(0, 2, 29) == 2 << 29
+
+
 def small_scenario(build="full", seed=1):
     sc = Scenario(build, seed)
     sc.wait_lut_init()
@@ -428,6 +630,39 @@ def test_pileup_bank_follows_tag_and_window_rules():
     sc.end()
     sc.finish()
     assert [op.resp for op in ops] == [SLVERR] * 3
+
+
+def test_eg_registers_windows_and_commit():
+    sc = small_scenario()
+    sc.write(REG_EG_THR, 40)
+    sc.load_lut("shape", {312: 1, 341: 0xFFFFFFFF})
+    sc.load_lut("hoe", {39: 1 << 11, 42: 0xFFFFFFFF})
+    refused = [sc.write(WIN_EG_SHAPE_ACTIVE, 1), sc.write(WIN_EG_HOE_ACTIVE, 1),
+               sc.write(WIN_EG_SHAPE_SHADOW + 4 * 2048, 1), sc.write(WIN_EG_HOE_SHADOW + 4 * 256, 1)]
+    hoe_read = sc.read(WIN_EG_HOE_SHADOW + 4 * 42)
+    sc.lock()
+    sc.commit(1)
+    pending = [sc.write(REG_EG_THR, 3), sc.write(WIN_EG_SHAPE_SHADOW, 3),
+               sc.write(WIN_EG_HOE_SHADOW, 3)]
+    for number in range(10, 24):
+        sc.deposit(number, 8, 15, 60 | 5 << 9 | 1 << 12)
+        sc.deposit(number, 8, 16, 40)
+    sc.run_to(16 + 8)
+    active = [sc.read(WIN_EG_SHAPE_ACTIVE + 4 * 341), sc.read(REG_EG_THR)]
+    sc.end_after(23)
+    model = sc.finish()
+    assert [op.resp for op in refused] == [SLVERR] * 4
+    assert [op.resp for op in pending] == [SLVERR] * 3 and hoe_read.seen == 0xFFFF
+    assert [op.seen for op in active] == [0xFFFFFFFF, 0]
+    for number in range(10, 24):
+        cand = model.crossing(number).result.eg_sent[0]
+        if number < 16:
+            assert (cand.et, cand.shape, cand.shape_pass, cand.hoe_pass) == (100, 1 << 4, False, False)
+        else:
+            # EG_THR 40 excludes the 40; ET 60 compresses to 7
+            assert (cand.et, cand.shape, cand.hoe, cand.fine_grain) == (60, 0, 5, True)
+            assert (cand.shape_addr, cand.hoe_addr) == (312, 39)
+            assert cand.shape_pass and cand.hoe_pass
 
 
 # SPY AND PLAYBACK

@@ -3,7 +3,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .config import (CAL_DEFAULT, CAL_MAX, COMP_ET_BITS, COMP_ET_TABLE, COMP_NTT_BITS,
-                     ISO_MAX, MERGE_PASSES, SHAPE_BITS)
+                     EG_ET_MAX, EG_SHAPE_BITS, EG_SHAPE_SEL_BITS, ISO_MAX, MERGE_PASSES,
+                     SHAPE_BITS)
 from .frames import ieta_bin
 
 
@@ -46,6 +47,32 @@ class Candidate:
     tight: bool = False
     loose: bool = False
     q_lut: bool = False
+    merged_et: int = 0
+
+
+# Neighbour i of an e/gamma cluster, as (row, column) offsets
+EG_NEIGHBOURS = ((-1, -1), (-1, 0), (-1, 1), (0, -1), (0, 1), (1, -1), (1, 0), (1, 1))
+
+
+@dataclass
+class EgCandidate:
+    row: int
+    col: int
+    phi: int
+    eta: int
+    et: int
+    shape: int
+    hoe: int
+    fine_grain: bool
+    merged: bool
+    q_cluster: bool
+    shape_addr: int = 0
+    shape_bit: int = 0
+    hoe_addr: int = 0
+    hoe_bit: int = 0
+    shape_pass: bool = False
+    hoe_pass: bool = False
+    q_lut: bool = False
 
 
 @dataclass
@@ -61,6 +88,10 @@ class CrossingResult:
     maxima: list = field(default_factory=list)
     grid: np.ndarray = None
     lut_flags: int = 0
+    eg_kept: list = field(default_factory=list)
+    eg_sent: list = field(default_factory=list)
+    eg_sort_overflow: int = 0
+    eg_lut_flags: int = 0
 
 
 def compress_et(value):
@@ -183,14 +214,47 @@ def build_candidate(cfg, et, valid, seed, merged_list):
         row=row, col=col, phi=row - cfg.halo_rows, eta=col - cfg.halo_cols,
         seed_et=seed.et, neighbor=(n_row, n_col), raw_et=raw, merged=merged, shape=shape,
         iso=iso, q_core=not bool(valid[row - 1:row + 2, col].all() and valid[row, col - 1:col + 2].all()),
-        q_window=not bool(valid[r0:r1, c0:c1].all()))
+        q_window=not bool(valid[r0:r1, c0:c1].all()), merged_et=sum(m.et for m in merged_list))
+
+
+# E/GAMMA
+
+def build_eg_candidate(cfg, et, valid, hoe, fine_grain, cand, threshold):
+    row, col = cand.row, cand.col
+    total = cand.seed_et + cand.merged_et
+    shape = 0
+    for index, (dr, dc) in enumerate(EG_NEIGHBOURS):
+        value = int(et[row + dr, col + dc])
+        if value > threshold:
+            shape |= 1 << index
+            total += value
+    return EgCandidate(
+        row=row, col=col, phi=cand.phi, eta=cand.eta, et=min(total, EG_ET_MAX), shape=shape,
+        hoe=int(hoe[row, col]), fine_grain=bool(fine_grain[row, col]), merged=cand.merged,
+        q_cluster=not bool(valid[row - 1:row + 2, col - 1:col + 2].all()))
+
+
+def eg_addresses(cfg, cand):
+    bin_ = ieta_bin(cfg, cand.col)
+    comp = compress_et(cand.et)
+    high = EG_SHAPE_BITS - EG_SHAPE_SEL_BITS
+    cand.shape_addr = bin_ << (COMP_ET_BITS + high) | comp << high | cand.shape >> EG_SHAPE_SEL_BITS
+    cand.shape_bit = cand.shape & ((1 << EG_SHAPE_SEL_BITS) - 1)
+    cand.hoe_addr = bin_ << COMP_ET_BITS | comp
+    cand.hoe_bit = cand.hoe << 1 | int(cand.fine_grain)
 
 
 # WHOLE CROSSING
 
-def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_ready):
+def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_ready,
+            hoe=None, fine_grain=None, eg_thr=0, shape_lut=None, hoe_lut=None):
     """et and valid are the gated grid; the LUT arguments are the bank of the crossing."""
     et = np.where(valid, et, 0).astype(np.int64)
+    hoe = np.zeros(et.shape, dtype=np.int64) if hoe is None else np.where(valid, hoe, 0)
+    fine_grain = (np.zeros(et.shape, dtype=np.int64) if fine_grain is None
+                  else np.where(valid, fine_grain, 0))
+    shape_lut = np.zeros(cfg.eg_shape_words, dtype=np.int64) if shape_lut is None else shape_lut
+    hoe_lut = np.zeros(cfg.eg_hoe_words, dtype=np.int64) if hoe_lut is None else hoe_lut
     ntt, ntt_comp = count_ntt(cfg, et, valid, ntt_thr)
     if cfg.has_pileup:
         pileup_row = pileup[ntt_comp] if lut_ready else [0] * cfg.pileup_bins
@@ -240,6 +304,18 @@ def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_rea
             cand.tight = cand.iso <= (word >> 9 & 0x1FF)
             cand.loose = cand.iso <= (word & 0x1FF)
 
+    # e/gamma clusters of the kept seeds, sort and identification
+    eg_kept = [build_eg_candidate(cfg, et, valid, hoe, fine_grain, cand, eg_thr) for cand in kept]
+    eg_sent = sorted(eg_kept, key=lambda c: (-c.et, c.phi, c.eta))[:cfg.num_out]
+    for cand in eg_sent:
+        eg_addresses(cfg, cand)
+        cand.q_lut = not lut_ready
+        if lut_ready:
+            cand.shape_pass = bool(int(shape_lut[cand.shape_addr]) >> cand.shape_bit & 1)
+            cand.hoe_pass = bool(int(hoe_lut[cand.hoe_addr]) >> cand.hoe_bit & 1)
+
     return CrossingResult(ntt=ntt, ntt_comp=ntt_comp, seeds=len(seeds),
                           presort_overflow=presort_overflow, sort_overflow=sort_overflow,
-                          unmerged=unmerged, kept=kept, sent=sent, maxima=maxima, grid=et)
+                          unmerged=unmerged, kept=kept, sent=sent, maxima=maxima, grid=et,
+                          eg_kept=eg_kept, eg_sent=eg_sent,
+                          eg_sort_overflow=len(eg_kept) - len(eg_sent))

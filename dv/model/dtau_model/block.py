@@ -167,6 +167,7 @@ class Block:
         }
         self.seed_thr = [0, 0]
         self.ntt_thr = [0, 0]
+        self.eg_thr = [0, 0]
         self.link_mask = [0, 0]
         self.active_bank = 0
         self.commit_request = False
@@ -174,9 +175,12 @@ class Block:
         self.commit_clear_at = None
         self.presort_drops = 0
         self.sort_drops = 0
+        self.eg_drops = 0
         self.cal = [np.full(cfg.cal_words, CAL_DEFAULT, dtype=np.int64) for _ in range(2)]
         self.iso = [np.zeros(cfg.iso_words, dtype=np.int64) for _ in range(2)]
         self.pileup = [np.zeros((8, cfg.pileup_bins), dtype=np.int64) for _ in range(2)]
+        self.shape = [np.zeros(cfg.eg_shape_words, dtype=np.int64) for _ in range(2)]
+        self.hoe = [np.zeros(cfg.eg_hoe_words, dtype=np.int64) for _ in range(2)]
         self.init_done = False
         self._spy_reset()
 
@@ -392,28 +396,40 @@ class Block:
         xing.lane_payload = [lane.payload for lane in self.lanes]
         slots_by_link = self._spy_release(xing, slots_by_link)
         valids = xing.lane_valid
-        et = np.zeros((cfg.grid_rows, cfg.grid_cols), dtype=np.int64)
-        valid_grid = np.zeros((cfg.grid_rows, cfg.grid_cols), dtype=bool)
+        shape = (cfg.grid_rows, cfg.grid_cols)
+        et = np.zeros(shape, dtype=np.int64)
+        hoe = np.zeros(shape, dtype=np.int64)
+        fine_grain = np.zeros(shape, dtype=np.int64)
+        valid_grid = np.zeros(shape, dtype=bool)
         for link, slots in enumerate(slots_by_link):
             for slot in range(cfg.towers_per_link):
                 row, col = tower_position(cfg, link, slot)
                 valid_grid[row, col] = valids[link]
-                et[row, col] = (slots[slot] & cfg.et_mask) if valids[link] else 0
+                if valids[link]:
+                    et[row, col] = slots[slot] & cfg.et_mask
+                    hoe[row, col] = slots[slot] >> HOE_LSB & HOE_MASK
+                    fine_grain[row, col] = slots[slot] >> FINE_GRAIN_BIT & 1
         xing.et = et
         xing.valid = valid_grid
-        cal, iso, pileup = self.lut_errors.effective(bank, cycle)
+        xing.hoe = hoe
+        xing.fine_grain = fine_grain
+        cal, iso, pileup, shape_lut, hoe_lut = self.lut_errors.effective(bank, cycle)
         xing.result = algorithm.process(
             cfg, et, valid_grid, self.seed_thr[bank], self.ntt_thr[bank], cal, iso, pileup,
-            bool(lut_ready))
+            bool(lut_ready), hoe=hoe, fine_grain=fine_grain, eg_thr=self.eg_thr[bank],
+            shape_lut=shape_lut, hoe_lut=hoe_lut)
         result = xing.result
         listed = cycle + OUTPUT_OFFSET <= self.stim.end and lut_ready is not None
         self.lut_errors.after_lookup(xing, result, cycle, cycle + OUTPUT_OFFSET if listed else None)
-        if result.presort_overflow or result.sort_overflow:
+        if result.presort_overflow or result.sort_overflow or result.eg_sort_overflow:
             lo, hi = cycle + DROP_EVENT[0], cycle + DROP_EVENT[1]
             self.set_sticky(ERR_OVERFLOW, lo, hi, f"overflow in crossing at {cycle}")
             self.presort_drops = min(self.presort_drops + result.presort_overflow, 0xFFFF)
             self.sort_drops = min(self.sort_drops + result.sort_overflow, 0xFFFF)
             self.touch(REG_DROP_COUNT, 0xFFFFFFFF, 0xFFFFFFFF, lo, hi, f"drops at {cycle}")
+        if result.eg_sort_overflow:
+            self.eg_drops = min(self.eg_drops + result.eg_sort_overflow, 0xFFFF)
+            self.touch(REG_EG_DROP_COUNT, 0xFFFF, 0xFFFF, lo, hi, f"e/gamma drops at {cycle}")
 
         first_word = cycle + OUTPUT_OFFSET
         if first_word > self.stim.end:
@@ -426,7 +442,7 @@ class Block:
         xing.frames = output_frames(cfg, xing, result)
         for word in range(FRAME_WORDS):
             slot = self.outputs.setdefault(first_word + word, {})
-            for link in range(2):
+            for link in range(OUTPUT_LINKS):
                 slot[link] = (xing.frames[link][word], int(word == 0))
         self.x_lines.append((first_word, bx, cycle + LAST_WORD_OFFSET))
 
@@ -436,7 +452,7 @@ class Block:
         self.commit_request = False
         self.commit_clear_at = cycle + COMMIT_HOLD
         self.touch(REG_LUT_STATUS, 4, 4, cycle - 2, cycle + 4, "bank swap")
-        for key in (REG_SEED_THR, REG_NTT_THR, REG_LINK_MASK0, REG_LINK_MASK1):
+        for key in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_LINK_MASK0, REG_LINK_MASK1):
             self.touch(key, 0xFFFFFFFF, 0, cycle - 2, cycle + 4, "bank swap")
 
     def _lane_step(self, lane, release, bx, masked):
@@ -723,7 +739,8 @@ class Block:
         self.axi_index += 1
 
     def _is_window(self, addr):
-        return WIN_CAL_SHADOW <= addr < WIN_SPY + 0x20000 and not (0x09000 <= addr < WIN_SPY)
+        return WIN_CAL_SHADOW <= addr < WIN_SPY + 0x20000 and not (
+            0x09000 <= addr < WIN_EG_SHAPE_SHADOW or 0x10000 <= addr < WIN_SPY)
 
     def _window(self, addr):
         """Returns (kind, bank or None, index) for a mapped window address, else None."""
@@ -744,6 +761,12 @@ class Block:
                 if not cfg.has_pileup:
                     return None
                 return "pu", bank, index, base == WIN_PU_ACTIVE
+        for base, bank in ((WIN_EG_SHAPE_SHADOW, shadow), (WIN_EG_SHAPE_ACTIVE, active)):
+            if base <= addr < base + 4 * cfg.eg_shape_words:
+                return "shape", bank, (addr - base) // 4, base == WIN_EG_SHAPE_ACTIVE
+        for base, bank in ((WIN_EG_HOE_SHADOW, shadow), (WIN_EG_HOE_ACTIVE, active)):
+            if base <= addr < base + 4 * cfg.eg_hoe_words:
+                return "hoe", bank, (addr - base) // 4, base == WIN_EG_HOE_ACTIVE
         if WIN_SPY <= addr < WIN_SPY + 4 * SPY_WORDS * SPY_CROSSINGS:
             index = (addr - WIN_SPY) // 4
             word = index % SPY_WORDS
@@ -764,6 +787,7 @@ class Block:
             REG_RELEASE_LAT: regs[REG_RELEASE_LAT],
             REG_SEED_THR: self.seed_thr[shadow],
             REG_NTT_THR: self.ntt_thr[shadow],
+            REG_EG_THR: self.eg_thr[shadow],
             REG_LINK_MASK0: self.link_mask[shadow] & 0xFFFFFFFF,
             REG_LINK_MASK1: self.link_mask[shadow] >> 32 & 0xF,
             REG_ORBIT_COUNT: self.orbit_count & 0xFFFFFFFF,
@@ -775,6 +799,7 @@ class Block:
             REG_LUT_ERR_COUNT: 0,
             REG_LUT_ERR_CAPTURE: 0,
             REG_DROP_COUNT: self.presort_drops | self.sort_drops << 16,
+            REG_EG_DROP_COUNT: self.eg_drops,
         }
         if addr in simple:
             return simple[addr], OKAY
@@ -792,6 +817,10 @@ class Block:
             return int(self.iso[bank][index]), OKAY
         if kind == "pu":
             return int(self.pileup[bank][index // 32, index % 32]), OKAY
+        if kind == "shape":
+            return int(self.shape[bank][index]), OKAY
+        if kind == "hoe":
+            return int(self.hoe[bank][index]), OKAY
         if self._spy_busy():
             return 0, SLVERR
         return self.spy.get(index), OKAY
@@ -804,7 +833,7 @@ class Block:
         win = self._window(addr) if resp == OKAY else None
         if win is not None:
             self.lut_errors.window_reads.append((interval, op.cycle))
-        if win is not None and win[0] in ("cal", "iso", "pu"):
+        if win is not None and win[0] in ("cal", "iso", "pu", "shape", "hoe"):
             if not self.lut_errors.window_read(win[0], win[1], win[2], interval[0]):
                 value, resp = 0, SLVERR
         if resp != OKAY:
@@ -852,11 +881,13 @@ class Block:
             regs[addr] = data & 0x3FF
             self.touch(addr, 0, 0x3FF, lo, hi, source)
             return OKAY
-        if addr in (REG_SEED_THR, REG_NTT_THR, REG_LINK_MASK0, REG_LINK_MASK1):
+        if addr in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_LINK_MASK0, REG_LINK_MASK1):
             if self._pending(lo, hi, source):
                 return SLVERR
             if addr == REG_SEED_THR:
                 self.seed_thr[shadow] = data & 0x1FF
+            elif addr == REG_EG_THR:
+                self.eg_thr[shadow] = data & 0x1FF
             elif addr == REG_NTT_THR:
                 self.ntt_thr[shadow] = data & 0x1FF
             elif addr == REG_LINK_MASK0:
@@ -890,6 +921,10 @@ class Block:
             self.presort_drops = self.sort_drops = 0
             clear(addr, 0xFFFFFFFF)
             return OKAY
+        if addr == REG_EG_DROP_COUNT:
+            self.eg_drops = 0
+            clear(addr, 0xFFFF)
+            return OKAY
         if addr == REG_SPY_CTRL and cfg.has_spy:
             return self._spy_control(data, lo, hi, source)
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
@@ -914,6 +949,10 @@ class Block:
             self.cal[bank][index] = data & 0x3FF
         elif kind == "iso":
             self.iso[bank][index] = data & 0x3FFFF
+        elif kind == "shape":
+            self.shape[bank][index] = data
+        elif kind == "hoe":
+            self.hoe[bank][index] = data & 0xFFFF
         else:
             self.pileup[bank][index // 32, index % 32] = data & 0xFF
         self.lut_errors.window_write(op, kind, bank, index)

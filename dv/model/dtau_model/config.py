@@ -41,6 +41,14 @@ class Config:
         return 1 << (self.ieta_bin_bits + COMP_ET_BITS + COMP_NTT_BITS)
 
     @property
+    def eg_shape_words(self):
+        return 1 << (self.ieta_bin_bits + COMP_ET_BITS + EG_SHAPE_BITS - EG_SHAPE_SEL_BITS)
+
+    @property
+    def eg_hoe_words(self):
+        return 1 << (self.ieta_bin_bits + COMP_ET_BITS)
+
+    @property
     def pileup_bins(self):
         return self.grid_cols // 2
 
@@ -51,7 +59,7 @@ class Config:
     # Shortest possible LUT init pass: one write per address of the deepest one-port RAM.
     @property
     def init_min_cycles(self):
-        return self.iso_words
+        return max(self.iso_words, self.eg_shape_words)
 
 
 FULL = Config("full", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, True, True)
@@ -86,6 +94,17 @@ CAL_MAX = 4095
 ISO_MAX = 8191
 RAW_ET_MAX = 4095
 
+# Tower slot fields beside ET
+HOE_LSB = 9
+HOE_MASK = 7
+FINE_GRAIN_BIT = 12
+OUTPUT_LINKS = 4
+
+# E/gamma
+EG_SHAPE_BITS = 8
+EG_SHAPE_SEL_BITS = 5         # low shape bits pick the decision bit in a shape word
+EG_ET_MAX = 4095
+
 # REGISTER MAP
 REG_ID = 0x00000
 REG_CAPS = 0x00004
@@ -106,6 +125,8 @@ REG_LUT_ERR_COUNT = 0x00040
 REG_LUT_ERR_CAPTURE = 0x00044
 REG_DROP_COUNT = 0x00048
 REG_SPY_CTRL = 0x0004C
+REG_EG_THR = 0x00050
+REG_EG_DROP_COUNT = 0x00054
 REG_LINK_STATUS = 0x00100
 WIN_CAL_SHADOW = 0x01000
 WIN_ISO_SHADOW = 0x02000
@@ -113,6 +134,10 @@ WIN_PU_SHADOW = 0x04000
 WIN_CAL_ACTIVE = 0x05000
 WIN_ISO_ACTIVE = 0x06000
 WIN_PU_ACTIVE = 0x08000
+WIN_EG_SHAPE_SHADOW = 0x0A000
+WIN_EG_SHAPE_ACTIVE = 0x0C000
+WIN_EG_HOE_SHADOW = 0x0E000
+WIN_EG_HOE_ACTIVE = 0x0F000
 WIN_SPY = 0x20000
 ADDR_MASK = 0x3FFFF
 ID_VALUE = 0x44544155
@@ -151,5 +176,5 @@ def spy_valid_addr(crossing, high=False):
 
 
 def caps_value(cfg):
-    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | cfg.num_links << 8
+    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)

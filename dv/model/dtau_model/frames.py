@@ -73,29 +73,51 @@ def candidate_word(cand):
             | int(cand.q_core) << 5)
 
 
+def eg_candidate_word(cand):
+    if cand is None:
+        return 0
+    return (1 << 31 | (cand.et & 0xFFF) << 19 | (cand.eta & 0x1F) << 14
+            | (cand.phi & 0x7) << 11 | int(cand.shape_pass) << 10 | int(cand.hoe_pass) << 9
+            | int(cand.q_lut) << 8 | int(cand.merged) << 7 | int(cand.q_cluster) << 6
+            | int(cand.fine_grain) << 5)
+
+
 def output_frames(cfg, xing, result):
+    """Frames of links 0 and 1 (tau) and 2 and 3 (e/gamma)."""
     mask = xing.link_valid_mask
     any_invalid = mask != (1 << cfg.num_links) - 1
-    overflow = result.presort_overflow > 0 or result.sort_overflow > 0
+    invalid = cfg.num_links - bin(mask).count("1")
     frames = []
     per_link = cfg.num_out // 2
-    for link in range(2):
-        header = ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | link << 13
+    for link in range(4):
+        egamma = link >= 2
+        index = link % 2
+        if egamma:
+            overflow = result.presort_overflow > 0 or result.eg_sort_overflow > 0
+            sent, word_of = result.eg_sent, eg_candidate_word
+        else:
+            overflow = result.presort_overflow > 0 or result.sort_overflow > 0
+            sent, word_of = result.sent, candidate_word
+        header = ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | index << 13
                   | (mask >> 32 & 0xF) << 14 | int(overflow) << 18 | xing.bank << 19
-                  | int(xing.lut_ready) << 20 | int(any_invalid) << 21)
+                  | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | int(egamma) << 22)
         words = [header, mask & 0xFFFFFFFF]
         for slot in range(6):
-            rank = per_link * link + slot
-            cand = result.sent[rank] if slot < per_link and rank < len(result.sent) else None
-            words.append(candidate_word(cand))
+            rank = per_link * index + slot
+            cand = sent[rank] if slot < per_link and rank < len(sent) else None
+            words.append(word_of(cand))
         if link == 0:
             summary = (min(result.seeds, 127) | min(result.presort_overflow, 127) << 7
                        | min(result.sort_overflow, 31) << 14 | (result.ntt & 0xFF) << 19
                        | result.ntt_comp << 27)
-        else:
-            invalid = cfg.num_links - bin(mask).count("1")
+        elif link == 1:
             summary = (result.lut_flags | xing.bank << 6 | invalid << 7
                        | min(result.unmerged, 127) << 13)
+        elif link == 2:
+            summary = (min(result.seeds, 127) | min(result.presort_overflow, 127) << 7
+                       | min(result.eg_sort_overflow, 31) << 14)
+        else:
+            summary = result.eg_lut_flags | xing.bank << 6 | invalid << 7
         words.append(summary)
         words.append(crc32_words(words))
         assert len(words) == FRAME_WORDS

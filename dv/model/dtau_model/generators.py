@@ -2,8 +2,8 @@ import numpy as np
 
 
 def _extra_bits(rng, shape):
-    # H/E code and fine-grain bit, which the block must ignore
-    return rng.integers(0, 16, size=shape) << 9
+    # H/E code, fine-grain bit and reserved bits
+    return rng.integers(0, 128, size=shape) << 9
 
 
 def empty(cfg):

@@ -5,17 +5,20 @@ from .config import (CAL_DEFAULT, COMMIT_HOLD, CYCLES_PER_BX, ERR_LUT_DED, FRAME
                      OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
                      REG_LUT_ERR_COUNT)
 
-CAL, ISO, PILEUP = 0, 1, 2
-KIND_OF = {"cal": CAL, "iso": ISO, "pu": PILEUP}
-DATA_BITS = {CAL: 10, ISO: 18, PILEUP: 8}
-REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1}
-DEFAULT = {CAL: CAL_DEFAULT, ISO: 0, PILEUP: 0}
-SEC_FLAG = {CAL: 1 << 0, ISO: 1 << 2, PILEUP: 1 << 4}
-DED_FLAG = {CAL: 1 << 1, ISO: 1 << 3, PILEUP: 1 << 5}
+CAL, ISO, PILEUP, SHAPE, HOE = 0, 1, 2, 3, 4
+KIND_OF = {"cal": CAL, "iso": ISO, "pu": PILEUP, "shape": SHAPE, "hoe": HOE}
+DATA_BITS = {CAL: 10, ISO: 18, PILEUP: 8, SHAPE: 32, HOE: 16}
+REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1, SHAPE: 2, HOE: 2}
+DEFAULT = {CAL: CAL_DEFAULT, ISO: 0, PILEUP: 0, SHAPE: 0, HOE: 0}
+# Summary flags, on link 1 for the tau LUTs and link 3 for the e/gamma LUTs
+SEC_FLAG = {CAL: 1 << 0, ISO: 1 << 2, PILEUP: 1 << 4, SHAPE: 1 << 0, HOE: 1 << 2}
+DED_FLAG = {CAL: 1 << 1, ISO: 1 << 3, PILEUP: 1 << 5, SHAPE: 1 << 1, HOE: 1 << 3}
+SUMMARY_LINKS = {CAL: (1,), ISO: (1,), PILEUP: (1, 3), SHAPE: (3,), HOE: (3,)}
 
 # Every lookup of a crossing is made between its release and its first output word,
 # and its count, capture and sticky bit are visible a few cycles later.
 LOOKUP_SPAN = OUTPUT_OFFSET
+CAPTURE_LUT_HIGH = 25
 REPORT_DELAY = 8
 NEVER = 1 << 40
 
@@ -60,7 +63,8 @@ class OpenWord:
 
 
 def lut_words(cfg, lut):
-    return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins}[lut]
+    return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins,
+            SHAPE: cfg.eg_shape_words, HOE: cfg.eg_hoe_words}[lut]
 
 
 def scrub_pass_cycles(cfg, lut):
@@ -107,6 +111,10 @@ class LutErrors:
             return int(block.cal[bank][addr])
         if lut == ISO:
             return int(block.iso[bank][addr])
+        if lut == SHAPE:
+            return int(block.shape[bank][addr])
+        if lut == HOE:
+            return int(block.hoe[bank][addr])
         return int(block.pileup[bank][addr // 32, addr % 32])
 
     def clean_code(self, lut, bank, addr):
@@ -311,6 +319,8 @@ class LutErrors:
         cal = block.cal[bank].copy()
         iso = block.iso[bank].copy()
         pileup = block.pileup[bank].copy()
+        shape = block.shape[bank].copy()
+        hoe = block.hoe[bank].copy()
         for key in [k for k in self.ded_keys if k[1] == bank]:
             if self._uncorrectable(key, release) == "all":
                 lut, _, addr = key
@@ -318,7 +328,11 @@ class LutErrors:
                     cal[addr] = DEFAULT[CAL]
                 elif lut == PILEUP:
                     pileup[addr // 32, addr % 32] = 0
-        return cal, iso, pileup
+                elif lut == SHAPE:
+                    shape[addr] = DEFAULT[SHAPE]
+                elif lut == HOE:
+                    hoe[addr] = DEFAULT[HOE]
+        return cal, iso, pileup, shape, hoe
 
     def _uncorrectable(self, key, release):
         """"all" when every replica surely holds an uncorrectable word during the lookups,
@@ -357,31 +371,33 @@ class LutErrors:
     def after_lookup(self, xing, result, release, first_word):
         cfg = self.cfg
         bank = xing.bank
-        flags = 0
-        open_bits = 0
-        proof = []
-        proof_ok = True
+        flags = {1: 0, 3: 0}
+        open_bits = {1: 0, 3: 0}
+        proof = {1: [], 3: []}
+        proof_ok = {1: True, 3: True}
 
         def lookups(lut, addresses):
-            nonlocal flags, open_bits, proof_ok
             counts = {}
             for addr in addresses:
                 counts[addr] = counts.get(addr, 0) + 1
+            links = SUMMARY_LINKS[lut]
             for addr, count in counts.items():
                 key = (lut, bank, addr)
                 state = self._uncorrectable(key, release)
                 if state == "mixed" and lut == PILEUP and not result.grid.any():
                     # Every crossing reads the pile-up LUT, so one in flight at the upset may
                     # or may not meet it. With no tower its only trace is the flag.
-                    open_bits |= DED_FLAG[lut]
-                    proof_ok = False
+                    for link in links:
+                        open_bits[link] |= DED_FLAG[lut]
+                        proof_ok[link] = False
                     self.events.append(Event(True, release, release + LOOKUP_SPAN + REPORT_DELAY,
                                              False, count, (lut, bank, 0, addr)))
                 elif state == "mixed":
                     self.block.fail(f"crossing at {release}: lookup of LUT {lut} bank {bank} "
                                     f"address {addr} depends on the read port or the time")
                 elif state == "all":
-                    flags |= DED_FLAG[lut]
+                    for link in links:
+                        flags[link] |= DED_FLAG[lut]
                     self.events.append(Event(True, release, release + LOOKUP_SPAN + REPORT_DELAY,
                                              True, count, (lut, bank, None, addr)))
                     reported = release + LOOKUP_SPAN + REPORT_DELAY
@@ -394,14 +410,15 @@ class LutErrors:
                     yield addr
                 possible, sure = self._correctable(key, release)
                 if possible:
-                    open_bits |= SEC_FLAG[lut]
-                    flags |= SEC_FLAG[lut]
+                    for link in links:
+                        open_bits[link] |= SEC_FLAG[lut]
+                        flags[link] |= SEC_FLAG[lut]
+                        if sure:
+                            proof[link].extend(u.number for u in sure)
+                        else:
+                            proof_ok[link] = False
                     self.events.append(Event(False, release, release + LOOKUP_SPAN + REPORT_DELAY,
                                              False, count))
-                    if sure:
-                        proof.extend(u.number for u in sure)
-                    else:
-                        proof_ok = False
 
         if xing.lut_ready:
             cal_bad = set(lookups(CAL, [c.cal_addr for c in result.kept]))
@@ -416,14 +433,25 @@ class LutErrors:
             if cfg.has_pileup:
                 row = 32 * result.ntt_comp
                 if list(lookups(PILEUP, [row + i for i in range(cfg.pileup_bins)])):
-                    for cand in result.sent:
+                    for cand in result.sent + result.eg_sent:
                         cand.q_lut = True
-        result.lut_flags = flags
-        if open_bits and first_word is not None:
-            summary = first_word + FRAME_WORDS - 2
-            self.open_words[(summary, 1)] = OpenWord(0xFFFFFFFF & ~open_bits,
-                                                     sorted(set(proof)) if proof_ok else [])
-            self.open_words[(summary + 1, 1)] = "crc"
+            shape_bad = set(lookups(SHAPE, [c.shape_addr for c in result.eg_sent]))
+            hoe_bad = set(lookups(HOE, [c.hoe_addr for c in result.eg_sent]))
+            for cand in result.eg_sent:
+                if cand.shape_addr in shape_bad or cand.hoe_addr in hoe_bad:
+                    cand.q_lut = True
+                    cand.shape_pass = cand.hoe_pass = False
+        result.lut_flags = flags[1]
+        result.eg_lut_flags = flags[3]
+        if first_word is None:
+            return
+        summary = first_word + FRAME_WORDS - 2
+        for link in (1, 3):
+            if open_bits[link]:
+                self.open_words[(summary, link)] = OpenWord(
+                    0xFFFFFFFF & ~open_bits[link],
+                    sorted(set(proof[link])) if proof_ok[link] else [])
+                self.open_words[(summary + 1, link)] = "crc"
 
     # REGISTERS
 
@@ -483,10 +511,12 @@ class LutErrors:
         for index, (lsb, width) in enumerate(((29, 2), (28, 1), (26, 2), (0, 11))):
             values = {r[index] for r in rivals}
             if len(values) == 1 and None not in values:
-                value |= values.pop() << lsb
+                value |= capture_field(index, values.pop(), lsb)
             else:
                 mask &= ~(((1 << width) - 1) << lsb)
-        if ((mask >> 28) & 7) != 7:
+                if index == 0:
+                    mask &= ~(1 << CAPTURE_LUT_HIGH)
+        if ((mask >> 28) & 7) != 7 or not mask >> CAPTURE_LUT_HIGH & 1:
             return None
         return value, mask
 
@@ -527,6 +557,14 @@ class LutErrors:
                 if op.start[0] - 2 <= cycle <= end + 4:
                     block.fail(f"irq check at {cycle} races the write at {op.cycle}")
                     return
+
+
+def capture_field(index, field_value, lsb):
+    """LUT_ERR_CAPTURE bits of one field. The LUT code is split: its low two bits sit at
+    [30:29] and its high bit at [25]."""
+    if index == 0:
+        return (field_value & 3) << lsb | (field_value >> 2 & 1) << CAPTURE_LUT_HIGH
+    return field_value << lsb
 
 
 # SCENARIO SIDE

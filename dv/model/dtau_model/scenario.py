@@ -100,7 +100,8 @@ class Scenario:
     @staticmethod
     def _window(addr):
         addr &= ADDR_MASK
-        return 0x01000 <= addr < 0x09000 or addr >= WIN_SPY
+        return (0x01000 <= addr < 0x09000 or WIN_EG_SHAPE_SHADOW <= addr < 0x10000
+                or addr >= WIN_SPY)
 
     def write(self, addr, data, resp=None, within=None, note=""):
         return self._queue(AxiOp("W", self.now, addr, data, resp=resp, within=within, note=note),
@@ -130,7 +131,8 @@ class Scenario:
         return self.sync()
 
     def load_lut(self, kind, entries):
-        base = {"cal": WIN_CAL_SHADOW, "iso": WIN_ISO_SHADOW, "pu": WIN_PU_SHADOW}[kind]
+        base = {"cal": WIN_CAL_SHADOW, "iso": WIN_ISO_SHADOW, "pu": WIN_PU_SHADOW,
+                "shape": WIN_EG_SHAPE_SHADOW, "hoe": WIN_EG_HOE_SHADOW}[kind]
         for index, value in sorted(entries.items()):
             self.write(base + 4 * index, value, note=f"{kind} {index}")
 
@@ -271,6 +273,35 @@ class Scenario:
         self.load_lut("cal", cal_words)
         self.load_lut("iso", iso_words)
         return cal_words, iso_words
+
+    def eg_addresses(self, numbers, eg_thr=0, seed_thr=0):
+        """Shape and H/E word addresses that the e/gamma candidates of the crossings use,
+        with every link valid and the default LUTs, most used first."""
+        cfg = self.cfg
+        cal = np.full(cfg.cal_words, CAL_DEFAULT, dtype=np.int64)
+        iso = np.zeros(cfg.iso_words, dtype=np.int64)
+        pileup = np.zeros((8, cfg.pileup_bins), dtype=np.int64)
+        valid = np.ones((cfg.grid_rows, cfg.grid_cols), dtype=bool)
+        counts = {"shape": {}, "hoe": {}}
+        for number in numbers:
+            grid = self.content[number]
+            result = algorithm.process(
+                cfg, grid & cfg.et_mask, valid, seed_thr, 0, cal, iso, pileup, True,
+                hoe=grid >> HOE_LSB & HOE_MASK, fine_grain=grid >> FINE_GRAIN_BIT & 1,
+                eg_thr=eg_thr)
+            for cand in result.eg_sent:
+                for kind, addr in (("shape", cand.shape_addr), ("hoe", cand.hoe_addr)):
+                    counts[kind][addr] = counts[kind].get(addr, 0) + 1
+        return {kind: sorted(found, key=lambda a: (-found[a], a)) for kind, found in counts.items()}
+
+    def random_eg_luts(self, numbers, entries=16, eg_thr=0, seed_thr=0):
+        """Loads random shower-shape and H/E words at addresses the crossings will use."""
+        used = self.eg_addresses(numbers, eg_thr, seed_thr)
+        shape_words = {a: int(self.rng.integers(0, 1 << 32)) for a in used["shape"][:entries]}
+        hoe_words = {a: int(self.rng.integers(0, 1 << 16)) for a in used["hoe"][:entries]}
+        self.load_lut("shape", shape_words)
+        self.load_lut("hoe", hoe_words)
+        return shape_words, hoe_words
 
     # STIMULUS
 
