@@ -171,5 +171,6 @@ plan but the part it covers is not yet in RTL.
        high bit takes reserved bit 25, so bank, replica and address keep
        their positions. Capture priority is calibration, isolation, pile-up,
        shower shape, H/E.
-     - top case ``eg_lut_upsets`` (double-bit upsets in each e/gamma LUT,
-       capture read back with LUT code, bank, replica and address)
+     - top case ``eg_lut_capture`` (double-bit upsets in each e/gamma LUT,
+       capture read back with LUT code, bank, replica and address), top case
+       ``eg_lut_upsets`` (uncorrectable lookups in both LUTs)

@@ -91,3 +91,9 @@ bind dtau_pileup_lut dtau_cover_pileup_lut #(
     .scrub_sec_i   (scrub_sec),
     .scrub_ded_i   (scrub_ded)
 );
+
+bind dtau_top dtau_cover_eg_links u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .link_tx_i(link_tx_o)
+);

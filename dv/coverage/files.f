@@ -6,4 +6,5 @@ dv/coverage/dtau_cover_seed_finder.sv
 dv/coverage/dtau_cover_veto.sv
 dv/coverage/dtau_cover_row_pipe.sv
 dv/coverage/dtau_cover_sorter.sv
+dv/coverage/dtau_cover_eg_links.sv
 dv/coverage/dtau_cover_bind.sv

@@ -638,7 +638,7 @@ def test_eg_registers_windows_and_commit():
     sc.load_lut("shape", {312: 1, 341: 0xFFFFFFFF})
     sc.load_lut("hoe", {39: 1 << 11, 42: 0xFFFFFFFF})
     refused = [sc.write(WIN_EG_SHAPE_ACTIVE, 1), sc.write(WIN_EG_HOE_ACTIVE, 1),
-               sc.write(WIN_EG_SHAPE_SHADOW + 4 * 2048, 1), sc.write(WIN_EG_HOE_SHADOW + 4 * 256, 1)]
+               sc.read(WIN_EG_HOE_SHADOW + 4 * 256), sc.read(WIN_EG_HOE_ACTIVE + 4 * 256)]
     hoe_read = sc.read(WIN_EG_HOE_SHADOW + 4 * 42)
     sc.lock()
     sc.commit(1)

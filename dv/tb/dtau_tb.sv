@@ -3,6 +3,7 @@ module dtau_tb;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int NumLinks = int'(Cfg.NumLinks);
+  localparam int NumTx = 4;  // tau on links 0 and 1, e/gamma on 2 and 3
   localparam int ResetCycles = 10;
   localparam int WatchdogCycles = 1000;
   localparam int MaxMismatches = 20;
@@ -63,8 +64,8 @@ module dtau_tb;
     int          bank;
     int          replica;
     int          addr;
-    logic [31:0] mask;
-    logic [31:0] injected;
+    logic [63:0] mask;
+    logic [63:0] injected;
     bit          applied;
     bit          every_cycle;
     int          gone;       // edge by which the word was rewritten, -1 while in place
@@ -76,7 +77,7 @@ module dtau_tb;
     int          bank;
     int          replica;
     int          addr;
-    logic [31:0] code;
+    logic [63:0] code;
   } word_check_t;
 
   typedef struct {
@@ -92,7 +93,7 @@ module dtau_tb;
   logic           rst_ni;
   logic           bc0;
   dtau_link_t     link_rx        [NumLinks];
-  dtau_link_t     link_tx        [2];
+  dtau_link_t     link_tx        [NumTx];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
@@ -143,7 +144,7 @@ module dtau_tb;
   word_check_t  word_checks[$];
   irq_check_t   irq_checks [$];
 
-  logic [32:0]  expected   [longint];  // {sof, data} by cycle * 2 + link
+  logic [32:0]  expected   [longint];  // {sof, data} by cycle * NumTx + link
   logic [31:0]  open_mask  [longint];  // bits that may differ unless the proof holds
   int           proof_first[longint];
   int           proof_count[longint];
@@ -167,8 +168,8 @@ module dtau_tb;
   int           open_words;
   int           proved_words;
   int           crc_words;
-  logic [31:0]  tx_frame   [2][FrameWords];
-  int           tx_index   [2];
+  logic [31:0]  tx_frame   [NumTx][FrameWords];
+  int           tx_index   [NumTx];
 
   // ---------------------------------------------------------------------------
   // REPORTING
@@ -224,6 +225,17 @@ module dtau_tb;
     return fields == 1;
   endfunction
 
+  function automatic bit parse_hex64(string text, output logic [63:0] value);
+    int fields;
+    value = '0;
+    if (text.len() == 0 || text.len() > 16) return 0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (!(text[i] inside {["0" : "9"], ["a" : "f"], ["A" : "F"]})) return 0;
+    end
+    fields = $sscanf(text, "%h", value);
+    return fields == 1;
+  endfunction
+
   function automatic bit parse_drive_line(token_q_t tokens, int prev_cycle, output string why);
     int          at;
     int          link;
@@ -235,6 +247,7 @@ module dtau_tb;
     logic [31:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    logic [63:0] code;
     int          lut;
     int          bank;
     int          replica;
@@ -313,14 +326,14 @@ module dtau_tb;
       "U", "K": begin
         if (tokens.size() != 7 || !parse_dec(tokens[2], lut) || !parse_dec(tokens[3], bank) ||
             !parse_dec(tokens[4], replica) || !parse_dec(tokens[5], word) ||
-            !parse_hex(tokens[6], mask) || !lut_word_exists(lut, bank, replica, word)) begin
+            !parse_hex64(tokens[6], code) || !lut_word_exists(lut, bank, replica, word)) begin
           why = {"bad LUT word line or word out of reach of this build: ", tokens[1]};
           return 0;
         end
         if (tokens[1] == "U") begin
-          upsets.push_back('{at, lut, bank, replica, word, mask, '0, 0, 0, -1});
+          upsets.push_back('{at, lut, bank, replica, word, code, '0, 0, 0, -1});
         end else begin
-          word_checks.push_back('{at, lut, bank, replica, word, mask});
+          word_checks.push_back('{at, lut, bank, replica, word, code});
         end
       end
       "IRQ": begin
@@ -404,18 +417,18 @@ module dtau_tb;
       ok = tokens.size() >= 2 && parse_dec(tokens[0], at) && at >= 1 && at <= end_cycle;
       if (ok && tokens[1] == "O") begin
         ok = tokens.size() == 5 && parse_dec(tokens[2], link) && parse_hex(tokens[3], data) &&
-            parse_dec(tokens[4], sof) && link <= 1 && sof <= 1 &&
-            !expected.exists(longint'(at) * 2 + longint'(link));
+            parse_dec(tokens[4], sof) && link < NumTx && sof <= 1 &&
+            !expected.exists(longint'(at) * NumTx + longint'(link));
         if (ok) begin
-          expected[longint'(at)*2+longint'(link)] = {sof[0], data};
+          expected[longint'(at)*NumTx+longint'(link)] = {sof[0], data};
           expected_words++;
         end
       end else if (ok && tokens[1] == "M") begin
         ok = tokens.size() >= 6 && parse_dec(tokens[2], link) && parse_hex(tokens[3], data) &&
-            parse_hex(tokens[4], mask) && parse_dec(tokens[5], sof) && link <= 1 && sof <= 1 &&
-            !expected.exists(longint'(at) * 2 + longint'(link));
+            parse_hex(tokens[4], mask) && parse_dec(tokens[5], sof) && link < NumTx && sof <= 1 &&
+            !expected.exists(longint'(at) * NumTx + longint'(link));
         if (ok) begin
-          longint key = longint'(at) * 2 + longint'(link);
+          longint key = longint'(at) * NumTx + longint'(link);
           expected[key]    = {sof[0], data};
           open_mask[key]   = mask;
           proof_first[key] = proof_ids.size();
@@ -430,10 +443,10 @@ module dtau_tb;
         end
       end else if (ok && tokens[1] == "C") begin
         ok = tokens.size() == 4 && parse_dec(tokens[2], link) && parse_dec(tokens[3], sof) &&
-            link <= 1 && sof == 0 && !expected.exists(longint'(at) * 2 + longint'(link));
+            link < NumTx && sof == 0 && !expected.exists(longint'(at) * NumTx + longint'(link));
         if (ok) begin
-          expected[longint'(at)*2+longint'(link)] = '0;
-          crc_word[longint'(at)*2+longint'(link)] = 1;
+          expected[longint'(at)*NumTx+longint'(link)] = '0;
+          crc_word[longint'(at)*NumTx+longint'(link)] = 1;
           expected_words++;
         end
       end else if (ok && tokens[1] == "X") begin
@@ -459,6 +472,8 @@ module dtau_tb;
   // Generate scopes take constant indices only, so every bank and replica has its own line.
 `define DTAU_TB_CAL(b, r) dut.u_cand_path.u_cal_lut.gen_bank[b].gen_replica[r].u_ram.mem
 `define DTAU_TB_ISO(b, r) dut.u_cand_path.u_iso_lut.gen_bank[b].gen_replica[r].u_ram.mem
+`define DTAU_TB_SHAPE(b, r) dut.u_cand_path.u_eg_shape_lut.gen_bank[b].gen_replica[r].u_ram.mem
+`define DTAU_TB_HOE(b, r) dut.u_cand_path.u_eg_hoe_lut.gen_bank[b].gen_replica[r].u_ram.mem
 `ifndef DTAU_BUILD_MIN
 `define DTAU_TB_PILEUP dut.u_pileup.gen_lut.u_lut.code_q
 `endif
@@ -466,9 +481,14 @@ module dtau_tb;
   localparam int LutCal = 0;
   localparam int LutIso = 1;
   localparam int LutPileup = 2;
+  localparam int LutShape = 3;
+  localparam int LutHoe = 4;
+  localparam int NumLuts = 5;
   localparam int CalCodeBits = 15;
   localparam int IsoCodeBits = 24;
   localparam int PileupCodeBits = 13;
+  localparam int ShapeCodeBits = 39;
+  localparam int HoeCodeBits = 22;
   localparam int PileupBins = 8;
   localparam int PileupEntries = int'(Cfg.GridCols) / 2;
   localparam int PileupStride = 32;  // window index of entry i in bin b is 32b + i
@@ -478,6 +498,8 @@ module dtau_tb;
       LutCal:    return 4;
       LutIso:    return 2;
       LutPileup: return 1;
+      LutShape:  return 2;
+      LutHoe:    return 2;
       default:   return 0;
     endcase
   endfunction
@@ -486,6 +508,8 @@ module dtau_tb;
     case (lut)
       LutCal: return $size(`DTAU_TB_CAL(0, 0));
       LutIso: return $size(`DTAU_TB_ISO(0, 0));
+      LutShape: return $size(`DTAU_TB_SHAPE(0, 0));
+      LutHoe: return $size(`DTAU_TB_HOE(0, 0));
       default: return 0;
     endcase
   endfunction
@@ -500,29 +524,37 @@ module dtau_tb;
 `endif
   endfunction
 
-  function automatic logic [31:0] lut_peek(int lut, int bank, int replica, int addr);
+  function automatic logic [63:0] lut_peek(int lut, int bank, int replica, int addr);
     case (lut * 8 + bank * 4 + replica)
-      0:  return 32'(`DTAU_TB_CAL(0, 0)[addr]);
-      1:  return 32'(`DTAU_TB_CAL(0, 1)[addr]);
-      2:  return 32'(`DTAU_TB_CAL(0, 2)[addr]);
-      3:  return 32'(`DTAU_TB_CAL(0, 3)[addr]);
-      4:  return 32'(`DTAU_TB_CAL(1, 0)[addr]);
-      5:  return 32'(`DTAU_TB_CAL(1, 1)[addr]);
-      6:  return 32'(`DTAU_TB_CAL(1, 2)[addr]);
-      7:  return 32'(`DTAU_TB_CAL(1, 3)[addr]);
-      8:  return 32'(`DTAU_TB_ISO(0, 0)[addr]);
-      9:  return 32'(`DTAU_TB_ISO(0, 1)[addr]);
-      12: return 32'(`DTAU_TB_ISO(1, 0)[addr]);
-      13: return 32'(`DTAU_TB_ISO(1, 1)[addr]);
+      0:  return 64'(`DTAU_TB_CAL(0, 0)[addr]);
+      1:  return 64'(`DTAU_TB_CAL(0, 1)[addr]);
+      2:  return 64'(`DTAU_TB_CAL(0, 2)[addr]);
+      3:  return 64'(`DTAU_TB_CAL(0, 3)[addr]);
+      4:  return 64'(`DTAU_TB_CAL(1, 0)[addr]);
+      5:  return 64'(`DTAU_TB_CAL(1, 1)[addr]);
+      6:  return 64'(`DTAU_TB_CAL(1, 2)[addr]);
+      7:  return 64'(`DTAU_TB_CAL(1, 3)[addr]);
+      8:  return 64'(`DTAU_TB_ISO(0, 0)[addr]);
+      9:  return 64'(`DTAU_TB_ISO(0, 1)[addr]);
+      12: return 64'(`DTAU_TB_ISO(1, 0)[addr]);
+      13: return 64'(`DTAU_TB_ISO(1, 1)[addr]);
 `ifndef DTAU_BUILD_MIN
-      16: return 32'(`DTAU_TB_PILEUP[0][addr/PileupStride][addr%PileupStride]);
-      20: return 32'(`DTAU_TB_PILEUP[1][addr/PileupStride][addr%PileupStride]);
+      16: return 64'(`DTAU_TB_PILEUP[0][addr/PileupStride][addr%PileupStride]);
+      20: return 64'(`DTAU_TB_PILEUP[1][addr/PileupStride][addr%PileupStride]);
 `endif
+      24: return 64'(`DTAU_TB_SHAPE(0, 0)[addr]);
+      25: return 64'(`DTAU_TB_SHAPE(0, 1)[addr]);
+      28: return 64'(`DTAU_TB_SHAPE(1, 0)[addr]);
+      29: return 64'(`DTAU_TB_SHAPE(1, 1)[addr]);
+      32: return 64'(`DTAU_TB_HOE(0, 0)[addr]);
+      33: return 64'(`DTAU_TB_HOE(0, 1)[addr]);
+      36: return 64'(`DTAU_TB_HOE(1, 0)[addr]);
+      37: return 64'(`DTAU_TB_HOE(1, 1)[addr]);
       default: return 'x;
     endcase
   endfunction
 
-  function automatic void lut_poke(int lut, int bank, int replica, int addr, logic [31:0] code);
+  function automatic void lut_poke(int lut, int bank, int replica, int addr, logic [63:0] code);
     case (lut * 8 + bank * 4 + replica)
       0:  `DTAU_TB_CAL(0, 0)[addr] = CalCodeBits'(code);
       1:  `DTAU_TB_CAL(0, 1)[addr] = CalCodeBits'(code);
@@ -540,6 +572,14 @@ module dtau_tb;
       16: `DTAU_TB_PILEUP[0][addr/PileupStride][addr%PileupStride] = PileupCodeBits'(code);
       20: `DTAU_TB_PILEUP[1][addr/PileupStride][addr%PileupStride] = PileupCodeBits'(code);
 `endif
+      24: `DTAU_TB_SHAPE(0, 0)[addr] = ShapeCodeBits'(code);
+      25: `DTAU_TB_SHAPE(0, 1)[addr] = ShapeCodeBits'(code);
+      28: `DTAU_TB_SHAPE(1, 0)[addr] = ShapeCodeBits'(code);
+      29: `DTAU_TB_SHAPE(1, 1)[addr] = ShapeCodeBits'(code);
+      32: `DTAU_TB_HOE(0, 0)[addr] = HoeCodeBits'(code);
+      33: `DTAU_TB_HOE(0, 1)[addr] = HoeCodeBits'(code);
+      36: `DTAU_TB_HOE(1, 0)[addr] = HoeCodeBits'(code);
+      37: `DTAU_TB_HOE(1, 1)[addr] = HoeCodeBits'(code);
       default: report_error($sformatf("LUT %0d bank %0d replica %0d out of reach", lut, bank,
                                       replica));
     endcase
@@ -550,7 +590,7 @@ module dtau_tb;
   function automatic void lut_backdoor(int at);
     while (word_check_index < word_checks.size() && word_checks[word_check_index].cycle <= at) begin
       word_check_t check = word_checks[word_check_index];
-      logic [31:0] seen = lut_peek(check.lut, check.bank, check.replica, check.addr);
+      logic [63:0] seen = lut_peek(check.lut, check.bank, check.replica, check.addr);
       word_check_index++;
       if (seen !== check.code) begin
         report_mismatch(at, $sformatf(
@@ -594,7 +634,7 @@ module dtau_tb;
   endfunction
 
   function automatic void report_scrub();
-    for (int lut = 0; lut < 3; lut++) begin
+    for (int lut = 0; lut < NumLuts; lut++) begin
       for (int bank = 0; bank < 2; bank++) begin
         int singles = 0;
         int rewritten = 0;
@@ -880,8 +920,8 @@ module dtau_tb;
   endfunction
 
   function automatic void check_outputs(int at);
-    for (int j = 0; j < 2; j++) begin
-      longint key = longint'(at) * 2 + longint'(j);
+    for (int j = 0; j < NumTx; j++) begin
+      longint key = longint'(at) * NumTx + longint'(j);
       if (link_tx[j].valid === 1'b1 && link_tx[j].sof === 1'b1) tx_index[j] = 0;
       if (link_tx[j].valid === 1'b1 && tx_index[j] < FrameWords) begin
         tx_frame[j][tx_index[j]] = link_tx[j].data;
@@ -1092,7 +1132,7 @@ module dtau_tb;
     open_words       = 0;
     proved_words     = 0;
     crc_words        = 0;
-    tx_index         = '{FrameWords, FrameWords};
+    tx_index         = '{default: FrameWords};
     complete         = 0;
     axil_idle_request();
 

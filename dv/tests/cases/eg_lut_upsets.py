@@ -1,0 +1,131 @@
+from dtau_model import *  # noqa: F401,F403
+from dtau_model import generators
+from dtau_model.lut_errors import (HOE, REPLICAS, SHAPE, check_irq, lut_words, scrub_pass_cycles,
+                                   upset, upset_all_replicas)
+
+SEED = 43
+ORBIT = 16
+ACTIVE = 1
+SHADOW = 0
+MASS_AT = 40      # crossing whose release sees the mass upsets
+QUIET_FROM = 110  # links stop, so the long scrub wait carries no link words
+CODE_BITS = {SHAPE: 39, HOE: 22}
+
+# crossing -> (row, col, ET, H/E code, fine grain, LUT, kind)
+TARGETS = {
+    12: (6, 8, 120, 3, 1, SHAPE, "single"),
+    14: (7, 12, 90, 5, 0, HOE, "single"),
+    16: (5, 20, 200, 6, 1, SHAPE, "double"),
+    24: (10, 27, 150, 2, 1, HOE, "double"),
+}
+
+
+def flips(rng, lut, kind):
+    bits = CODE_BITS[lut]
+    first = int(rng.integers(0, bits))
+    if kind == "single":
+        return [first]
+    return [first, (first + 1 + int(rng.integers(0, bits - 1))) % bits]
+
+
+def build(sc):
+    cfg = sc.cfg
+    rng = sc.rng
+
+    # one isolated tower per target crossing, random sparse traffic elsewhere
+    sc.random_crossings(40, QUIET_FROM - 40, "sparse", deposits=(2, 8), halo=False)
+    shape_words = {}
+    hoe_words = {}
+    addresses = {}
+    for number, (row, col, et, hoe, fine, lut, kind) in TARGETS.items():
+        sc.towers(number, generators.empty(cfg))
+        sc.deposit(number, row, col, et | hoe << 9 | fine << 12)
+        used = sc.eg_addresses([number])
+        shape_addr, hoe_addr = used["shape"][0], used["hoe"][0]
+        # the decision bit of the candidate passes, the other bits are random
+        shape_words[shape_addr] = int(rng.integers(0, 1 << 32)) | 1
+        hoe_words[hoe_addr] = int(rng.integers(0, 1 << 16)) | 1 << (hoe << 1 | fine)
+        addresses[number] = shape_addr if lut == SHAPE else hoe_addr
+    assert len(shape_words) == len(hoe_words) == len(TARGETS)
+    for link in range(cfg.num_links):
+        sc.stop_link(link, QUIET_FROM)
+
+    sc.wait_lut_init()
+    sc.load_lut("shape", shape_words)
+    sc.load_lut("hoe", hoe_words)
+    sc.write(REG_IRQ_ENABLE, 1 << ERR_LUT_DED)
+    sc.configure(orbit_len=ORBIT)
+    sc.commit(0)
+    sc.sync()
+    sc.lock()
+
+    # targeted upsets in every replica just before the release of the crossing that reads them
+    sc.run_to(11)
+    check_irq(sc, 0)
+    for number, (row, col, et, hoe, fine, lut, kind) in TARGETS.items():
+        sc.run_to(number, -3)
+        upset_all_replicas(sc, lut, ACTIVE, addresses[number], flips(rng, lut, kind))
+        if number == 16:
+            sc.at(sc.release(16) + 60)
+            check_irq(sc, 1)
+
+    # the shadow bank: a single-bit upset in every replica and one double-bit upset each
+    sc.run_to(30)
+    taken = {(SHAPE, ACTIVE): {addresses[n] for n in (12, 16)},
+             (HOE, ACTIVE): {addresses[n] for n in (14, 24)},
+             (SHAPE, SHADOW): set(), (HOE, SHADOW): set()}
+    for lut in (SHAPE, HOE):
+        for replica in range(REPLICAS[lut]):
+            addr = int(rng.integers(0, lut_words(cfg, lut)))
+            while addr in taken[(lut, SHADOW)]:
+                addr = int(rng.integers(0, lut_words(cfg, lut)))
+            upset(sc, lut, SHADOW, replica, addr, flips(rng, lut, "single"))
+            taken[(lut, SHADOW)].add(addr)
+        addr = int(rng.integers(0, lut_words(cfg, lut)))
+        while addr in taken[(lut, SHADOW)]:
+            addr = int(rng.integers(0, lut_words(cfg, lut)))
+        upset(sc, lut, SHADOW, 1, addr, flips(rng, lut, "double"))
+        taken[(lut, SHADOW)].add(addr)
+
+    # every other word of one replica per bank and LUT, for the scrub pass length
+    sc.run_to(MASS_AT, -2)
+    mass = {(SHAPE, ACTIVE): 0, (SHAPE, SHADOW): 0, (HOE, ACTIVE): 1, (HOE, SHADOW): 0}
+    for (lut, bank), replica in mass.items():
+        for addr in range(lut_words(cfg, lut)):
+            if addr not in taken[(lut, bank)]:
+                upset(sc, lut, bank, replica, addr, flips(rng, lut, "single"))
+
+    # counts and capture once the H/E upsets are gone, then again after the shower-shape ones
+    sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, HOE) + 20)
+    sc.read(REG_ERR_STICKY, mask=1 << ERR_LUT_DED, expect=1 << ERR_LUT_DED)
+    sc.read(REG_LUT_ERR_CAPTURE)
+    sc.read(REG_LUT_ERR_COUNT)
+    sc.write(REG_LUT_ERR_COUNT, 0)
+    sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, SHAPE) + 200)
+    sc.read(REG_LUT_ERR_COUNT)
+    sc.read(REG_LUT_ERR_CAPTURE)
+    sc.read(WIN_EG_SHAPE_ACTIVE + 4 * addresses[16], resp=SLVERR)
+    sc.read(WIN_EG_HOE_ACTIVE + 4 * addresses[24], resp=SLVERR)
+    sc.read(WIN_EG_SHAPE_ACTIVE + 4 * addresses[12], expect=shape_words[addresses[12]])
+    sc.read(WIN_EG_HOE_ACTIVE + 4 * addresses[14], expect=hoe_words[addresses[14]])
+    check_irq(sc, 1)
+    sc.end()
+
+    def upsets_seen(model):
+        flags = {n: model.crossing(n).result.eg_lut_flags for n in TARGETS}
+        assert flags == {12: 1, 14: 4, 16: 2, 24: 8}, flags
+        for number in (12, 14):
+            cand = model.crossing(number).result.eg_sent[0]
+            assert not cand.q_lut and cand.shape_pass and cand.hoe_pass
+        for number in (16, 24):
+            cand = model.crossing(number).result.eg_sent[0]
+            assert cand.q_lut and not cand.shape_pass and not cand.hoe_pass
+        for number in TARGETS:
+            assert model.crossing(number).result.lut_flags == 0
+        captures = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE]
+        assert captures[0].data >> 29 == 0b111 and captures[0].data & 0x7FF == addresses[16]
+        counts = [op for op in model.stim.axi if op.kind == "N"]
+        assert counts[-1].data >> 16 >= 3, "uncorrectable words not surely reported again"
+        assert sum(1 for x in model.crossings if x.result.eg_lut_flags & 5) > 20
+
+    sc.check(upsets_seen)
