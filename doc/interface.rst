@@ -4,10 +4,11 @@ Interface specification
 Desna-TAU is the tau stage of a level-1 calorimeter trigger. It receives one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
 links, finds tau and e/gamma candidates in every bunch crossing, and sends
-the 12 best of each kind on two framed output links per kind. Everything runs on one clock at 400 MHz, ten cycles
-per bunch crossing (BX), on a fixed schedule with no stall. This document
-defines what is seen at the ports and registers, and is the reference for the
-transaction-level model and the tests.
+the 12 best of each kind on two framed output links per kind. Everything runs
+on one clock at 400 MHz, ten cycles per bunch crossing (BX), on a fixed
+schedule with no stall. This document defines what is seen at the ports and
+registers, and is the reference for the transaction-level model and the
+tests.
 
 Builds
 ------
@@ -356,10 +357,10 @@ Pile-up subtraction
 ~~~~~~~~~~~~~~~~~~~
 
 In builds that have it, every tower of the grid, halo included, becomes
-max(E - P, 0) (H/E code and fine grain are left as they are), where P is the pile-up LUT entry for the tower's |ieta| and
-the crossing's compressed nTT. The LUT holds 8 bins of 18 entries (4 in the
-reduced build) of 8 bits each, all 0 after init. In the min build the grid is
-used as it is.
+max(E - P, 0), where P is the pile-up LUT entry for the tower's |ieta| and
+the crossing's compressed nTT. H/E code and fine grain are left as they
+are. The LUT holds 8 bins of 18 entries (4 in the reduced build) of 8 bits
+each, all 0 after init. In the min build the grid is used as it is.
 
 Each crossing reads the 18 entries of its nTT bin from the bank of its tag.
 Every entry is its own SECDED word (see Protected LUTs), so one uncorrectable
