@@ -136,6 +136,13 @@ endef
 pnr-top-%: $(RTL_LIST)
 	$(call pnr_piece,$(TOP),$*,top_$*)
 
+# A unit alone takes the budgets of its registered ports from its own
+# constraints, which read the name of the unit from the environment.
+pnr-unit-%: PNR_SDC = $(CURDIR)/syn/dtau_unit.sdc
+pnr-unit-%: export SYNTH_SDC = $(CURDIR)/syn/dtau_unit.sdc
+pnr-unit-%: export DTAU_SDC_DIR = $(CURDIR)/syn
+pnr-unit-%: export DTAU_UNIT = dtau_$*
+
 pnr-unit-%: $(RTL_LIST)
 	$(call pnr_piece,dtau_$*,$(BUILD),$*_$(BUILD))
 

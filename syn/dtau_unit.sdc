@@ -1,0 +1,127 @@
+# TOP-LEVEL CONSTRAINTS
+# DTAU_SDC_DIR and DTAU_UNIT come from the layout target of the Makefile. The
+# router reads a copy of this file, so the path cannot be taken from it.
+source [file join $::env(DTAU_SDC_DIR) dtau.sdc]
+set unit $::env(DTAU_UNIT)
+
+# REGISTERED BOUNDARY
+# A port driven straight from a flop of the neighbouring unit takes that
+# flop's clock-to-output and a wire allowance instead of half the cycle, and a
+# port captured straight by one takes its setup time and the same allowance.
+# The neighbouring flop hangs on the same clock tree as this unit, so its clock
+# is taken to arrive with the clock at one of the unit's own flops. Every bit
+# of such a port must be registered on the far side, or the port keeps the
+# half-cycle budget.
+set wire_allowance 300.0
+set clock_to_output_max 130.0 ;# DFFASRHQNx1, slow corner, 6 fF
+set clock_to_output_min 30.0 ;# DFFHQNx1, fast corner, lightest load
+set setup_time 30.0 ;# slow corner
+set hold_time 20.0 ;# fast corner, as at the top
+
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match */CLK [get_full_name $pin]]} {
+    set reference_pin $pin
+    break
+  }
+}
+if {$reference_pin eq {}} {
+  error "no flop to take the clock of the neighbouring units from"
+}
+
+proc unit_ports {names} {
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet [list $name "$name\[*\]"]]
+    if {[llength $found] == 0} {
+      error "no port $name in $::unit"
+    }
+    set ports [concat $ports $found]
+  }
+  return $ports
+}
+
+# REGISTERED PORTS PER UNIT
+# The lists follow the full build. A build without the spy or the pile-up LUT
+# has more registered ports than these, never fewer.
+switch $unit {
+  dtau_timing {
+    # Configuration registers of the register block
+    set registered_inputs {orbit_len_i release_lat_i relock_i commit_valid_i
+      commit_orbit_i}
+    set registered_outputs {}
+  }
+  dtau_link_lane {
+    # Release and drop registers of the timing unit, mask register of the
+    # register block
+    set registered_inputs {rel_i drop_i mask_i}
+    set registered_outputs {}
+  }
+  dtau_spy {
+    # Release registers of the timing unit, output registers of the lanes and
+    # the window request register of the register block
+    set registered_inputs {rel_i word_i word_valid_i word_index_i col_valid_i
+      col_valid_strobe_i win_req_i}
+    set registered_outputs {}
+  }
+  dtau_grid {
+    # Release registers, lane registers and the threshold register. The words
+    # and column valid bits pass the playback select of the spy unit first.
+    set registered_inputs {rel_i word_valid_i word_index_i col_valid_strobe_i
+      ntt_thr_i}
+
+    # First tower registers of the pile-up stage
+    set registered_outputs {et_o valid_o}
+  }
+  dtau_pileup {
+    # Output registers of the grid, the bank register of the timing unit and
+    # the window request register
+    set registered_inputs {active_bank_i et_i valid_i xing_valid_i xing_i
+      win_req_i}
+    set registered_outputs {}
+  }
+  dtau_row_pipe {
+    # Output registers of the pile-up stage, and the threshold register of the
+    # register block
+    set registered_inputs {et_i valid_i xing_valid_i xing_i seed_thr_i}
+
+    # First registers of the calibration stage
+    set registered_outputs {row_index_o clus_o}
+  }
+  dtau_cand_path {
+    # Output registers of the row pipeline, the bank register, the window
+    # request registers and the event and capture registers of the pile-up LUT
+    set registered_inputs {active_bank_i row_valid_i row_index_i clus_i xing_i
+      cal_win_req_i iso_win_req_i pu_init_done_i pu_sec_count_i pu_ded_count_i
+      pu_cap_valid_i pu_cap_bank_i pu_cap_addr_i}
+    set registered_outputs {}
+  }
+  dtau_csr {
+    # Lane status registers, the response registers of the three LUTs and the
+    # drop registers of the sorter. The timing status, the spy response and
+    # the LUT status are partly combinational.
+    set registered_inputs {lane_status_i cal_win_rsp_i iso_win_rsp_i
+      pu_win_rsp_i drop_i}
+    set registered_outputs {}
+  }
+  default {
+    error "no port budgets for $unit"
+  }
+}
+
+# INPUT AND OUTPUT DELAYS
+if {[llength $registered_inputs] > 0} {
+  set inputs [unit_ports $registered_inputs]
+  set_input_delay -clock clk -reference_pin $reference_pin \
+    -max [expr {$clock_to_output_max + $wire_allowance}] $inputs
+  set_input_delay -clock clk -reference_pin $reference_pin \
+    -min $clock_to_output_min $inputs
+}
+
+if {[llength $registered_outputs] > 0} {
+  set outputs [unit_ports $registered_outputs]
+  set_output_delay -clock clk -reference_pin $reference_pin \
+    -max [expr {$setup_time + $wire_allowance}] $outputs
+  set_output_delay -clock clk -reference_pin $reference_pin \
+    -min [expr {-$hold_time}] $outputs
+}
