@@ -24,6 +24,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
+
+# The pile-up stage has 11,868 ports on 10,500 um2 of cells. Its pins need a
+# die perimeter of about 1,140 um, which 45% utilization does not give, so
+# its die is sized for the pins (about 1,250 um at 11%).
+ifeq ($(PNR_TOP),dtau_pileup)
+export CORE_UTILIZATION = 11
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
