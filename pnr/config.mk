@@ -25,9 +25,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
 
-# The pile-up stage has 11,868 ports on 10,500 um2 of cells. Its pins need a
-# die perimeter of about 1,140 um, which 45% utilization does not give, so
-# its die is sized for the pins (about 1,250 um at 11%).
+# Units with many ports get a die sized for their pins. At 45% utilization
+# the grid (7,144 ports) has 535 um of perimeter where its pins need 686 um,
+# and the pile-up stage (11,868 ports) 626 um where they need about 1,140 um.
+# Their utilization gives some 5% and 10% over those lengths.
+ifeq ($(PNR_TOP),dtau_grid)
+export CORE_UTILIZATION = 25
+endif
 ifeq ($(PNR_TOP),dtau_pileup)
 export CORE_UTILIZATION = 11
 endif
