@@ -5,7 +5,7 @@ usage() {
   echo "usage: $0 TOP BUILD OUT_DIR" >&2
   echo "  BUILD is full, min or reduced; run from the repository root" >&2
   echo "  environment: SYNTH_RAMS=macro|box|flops SYNTH_EFFORT=0..4 SYNTH_PATHS=N SYNTH_THREADS=N" >&2
-  echo "               SYNTH_FILE_LIST=FILE SYNTH_SDC=FILE SYNTH_STAGES=0|1" >&2
+  echo "               SYNTH_FILE_LIST=FILE SYNTH_SDC=FILE SYNTH_STAGES=0|1 SYNTH_GOAL=balanced|speed" >&2
   exit 2
 }
 
@@ -17,6 +17,7 @@ out_dir=$3
 rams=${SYNTH_RAMS:-macro}
 stages=${SYNTH_STAGES:-0}
 effort=${SYNTH_EFFORT:-2}
+goal=${SYNTH_GOAL:-balanced}
 path_count=${SYNTH_PATHS:-10}
 threads=${SYNTH_THREADS:-$(nproc)}
 file_list=${SYNTH_FILE_LIST:-rtl/dtau.f}
@@ -27,6 +28,10 @@ case "$build" in
   min) define=DTAU_BUILD_MIN ;;
   reduced) define=DTAU_BUILD_REDUCED ;;
   *) echo "unknown build '$build'" >&2; exit 2 ;;
+esac
+case "$goal" in
+  balanced | speed) ;;
+  *) echo "SYNTH_GOAL must be balanced or speed" >&2; exit 2 ;;
 esac
 case "$rams" in
   macro | box | flops) ;;
@@ -69,7 +74,7 @@ rm -f "$record"
 # RUN SCRIPT
 # read_rtl has no -f, so the script expands the file list itself.
 cat >"$script" <<'EOF'
-lassign $argv top define rams effort path_count threads file_list sdc out_dir libs lefs stages
+lassign $argv top define rams effort path_count threads file_list sdc out_dir libs lefs stages goal
 
 set sources {}
 set list_file [open $file_list]
@@ -114,9 +119,9 @@ set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $sdc
 if {$stages} {
-  synthesize -effort $effort -stages $out_dir/stages
+  synthesize -effort $effort -goal $goal -stages $out_dir/stages
 } else {
-  synthesize -effort $effort
+  synthesize -effort $effort -goal $goal
 }
 
 report_results > $out_dir/results.txt
@@ -141,7 +146,7 @@ start=$(date +%s)
 status=0
 gatesyn --run-record "$record" "$script" \
   "$top" "$define" "$rams" "$effort" "$path_count" "$threads" \
-  "$file_list" "$sdc" "$out_dir" "${libs[*]}" "${lefs[*]}" "$stages" \
+  "$file_list" "$sdc" "$out_dir" "${libs[*]}" "${lefs[*]}" "$stages" "$goal" \
   >"$log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 
