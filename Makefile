@@ -143,6 +143,12 @@ pnr-unit-%: export SYNTH_SDC = $(CURDIR)/syn/dtau_unit.sdc
 pnr-unit-%: export DTAU_SDC_DIR = $(CURDIR)/syn
 pnr-unit-%: export DTAU_UNIT = dtau_$*
 
+# The window path of the spy unit runs straight from an input port to an
+# output port. In the unit alone the router leaves it one clock insertion delay
+# less than synthesis estimates, and built for balance it missed by 304 ps
+# after routing, so this unit is built for speed.
+pnr-unit-spy: export SYNTH_GOAL = speed
+
 pnr-unit-%: $(RTL_LIST)
 	$(call pnr_piece,dtau_$*,$(BUILD),$*_$(BUILD))
 
