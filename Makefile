@@ -145,8 +145,8 @@ pnr-unit-%: export DTAU_UNIT = dtau_$*
 
 # The window path of the spy unit runs straight from an input port to an
 # output port. In the unit alone the router leaves it one clock insertion delay
-# less than synthesis estimates, and built for balance it missed by 304 ps
-# after routing, so this unit is built for speed.
+# less than synthesis estimates, so this unit is built for speed. That took the
+# miss after routing from 304 ps to 236 ps.
 pnr-unit-spy: export SYNTH_GOAL = speed
 
 pnr-unit-%: $(RTL_LIST)
