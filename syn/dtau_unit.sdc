@@ -52,22 +52,23 @@ switch $unit {
     set registered_outputs {}
   }
   dtau_link_lane {
-    # Release and drop registers of the timing unit, mask register of the
-    # register block
+    # Release and drop copies of the lane group in the timing unit, mask
+    # register of the register block
     set registered_inputs {rel_i drop_i mask_i}
     set registered_outputs {}
   }
   dtau_spy {
-    # Release registers of the timing unit, output registers of the lanes and
-    # the window request register of the register block
-    set registered_inputs {rel_i word_i word_valid_i word_index_i col_valid_i
+    # Output registers of the lanes and the window request register of the
+    # register block. The release tag passes a hold select in the timing unit.
+    set registered_inputs {word_i word_valid_i word_index_i col_valid_i
       col_valid_strobe_i win_req_i}
     set registered_outputs {}
   }
   dtau_grid {
-    # Release registers, lane registers and the threshold register. The words
-    # and column valid bits pass the playback select of the spy unit first.
-    set registered_inputs {rel_i word_valid_i word_index_i col_valid_strobe_i
+    # Lane registers and the threshold register. The words and column valid
+    # bits pass the playback select of the spy unit first, and the release tag
+    # a hold select in the timing unit.
+    set registered_inputs {word_valid_i word_index_i col_valid_strobe_i
       ntt_thr_i}
 
     # First tower registers of the pile-up stage
