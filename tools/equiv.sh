@@ -6,6 +6,7 @@ usage() {
   echo "  proves NETLIST (synthesized or routed) equal to the RTL of TOP in BUILD;" >&2
   echo "  STAGES_DIR is the stages folder of the synthesis run; run from the repository root" >&2
   echo "  environment: EQUIV_MODE=replace|reset EQUIV_WALL_S=N EQUIV_THREADS=N EQUIV_FILE_LIST=FILE" >&2
+  echo "               EQUIV_UNSET_FREE=0|1 (reset mode: registers without reset may start as serves)" >&2
   exit 2
 }
 
@@ -24,6 +25,20 @@ case "$mode" in
   replace) mode_keys="mode: replace" ;;
   reset) mode_keys=$'mode: reset\nreset: {rst_ni: 0}\nreset_cycles: 3' ;;
   *) echo "EQUIV_MODE must be replace or reset" >&2; exit 2 ;;
+esac
+
+# Registers that the reset leaves unset power up fixed unless this is set,
+# and then they may take whatever value serves once the reset ends.
+case "${EQUIV_UNSET_FREE:-0}" in
+  0) ;;
+  1)
+    if [ "$mode" != reset ]; then
+      echo "EQUIV_UNSET_FREE needs EQUIV_MODE=reset" >&2
+      exit 2
+    fi
+    mode_keys+=$'\nunset_registers: chosen_after_reset'
+    ;;
+  *) echo "EQUIV_UNSET_FREE must be 0 or 1" >&2; exit 2 ;;
 esac
 
 case "$build" in
