@@ -124,12 +124,17 @@ define pnr_piece
 endef
 
 # The routed netlist against the RTL, guided by the stages of its synthesis.
-# The registers that synthesis merged in dtau_csr agree only after a reset, so
-# that unit is compared from reset.
+# The registers that synthesis merged in dtau_csr and dtau_pileup agree only
+# after a reset, so those units are compared from reset. The pile-up stage
+# also holds registers without reset (the tower pipeline and the LUT
+# table), which may then start in any state.
 equiv_mode_dtau_csr = reset
+equiv_mode_dtau_pileup = reset
+equiv_unset_free_dtau_pileup = 1
 
 define equiv_piece
-	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) $(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
+	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) EQUIV_UNSET_FREE=$(or $(equiv_unset_free_$(1)),0) \
+	  $(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
 	  $(PNR_DIR)/$(3)/synth/stages $(PNR_DIR)/$(3)/equiv
 endef
 
