@@ -34,7 +34,7 @@ proc unit_ports {names} {
   foreach name $names {
     set found [get_ports -quiet [list $name "$name\[*\]"]]
     if {[llength $found] == 0} {
-      error "no port $name in $::unit"
+      error "no port $name in $::env(DTAU_UNIT)"
     }
     set ports [concat $ports $found]
   }
