@@ -7,6 +7,7 @@ usage() {
   echo "  STAGES_DIR is the stages folder of the synthesis run; run from the repository root" >&2
   echo "  environment: EQUIV_MODE=replace|reset EQUIV_WALL_S=N EQUIV_THREADS=N EQUIV_FILE_LIST=FILE" >&2
   echo "               EQUIV_UNSET_FREE=0|1 (reset mode: registers without reset may start as serves)" >&2
+  echo "               EQUIV_X_ANY=0|1 (an x of the RTL may be any value that serves)" >&2
   exit 2
 }
 
@@ -39,6 +40,14 @@ case "${EQUIV_UNSET_FREE:-0}" in
     mode_keys+=$'\nunset_registers: chosen_after_reset'
     ;;
   *) echo "EQUIV_UNSET_FREE must be 0 or 1" >&2; exit 2 ;;
+esac
+
+# An x of the reference, such as a read past the end of an array, is a free
+# value unless this is set, and then it may be whatever value serves.
+case "${EQUIV_X_ANY:-0}" in
+  0) golden_x=free ;;
+  1) golden_x=dont_care ;;
+  *) echo "EQUIV_X_ANY must be 0 or 1" >&2; exit 2 ;;
 esac
 
 case "$build" in
@@ -110,7 +119,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 $mode_keys
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 control_rule: off
