@@ -127,13 +127,17 @@ endef
 # The registers that synthesis merged in dtau_csr and dtau_pileup agree only
 # after a reset, so those units are compared from reset. The pile-up stage
 # also holds registers without reset (the tower pipeline and the LUT
-# table), which may then start in any state.
+# table), which may then start in any state. Its scrub read of the LUT table
+# can index past the last entry, which the RTL reads as x, and the proof
+# closes only when that x may be any value.
 equiv_mode_dtau_csr = reset
 equiv_mode_dtau_pileup = reset
 equiv_unset_free_dtau_pileup = 1
+equiv_x_any_dtau_pileup = 1
 
 define equiv_piece
 	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) EQUIV_UNSET_FREE=$(or $(equiv_unset_free_$(1)),0) \
+	  EQUIV_X_ANY=$(or $(equiv_x_any_$(1)),0) \
 	  $(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
 	  $(PNR_DIR)/$(3)/synth/stages $(PNR_DIR)/$(3)/equiv
 endef
