@@ -127,9 +127,10 @@ endef
 # The registers that synthesis merged in dtau_csr and dtau_pileup agree only
 # after a reset, so those units are compared from reset. The pile-up stage
 # also holds registers without reset (the tower pipeline and the LUT
-# table), which may then start in any state. Its scrub read of the LUT table
-# can index past the last entry, which the RTL reads as x, and the proof
-# closes only when that x may be any value.
+# table), which may then start in any state. The index of its scrub read can
+# name entries past the end of the LUT table, which the reference reads as x.
+# The index wraps at the last entry after reset, but the proof closes only
+# when that x may be any value.
 equiv_mode_dtau_csr = reset
 equiv_mode_dtau_pileup = reset
 equiv_unset_free_dtau_pileup = 1
