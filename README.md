@@ -7,6 +7,11 @@ two framed output links. The block runs on one 400 MHz clock, ten cycles per
 bunch crossing, on a fixed schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
+This is release 1.0 of the tau block, tagged `v1.0`. It holds every unit of
+the requirements, both build options, the proofs, the mutant table and a
+layout of every unit of the full top. The measured results and the known
+issues below are those of this release.
+
 ```
  link_rx_i[36]                                                                  link_tx_o[2]
       |                                                                               ^
@@ -79,6 +84,7 @@ simulators, synthesis and proof tools are on the path, and runs
 
 ```
 make lint
+make test BUILD=reduced
 make test
 make test BUILD=min
 make elab
@@ -111,7 +117,7 @@ Verilator. CI stops at the first target that fails.
 |---|---|---|
 | `TESTS` | all | space-separated names of unit tests and cases |
 | `SEED` | 1 | seed of the cases, of the simulator and of the random start state |
-| `BUILD` | full | `full` or `min` (`reduced` for unit tests only) |
+| `BUILD` | full | `full`, `min`, or `reduced`, which runs the unit tests only, since the model makes no reduced top-level case |
 | `SIM` | team simulator | `verilator` selects Verilator |
 | `JOBS` | core count | builds and runs at a time |
 
@@ -138,17 +144,19 @@ unless the row says otherwise.
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 29 in either pile-up bank | within one scrub pass (1,024 or 2,048 crossings, 288 cycles for pile-up) | `make test TESTS="lut_upsets lut_pileup"` |
+| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank | within one scrub pass (1,024 or 2,048 crossings, 288 cycles for pile-up) | `make test TESTS="lut_upsets lut_pileup"` |
 | LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup"` |
-| Unit tests and top-level cases, team simulator | 50 passed, 0 failed in the full build, 50 passed, 0 failed in the min build | | `make test`, `make test BUILD=min` |
+| LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification | | `make test` |
+| Unit tests and top-level cases, team simulator | 50 passed, 0 failed in the full build, 50 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator, full build | 50 passed, 0 failed | | `make coverage` |
 | Line and branch coverage of `rtl/` | lines 99.8% (1,890 of 1,894), branches 98.9% (554 of 560), 15 exclusions with reasons, 54 of 54 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 14 proof tasks pass on the reduced build, depths in the Verification notes, 202 s with four at a time | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build met by the layout estimate of synthesis, +33 ps (486,434 cells, 22 macros), -148 ps with ideal clocks before buffering; min build +2 ps and -90 ps | no negative slack | `make synth`, `make synth BUILD=min` |
-| Layout of the reduced top at WC and BC | every net routed, no router DRC violation, setup +274 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +19 ps by the layout estimate of synthesis and +8 ps with ideal clocks (486,221 cells, 22 macros); min build +42 ps and +132 ps | no negative slack | `make synth`, `make synth BUILD=min` |
+| Layout of every unit of the full top at WC and BC | every net routed and no router DRC violation in all eight; setup at WC from +6 ps (grid) to +820 ps, hold at BC from +5 ps to +19 ps, in seven of eight; `dtau_spy` misses setup by 283 ps (best of three attempts -236 ps); every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC | every net routed, no router DRC violation, setup +274 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL, on the RTL before the release copies of the timing unit | all nets routed, no DRC, no negative slack | `make pnr` |
 | Gate level, synthesized netlist of the full top | `good_crossing` passes with latency 40, and every control output is known from reset | pass | `make gate` |
 | CI, `.ci/run` on a clean clone with an empty HOME | lint, both builds of the tests, elab, coverage, formal and mutants passed in 21 min 41 s | about 30 minutes | `.ci/run` |
 
@@ -171,16 +179,24 @@ and layout notes (`syn/README.rst`).
   box.
 - The equivalence checks of the mutants in the grid and the row pipeline run
   in the reduced build only. The full grid gave no answer within 900 s.
-- The full top has not been laid out. The release fields of the timing unit
-  fan out to all 36 lanes, and that path misses by 148 ps with ideal clocks
-  before buffering. The layout estimate of synthesis meets it, but no layout
-  has timed it.
-- Unit layouts of the full build: `dtau_row_pipe` misses setup by 43 ps at
-  the WC corner (one attempt, worst path from input port `et_i` with half a
-  cycle of input budget), `dtau_pileup` stopped at pin placement (11,868
-  pins need a larger die), and `dtau_spy` was not laid out alone. The grid
-  and candidate path layouts were made before the pile-up and spy merge.
-  The reduced top, which contains every unit, passes.
+- The full top has not been laid out whole. Its units are laid out one by
+  one, with the ports that a neighbour's flop drives or captures budgeted
+  from that flop and the others at half a cycle (the Synthesis and layout
+  notes, Constraints). The 300 ps wire allowance of those budgets has not
+  been checked against a layout of the whole top.
+- `dtau_spy` laid out alone misses setup by 283 ps at the WC corner, best
+  -236 ps over the two attempts allowed. Every failing endpoint is the
+  window response, on the path from the window request through the unit,
+  which keeps half a cycle at its output because the register block passes
+  the response through logic. Its register-to-register paths have more than
+  700 ps left, and the whole top meets this path in synthesis.
+- The grid laid out alone meets the clock by 6 ps only.
+- The reduced top was laid out and proved equal to its RTL before the release
+  copies of the timing unit were added, and has not been laid out again.
+- The routed netlist of the pile-up stage is proved equal to its RTL from
+  reset, with the x of the reference free, a weaker claim than from any
+  state. The scrub read of its pile-up LUT can name an entry past the end of
+  the table in a state that reset never reaches.
 - The RAM macro Liberty files have a typical corner only, so the RAM paths
   are not derated at the slow corner. Routed netlists were not simulated,
   and there is no DRC beyond the router's own check and no LVS.
@@ -197,17 +213,21 @@ and layout notes (`syn/README.rst`).
   of 16.
 - The concurrent copies of the proof properties (`formal/sva.f`) run only in
   the team simulator, because Verilator refuses one of their sequences.
-- `make test` runs one build per call, so the reduced-build unit tests
-  (`make test BUILD=reduced`) are not part of CI, and the reduced build has
-  no top-level cases, since the model generates cases for the full and min
-  builds only.
-- The specification does not say whether the scrubber counts the
-  single-bit errors it rewrites, so the top-level cases check
-  LUT_ERR_COUNT's corrected count only within a range.
-- The spy capture case reads back a sample of the RAM (the validity of all
-  64 crossings, 12 links of one crossing and 160 random words), and the
-  bound on refused spy accesses is checked only through the timing of the
-  commands that follow them.
+- The reduced build has no top-level cases, since the model generates cases
+  for the full and min builds only. CI runs its unit tests.
+- Every LUT_ERR_COUNT read of the top-level cases is exact, but
+  `lut_commit_ded` does not read it while the scrubber meets its
+  uncorrectable word every other cycle, and LUT_ERR_CAPTURE is not checked
+  for the replica of a lookup capture nor, in `lut_commit_ded`, for the scrub
+  address. The single-bit upset of `lut_pileup` is cleared from the count
+  before it is read.
+- LUT errors reach LUT_ERR_COUNT through a backlog that passes one event per
+  cycle. Dense errors make the register lag, and events are lost once 65,535
+  are waiting (the Interface specification, Error counting).
+- `spy_capture` reads back every word of the spy RAM but does not compare
+  the 808 words captured from a lane that was DOWN. The bound on refused spy
+  accesses is checked only through the timing of the commands that follow
+  them.
 
 ## Tool flow
 
