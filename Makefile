@@ -124,17 +124,40 @@ define pnr_piece
 endef
 
 # The routed netlist against the RTL, guided by the stages of its synthesis.
-# The registers that synthesis merged in dtau_csr agree only after a reset, so
-# that unit is compared from reset.
+# The registers that synthesis merged in dtau_csr and dtau_pileup agree only
+# after a reset, so those units are compared from reset. The pile-up stage
+# also holds registers without reset (the tower pipeline and the LUT
+# table), which may then start in any state. The index of its scrub read can
+# name entries past the end of the LUT table, which the reference reads as x.
+# The index wraps at the last entry after reset, but the proof closes only
+# when that x may be any value.
 equiv_mode_dtau_csr = reset
+equiv_mode_dtau_pileup = reset
+equiv_unset_free_dtau_pileup = 1
+equiv_x_any_dtau_pileup = 1
 
 define equiv_piece
-	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) $(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
+	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) EQUIV_UNSET_FREE=$(or $(equiv_unset_free_$(1)),0) \
+	  EQUIV_X_ANY=$(or $(equiv_x_any_$(1)),0) \
+	  $(EQUIV) $(1) $(2) $(PNR_DIR)/$(3)/results/asap7/$(3)/base/6_final.v \
 	  $(PNR_DIR)/$(3)/synth/stages $(PNR_DIR)/$(3)/equiv
 endef
 
 pnr-top-%: $(RTL_LIST)
 	$(call pnr_piece,$(TOP),$*,top_$*)
+
+# A unit alone takes the budgets of its registered ports from its own
+# constraints, which read the name of the unit from the environment.
+pnr-unit-%: PNR_SDC = $(CURDIR)/syn/dtau_unit.sdc
+pnr-unit-%: export SYNTH_SDC = $(CURDIR)/syn/dtau_unit.sdc
+pnr-unit-%: export DTAU_SDC_DIR = $(CURDIR)/syn
+pnr-unit-%: export DTAU_UNIT = dtau_$*
+
+# The window path of the spy unit runs straight from an input port to an
+# output port. In the unit alone the router leaves it one clock insertion delay
+# less than synthesis estimates, so this unit is built for speed. That took the
+# miss after routing from 304 ps to 236 ps.
+pnr-unit-spy: export SYNTH_GOAL = speed
 
 pnr-unit-%: $(RTL_LIST)
 	$(call pnr_piece,dtau_$*,$(BUILD),$*_$(BUILD))

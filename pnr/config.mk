@@ -24,6 +24,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 45
+
+# Units with many ports get a die sized for their pins. At 45% utilization
+# the grid (7,144 ports) has 535 um of perimeter where its pins need 686 um,
+# and the pile-up stage (11,868 ports) 626 um where they need about 1,140 um.
+# Their utilization gives some 5% and 10% over those lengths.
+ifeq ($(PNR_TOP),dtau_grid)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(PNR_TOP),dtau_pileup)
+export CORE_UTILIZATION = 11
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
