@@ -9,9 +9,9 @@ export SDC_FILE = $(PNR_SDC)
 
 # RAM MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+  $(PLATFORM_DIR)/lef/fakeram7_256x256.lef $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 export GDS_ALLOW_EMPTY = fakeram.*
 export MACRO_PLACE_HALO = 2 2
 
