@@ -6,7 +6,7 @@ import numpy as np
 from . import algorithm
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, output_frames, payload_slots, tower_position
-from .lut_errors import LutErrors
+from .lut_errors import KIND_OF, LutErrors
 
 DOWN, ALIGNING, UP = 0, 1, 2
 GOOD, FRAMING, CRC, LINK_ID, BX = "good", "framing", "crc", "id", "bx"
@@ -839,9 +839,8 @@ class Block:
         win = self._window(addr) if resp == OKAY else None
         if win is not None:
             self.lut_errors.window_reads.append((interval, op.cycle))
-        if win is not None and win[0] in ("cal", "iso", "pu"):
-            self.lut_errors.accesses.append((op, {"cal": 0, "iso": 1, "pu": 2}[win[0]], win[1],
-                                             win[2], False))
+        if win is not None and win[0] in KIND_OF:
+            self.lut_errors.accesses.append((op, KIND_OF[win[0]], win[1], win[2], False))
         if win is not None and win[0] in ("cal", "iso", "pu", "shape", "hoe"):
             if not self.lut_errors.window_read(win[0], win[1], win[2], interval[0]):
                 value, resp = 0, SLVERR

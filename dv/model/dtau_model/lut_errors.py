@@ -368,37 +368,38 @@ class LutErrors:
                     hoe[addr] = DEFAULT[HOE]
         return cal, iso, pileup, shape, hoe
 
-    def _uncorrectable(self, key, release):
-        """"all" when every replica surely holds an uncorrectable word during the lookups,
-        "none" when no replica can, and "mixed" otherwise."""
+    def _uncorrectable(self, key, release, replica=None):
+        """"all" when every replica that may serve the lookup surely holds an uncorrectable
+        word during the lookups, "none" when none can, and "mixed" otherwise."""
         lut, bank, addr = key
         end = release + LOOKUP_SPAN
         sure = set()
         maybe = set()
-        for upset in self.upsets_on(lut, bank, addr, planned=True):
+        for upset in self.upsets_on(lut, bank, addr, replica, planned=True):
             if upset.single:
                 continue
             if upset.cycle <= release and upset.gone_lo > end:
                 sure.add(upset.replica)
             elif upset.cycle <= end and upset.gone_hi >= release:
                 maybe.add(upset.replica)
-        if len(sure) == REPLICAS[lut]:
+        if len(sure) == (REPLICAS[lut] if replica is None else 1):
             return "all"
         if not sure and not maybe:
             return "none"
         return "mixed"
 
-    def _correctable(self, key, release):
+    def _correctable(self, key, release, replica=None):
         """(possible, upsets) for single-bit upsets a lookup may meet. upsets is the list that,
         all still in place at the output, proves that the lookup met one of them."""
         lut, bank, addr = key
         end = release + LOOKUP_SPAN
-        possible = [u for u in self.upsets_on(lut, bank, addr, planned=True)
+        possible = [u for u in self.upsets_on(lut, bank, addr, replica, planned=True)
                     if u.single and u.cycle <= end and u.gone_hi >= release]
         if not possible:
             return False, []
         sure = [u for u in possible if u.cycle <= release]
-        if len({u.replica for u in sure}) == REPLICAS[lut] and len(sure) == len(possible):
+        replicas = REPLICAS[lut] if replica is None else 1
+        if len({u.replica for u in sure}) == replicas and len(sure) == len(possible):
             return True, sure
         return True, []
 
@@ -407,20 +408,24 @@ class LutErrors:
         bank = xing.bank
         self.releases.append((release, bank, xing.lut_ready,
                               [(c.phi, c.cal_addr) for c in result.kept],
-                              [c.iso_addr for c in result.sent], result.ntt_comp))
+                              [c.iso_addr for c in result.sent], result.ntt_comp,
+                              [(c.shape_addr, c.hoe_addr) for c in result.eg_sent]))
         flags = {1: 0, 3: 0}
         open_bits = {1: 0, 3: 0}
         proof = {1: [], 3: []}
         proof_ok = {1: True, 3: True}
 
         def lookups(lut, addresses):
+            """Yields the (addr, replica) reads that were uncorrectable. The replica is None
+            where any replica may serve the lookup."""
             counts = {}
-            for addr in addresses:
-                counts[addr] = counts.get(addr, 0) + 1
+            for read in addresses:
+                read = read if isinstance(read, tuple) else (read, None)
+                counts[read] = counts.get(read, 0) + 1
             links = SUMMARY_LINKS[lut]
-            for addr, count in counts.items():
+            for (addr, replica), count in counts.items():
                 key = (lut, bank, addr)
-                state = self._uncorrectable(key, release)
+                state = self._uncorrectable(key, release, replica)
                 if state == "mixed" and lut == PILEUP and not result.grid.any():
                     # Every crossing reads the pile-up LUT, so one in flight at the upset may
                     # or may not meet it. With no tower its only trace is the flag.
@@ -436,16 +441,16 @@ class LutErrors:
                     for link in links:
                         flags[link] |= DED_FLAG[lut]
                     self.events.append(Event(True, release, release + LOOKUP_SPAN + REPORT_DELAY,
-                                             True, count, (lut, bank, None, addr)))
+                                             True, count, (lut, bank, replica, addr)))
                     reported = release + LOOKUP_SPAN + REPORT_DELAY
                     self.block.set_sticky(ERR_LUT_DED, release, reported,
                                           f"lookup in crossing at {release}")
-                    for upset in self.upsets_on(lut, bank, addr):
+                    for upset in self.upsets_on(lut, bank, addr, replica):
                         upset.reported_by = min(upset.reported_by, reported)
                         if hasattr(upset, "touch"):
                             upset.touch.hi = min(upset.touch.hi, reported)
-                    yield addr
-                possible, sure = self._correctable(key, release)
+                    yield addr, replica
+                possible, sure = self._correctable(key, release, replica)
                 if possible:
                     for link in links:
                         open_bits[link] |= SEC_FLAG[lut]
@@ -458,13 +463,15 @@ class LutErrors:
                                              False, count))
 
         if xing.lut_ready:
-            cal_bad = set(lookups(CAL, [c.cal_addr for c in result.kept]))
+            cal_bad = {addr for addr, _ in lookups(CAL, [c.cal_addr for c in result.kept])}
             for cand in result.kept:
                 if cand.cal_addr in cal_bad:
                     cand.q_lut = True
-            iso_bad = set(lookups(ISO, [c.iso_addr for c in result.sent]))
-            for cand in result.sent:
-                if cand.iso_addr in iso_bad:
+            # isolation and e/gamma ranks each read the replica of their port
+            ports = [scrub.rank_slot(cfg, rank)[1] for rank in range(cfg.num_out)]
+            iso_bad = set(lookups(ISO, [(c.iso_addr, p) for c, p in zip(result.sent, ports)]))
+            for cand, port in zip(result.sent, ports):
+                if (cand.iso_addr, port) in iso_bad:
                     cand.q_lut = True
                     cand.tight = cand.loose = False
             if cfg.has_pileup:
@@ -472,10 +479,11 @@ class LutErrors:
                 if list(lookups(PILEUP, [row + i for i in range(cfg.pileup_bins)])):
                     for cand in result.sent + result.eg_sent:
                         cand.q_lut = True
-            shape_bad = set(lookups(SHAPE, [c.shape_addr for c in result.eg_sent]))
-            hoe_bad = set(lookups(HOE, [c.hoe_addr for c in result.eg_sent]))
-            for cand in result.eg_sent:
-                if cand.shape_addr in shape_bad or cand.hoe_addr in hoe_bad:
+            eg_ports = list(zip(result.eg_sent, ports))
+            shape_bad = set(lookups(SHAPE, [(c.shape_addr, p) for c, p in eg_ports]))
+            hoe_bad = set(lookups(HOE, [(c.hoe_addr, p) for c, p in eg_ports]))
+            for cand, port in eg_ports:
+                if (cand.shape_addr, port) in shape_bad or (cand.hoe_addr, port) in hoe_bad:
                     cand.q_lut = True
                     cand.shape_pass = cand.hoe_pass = False
         result.lut_flags = flags[1]

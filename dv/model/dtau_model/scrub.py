@@ -1,7 +1,9 @@
 from dataclasses import dataclass, field
 
-CAL, ISO, PILEUP = 0, 1, 2
-REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1}
+CAL, ISO, PILEUP, SHAPE, HOE = 0, 1, 2, 3, 4
+REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1, SHAPE: 2, HOE: 2}
+EGAMMA = (SHAPE, HOE)
+CAPTURE_LUT_HIGH = 25
 
 # Block cycle 0 begins two edges after rst_ni rises.
 CYCLE0_DELAY = 2
@@ -10,11 +12,12 @@ CYCLE0_DELAY = 2
 CAL_LOOKUP = 29
 ISO_LOOKUP = 43
 PILEUP_LOOKUP = 13
+EG_LOOKUP = 43
 
 # Counting pipeline
-PASS_DELAY = 2      # events found in cycle t reach the backlog in t + 2
+PASS_DELAY = 3      # events found in cycle t reach the backlog in t + 3
 READ_DELAY = 2      # an event passed in c is seen by a read taken in c + 2
-CAPTURE_DELAY = 3   # capture written on the edge that ends t + 3
+CAPTURE_DELAY = 4   # capture written on the edge that ends t + 4
 
 MAX_WORLDS = 256
 
@@ -65,11 +68,23 @@ def scrub_order(cfg, lut):
         return list(range(cfg.cal_words))
     if lut == ISO:
         return list(range(cfg.iso_words))
+    if lut == SHAPE:
+        return list(range(cfg.eg_shape_words))
+    if lut == HOE:
+        return list(range(cfg.eg_hoe_words))
     return [32 * b + i for b in range(8) for i in range(cfg.pileup_bins)]
 
 
 def init_words(cfg, lut):
-    return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8}[lut]
+    return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8, SHAPE: cfg.eg_shape_words,
+            HOE: cfg.eg_hoe_words}[lut]
+
+
+def rank_slot(cfg, rank):
+    """Lookup step and port of a sent rank, for isolation and both e/gamma LUTs. Port p
+    reads replica p."""
+    half = cfg.num_out // 2
+    return rank % half, rank // half
 
 
 class Schedule:
@@ -80,12 +95,14 @@ class Schedule:
     def __init__(self, cfg, cycle0, releases, upsets, accesses, stop):
         self.cfg = cfg
         self.cycle0 = cycle0
-        self.releases = releases      # (release, bank, lut_ready, [(row, cal addr)], [iso addr], ntt bin)
+        # (release, bank, lut_ready, [(row, cal addr)], [iso addr by rank], ntt bin,
+        #  [(shape addr, H/E addr) by e/gamma rank])
+        self.releases = releases
         self.upsets = upsets
         self.accesses = accesses      # (lo, hi, lut, bank, index, write)
         self.stop = stop
         self.results = {}
-        luts = (CAL, ISO, PILEUP) if cfg.has_pileup else (CAL, ISO)
+        luts = (CAL, ISO, PILEUP, SHAPE, HOE) if cfg.has_pileup else (CAL, ISO, SHAPE, HOE)
         for lut in luts:
             for bank in (0, 1):
                 self.results[(lut, bank)] = self._bank(lut, bank)
@@ -96,37 +113,46 @@ class Schedule:
         cycles = set()
         if lut == PILEUP:
             return cycles
-        for release, xbank, _, _, _, _ in self.releases:
+        for release, xbank, *_ in self.releases:
             if xbank != bank:
                 continue
             if lut == CAL:
                 cycles.update(release + CAL_LOOKUP + i for i in range(self.cfg.core_rows))
-            else:
+            elif lut == ISO:
                 cycles.update(release + ISO_LOOKUP + k for k in range(self.cfg.num_out // 2))
+            else:
+                cycles.update(release + EG_LOOKUP + k for k in range(self.cfg.num_out // 2))
         return cycles
 
     def _lookups_at(self, lut, bank):
-        """cycle -> [(first cycle, last cycle, addr)] of candidate lookups, keyed by their last cycle."""
+        """cycle -> [(first cycle, last cycle, addr, replica)] of candidate lookups, keyed by
+        their last cycle. The replica is None where every replica may serve the lookup."""
         found = {}
-        steps = self.cfg.num_out // 2
-        for release, xbank, ready, cal, iso, ntt_bin in self.releases:
+        for release, xbank, ready, cal, iso, ntt_bin, eg in self.releases:
             if xbank != bank:
                 continue
             if lut == CAL:
                 for row, addr in cal:
                     at = release + CAL_LOOKUP + row
-                    found.setdefault(at, []).append((at, at, addr))
+                    found.setdefault(at, []).append((at, at, addr, None))
             elif lut == ISO:
-                first = release + ISO_LOOKUP
-                for addr in iso:
-                    found.setdefault(first + steps - 1, []).append((first, first + steps - 1, addr))
+                for rank, addr in enumerate(iso):
+                    step, port = rank_slot(self.cfg, rank)
+                    at = release + ISO_LOOKUP + step
+                    found.setdefault(at, []).append((at, at, addr, port))
+            elif lut in EGAMMA:
+                for rank, (shape_addr, hoe_addr) in enumerate(eg):
+                    step, port = rank_slot(self.cfg, rank)
+                    at = release + EG_LOOKUP + step
+                    addr = shape_addr if lut == SHAPE else hoe_addr
+                    found.setdefault(at, []).append((at, at, addr, port))
             elif ready:
                 at = release + PILEUP_LOOKUP
                 for i in range(self.cfg.pileup_bins):
-                    found.setdefault(at, []).append((at, at, 32 * ntt_bin + i))
+                    found.setdefault(at, []).append((at, at, 32 * ntt_bin + i, 0))
             elif ready is None:
                 at = release + PILEUP_LOOKUP
-                found.setdefault(at, []).append((at, at, None))
+                found.setdefault(at, []).append((at, at, None, 0))
         return found
 
     # ONE BANK
@@ -197,9 +223,9 @@ class Schedule:
                 w.window_now = False
 
                 # candidate lookups ending in this cycle
-                for lo, hi, addr in candidates.get(t, []):
+                for lo, hi, addr, replica in candidates.get(t, []):
                     if lo >= start:
-                        self._lookup(w, lut, bank, lo, hi, addr, changed, t)
+                        self._lookup(w, lut, bank, lo, hi, addr, replica, changed, t)
                     elif hi >= start:
                         w.found.append(Found(t, None, (lut, 0, 0, 0), (lut, bank, None, addr),
                                              count=None, first=lo))
@@ -224,21 +250,25 @@ class Schedule:
                     w.addr = (w.addr + 1) % len(order)
         return BankResult(worlds, open_from)
 
-    def _lookup(self, w, lut, bank, lo, hi, addr, changed, t):
-        # Candidates of one cycle sit on ports the specification does not assign, so
-        # their order among the reads of the cycle is left equal.
+    def _lookup(self, w, lut, bank, lo, hi, addr, replica, changed, t):
+        # Calibration candidates of one row sit on ports the specification does not assign,
+        # so their order among the reads of the cycle is left equal.
         if addr is None:
             # a pile-up lookup that may or may not see the LUT ready
             w.found.append(Found(t, None, (lut, 0, 0, 0), (lut, bank, None, None), count=None))
             return
-        order = (lut, 0, addr % 32, 0) if lut == PILEUP else (lut, 0, 0, 0)
-        replicas = range(REPLICAS[lut])
+        if lut == PILEUP:
+            order = (lut, 0, addr % 32, 0)
+        elif replica is not None:
+            order = (lut, 0, replica, 0)
+        else:
+            order = (lut, 0, 0, 0)
+        replicas = range(REPLICAS[lut]) if replica is None else [replica]
         states = {w.errors.get((r, addr)) for r in replicas}
         steady = all(changed.get((r, addr), -1) <= lo for r in replicas)
         if len(states) == 1 and steady:
             state = states.pop()
             if state is not None:
-                replica = 0 if lut == PILEUP else None
                 w.found.append(Found(t, state == "double", order, (lut, bank, replica, addr),
                                      first=lo))
         elif states != {None} or not steady:
@@ -336,6 +366,7 @@ def capture_exact(results, lo, hi, clear):
     if any(p[0] == cycle and p[1] == order and p[4].capture != first.capture for p in possible):
         return None
     lut, bank, replica, addr = first.capture
-    value = 1 << 31 | lut << 29 | bank << 28 | (replica or 0) << 26 | addr
+    value = (1 << 31 | (lut & 3) << 29 | bank << 28 | (replica or 0) << 26
+             | (lut >> 2) << CAPTURE_LUT_HIGH | addr)
     mask = 0xFFFFFFFF if replica is not None else 0xFFFFFFFF & ~(3 << 26)
     return value, mask

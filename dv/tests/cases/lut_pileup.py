@@ -81,9 +81,9 @@ def build(sc):
     sc.read(REG_ERR_STICKY, mask=1 << ERR_LUT_DED, expect=1 << ERR_LUT_DED)
     sc.sync()
     clear_at = (sc.now - sc.release(0)) // CYCLES_PER_BX + 1
-    sc.run_to(clear_at, 17)
+    sc.run_to(clear_at, 18)
     sc.write(REG_LUT_ERR_COUNT, 0)
-    sc.run_to(clear_at + 30, 17)
+    sc.run_to(clear_at + 30, 18)
     sc.read(REG_LUT_ERR_COUNT)
     sc.read(WIN_PU_ACTIVE + 4 * double, resp=SLVERR)
     sc.read(WIN_PU_ACTIVE + 4 * single, expect=3 + single)
