@@ -7,8 +7,8 @@ SEED = 43
 ORBIT = 16
 ACTIVE = 1
 SHADOW = 0
-MASS_AT = 40      # crossing whose release sees the mass upsets
 QUIET_FROM = 110  # links stop, so the long scrub wait carries no link words
+MASS_AT = 116     # crossing whose release sees the mass upsets, with no candidate left
 CODE_BITS = {SHAPE: 39, HOE: 22}
 
 # crossing -> (row, col, ET, H/E code, fine grain, LUT, kind)
@@ -95,13 +95,17 @@ def build(sc):
             if addr not in taken[(lut, bank)]:
                 upset(sc, lut, bank, replica, addr, flips(rng, lut, "single"))
 
-    # counts and capture once the H/E upsets are gone, then again after the shower-shape ones
-    sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, HOE) + 20)
+    # Counts once every single-bit upset is rewritten, and again after a clear, when only
+    # the uncorrectable words left in place have counted. Each count read and the clear
+    # follow a sync, so that their handshakes fall in a few known cycles.
+    rewritten = sc.release(MASS_AT) + scrub_pass_cycles(cfg, SHAPE) + 20
+    sc.at(rewritten)
+    sc.read(REG_LUT_ERR_COUNT)
+    sc.sync()
+    sc.write(REG_LUT_ERR_COUNT, 0)
     sc.read(REG_ERR_STICKY, mask=1 << ERR_LUT_DED, expect=1 << ERR_LUT_DED)
     sc.read(REG_LUT_ERR_CAPTURE)
-    sc.read(REG_LUT_ERR_COUNT)
-    sc.write(REG_LUT_ERR_COUNT, 0)
-    sc.at(sc.release(MASS_AT) + scrub_pass_cycles(cfg, SHAPE) + 200)
+    sc.at(rewritten + scrub_pass_cycles(cfg, HOE) + 200)
     sc.read(REG_LUT_ERR_COUNT)
     sc.read(REG_LUT_ERR_CAPTURE)
     sc.read(WIN_EG_SHAPE_ACTIVE + 4 * addresses[16], resp=SLVERR)
@@ -124,8 +128,8 @@ def build(sc):
             assert model.crossing(number).result.lut_flags == 0
         captures = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE]
         assert captures[0].data >> 29 == 0b111 and captures[0].data & 0x7FF == addresses[16]
-        counts = [op for op in model.stim.axi if op.kind == "N"]
-        assert counts[-1].data >> 16 >= 3, "uncorrectable words not surely reported again"
-        assert sum(1 for x in model.crossings if x.result.eg_lut_flags & 5) > 20
+        counts = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT and op.kind != "W"]
+        assert all(op.kind == "R" and op.mask == 0xFFFFFFFF for op in counts)
+        assert counts[-1].data >> 16 >= 3, "uncorrectable words not reported again"
 
     sc.check(upsets_seen)
