@@ -19,6 +19,13 @@ TARGETS = {
     24: (10, 27, 150, 2, 1, HOE, "double"),
 }
 
+# Ranks 5 and 6 of this crossing read one H/E word, through port 0 and port 1, and only
+# replica 1 of it is upset. (row, col, ET) by rank, the last two in mirror columns.
+PORTS_AT = 28
+PORTS_TOWERS = [(4, 6, 240), (4, 14, 230), (4, 22, 220), (4, 30, 210), (8, 16, 200),
+                (8, 9, 110), (11, 26, 105)]
+PORTS_HOE = (5, 1)  # H/E code and fine grain of the last two
+
 
 def flips(rng, lut, kind):
     bits = CODE_BITS[lut]
@@ -47,6 +54,17 @@ def build(sc):
         hoe_words[hoe_addr] = int(rng.integers(0, 1 << 16)) | 1 << (hoe << 1 | fine)
         addresses[number] = shape_addr if lut == SHAPE else hoe_addr
     assert len(shape_words) == len(hoe_words) == len(TARGETS)
+
+    # seven seeds, ranks 5 and 6 on one H/E word
+    sc.towers(PORTS_AT, generators.empty(cfg))
+    code, fine = PORTS_HOE
+    for row, col, et in PORTS_TOWERS:
+        sc.deposit(PORTS_AT, row, col, et | code << 9 | fine << 12)
+    used = sc.eg_addresses([PORTS_AT])
+    ports_shape, ports_hoe = used["shape"][0], used["hoe"][0]
+    assert ports_hoe not in hoe_words and ports_shape not in shape_words
+    shape_words[ports_shape] = int(rng.integers(0, 1 << 32)) | 1
+    hoe_words[ports_hoe] = int(rng.integers(0, 1 << 16)) | 1 << (code << 1 | fine)
     for link in range(cfg.num_links):
         sc.stop_link(link, QUIET_FROM)
 
@@ -69,10 +87,14 @@ def build(sc):
             sc.at(sc.release(16) + 60)
             check_irq(sc, 1)
 
+    # replica 1 only, which rank 6 reads and rank 5 does not
+    sc.run_to(PORTS_AT, -3)
+    upset(sc, HOE, ACTIVE, 1, ports_hoe, flips(rng, HOE, "double"))
+
     # the shadow bank: a single-bit upset in every replica and one double-bit upset each
     sc.run_to(30)
     taken = {(SHAPE, ACTIVE): {addresses[n] for n in (12, 16)},
-             (HOE, ACTIVE): {addresses[n] for n in (14, 24)},
+             (HOE, ACTIVE): {addresses[n] for n in (14, 24)} | {ports_hoe},
              (SHAPE, SHADOW): set(), (HOE, SHADOW): set()}
     for lut in (SHAPE, HOE):
         for replica in range(REPLICAS[lut]):
@@ -126,6 +148,12 @@ def build(sc):
             assert cand.q_lut and not cand.shape_pass and not cand.hoe_pass
         for number in TARGETS:
             assert model.crossing(number).result.lut_flags == 0
+        ports = model.crossing(PORTS_AT).result
+        assert ports.eg_lut_flags == 8 and ports.lut_flags == 0
+        assert [c.hoe_addr for c in ports.eg_sent[5:7]] == [ports_hoe] * 2
+        assert [(c.q_lut, c.shape_pass, c.hoe_pass) for c in ports.eg_sent] == \
+            [(False, c.shape_pass, c.hoe_pass) for c in ports.eg_sent[:6]] + [(True, False, False)]
+        assert ports.eg_sent[5].shape_pass and ports.eg_sent[5].hoe_pass
         captures = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE]
         assert captures[0].data >> 29 == 0b111 and captures[0].data & 0x7FF == addresses[16]
         counts = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT and op.kind != "W"]
