@@ -747,7 +747,7 @@ are these:
      - Replicas
      - Default word
      - Capture code
-     - Scrub pass
+     - Scrub pass of the looked-up bank
    * - shower shape
      - 2,048 (512 reduced)
      - 32
@@ -755,7 +755,7 @@ are these:
      - 2
      - 0
      - 3
-     - 2,048 crossings (512 reduced)
+     - 1,024 crossings (128 reduced)
    * - H/E
      - 256 (64 reduced)
      - 16
@@ -763,7 +763,7 @@ are these:
      - 2
      - 0
      - 4
-     - 256 crossings (64 reduced)
+     - 128 crossings (16 reduced)
 
 Ranks 0 to 5 of the e/gamma sort (0 and 1 in the reduced build) read
 replica 0 of each e/gamma LUT, and the other ranks replica 1. The default
@@ -785,9 +785,9 @@ calibration is taken first, then isolation, pile-up, shower shape and H/E.
 - Init. After reset a hardware pass writes the default to every address of
   every replica of both banks and then sets LUT_STATUS.INIT_DONE. The pass
   ends between 2,048 and 4,200 cycles after reset, and a crossing released
-  less than 2,048 cycles after reset always uses the defaults. Crossings
-  released before then use the defaults, with the LUT quality bit set. Window
-  accesses wait until the pass is done.
+  less than 2,048 cycles after reset always uses the defaults (512 cycles in
+  the reduced build). Crossings released before then use the defaults, with
+  the LUT quality bit set. Window accesses wait until the pass is done.
 - Code. Codeword bit 0 is the overall even parity. Bit p >= 1 is Hamming
   position p, check bit k sits at position 2^k and covers every position with
   bit k set, and the data bits fill the other positions in ascending order.
@@ -821,10 +821,32 @@ Scrub schedule
 
 Cycle 0 is the cycle that begins on the clock edge that releases the reset
 inside the block. The init pass of a LUT writes address a (pile-up: nTT bin
-a) in cycle a, in every replica of both banks, so it is over from cycle W,
-where W is 1,024 for calibration, 2,048 for isolation and 8 for pile-up (256,
-512 and 8 in the reduced build). LUT_STATUS.INIT_DONE is set when all three
-are over.
+a) in cycle a, in every replica of both banks, so it is over from cycle W.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LUT
+     - W
+     - W, reduced build
+   * - calibration
+     - 1,024
+     - 256
+   * - isolation
+     - 2,048
+     - 512
+   * - pile-up
+     - 8
+     - 8
+   * - shower shape
+     - 2,048
+     - 512
+   * - H/E
+     - 256
+     - 64
+
+LUT_STATUS.INIT_DONE is set when all five are over, from cycle 2,048 (512 in
+the reduced build).
 
 A scrub pair of a bank reads one address of every replica of that bank in
 cycle t and writes back, in cycle t + 1, each replica whose word had a
@@ -838,17 +860,16 @@ bank keeps its scrub address across a swap.
 A bank starts a pair in cycle t when all of these hold:
 
 - the LUT's init pass is over (t >= W),
-- no lookup reads the bank in cycle t or t + 1 (calibration and isolation
-  only, since the pile-up LUT is held in flops and is scrubbed beside its
-  lookups),
+- no lookup reads the bank in cycle t or t + 1 (every LUT but pile-up,
+  which is held in flops and is scrubbed beside its lookups),
 - the bank did not start a pair in cycle t - 1,
 - no window access to the bank is issued in cycle t.
 
-Lookups take fixed slots. Calibration and isolation look up with every port
-in every slot of every released crossing, from the bank of the crossing's
-tag, whether or not the slot holds a candidate and also for crossings
-released before INIT_DONE. Pile-up looks up once per crossing, and only for
-crossings released with LUT ready.
+Lookups take fixed slots. Calibration, isolation, shower shape and H/E look
+up with every port in every slot of every released crossing, from the bank
+of the crossing's tag, whether or not the slot holds a candidate and also for
+crossings released before INIT_DONE. Pile-up looks up once per crossing, and
+only for crossings released with LUT ready. Port p reads replica p.
 
 .. list-table::
    :header-rows: 1
@@ -859,9 +880,14 @@ crossings released with LUT ready.
      - R(n) + 29 + i, all RowKeep ports, for core row i (0 to 7, reduced 0 to
        3)
    * - isolation
-     - R(n) + 43 + k, both ports, for k = 0 to 5 (reduced 0 to 1)
+     - R(n) + 43 + k, both ports, for k = 0 to 5 (reduced 0 to 1), port 0
+       for rank k and port 1 for rank k + 6 (reduced k + 2)
    * - pile-up
      - R(n) + 13, all entries of the crossing's nTT bin
+   * - shower shape and H/E
+     - R(n) + 43 + k, both ports of both LUTs, for k = 0 to 5 (reduced 0 to
+       1), port 0 for e/gamma rank k and port 1 for e/gamma rank k + 6
+       (reduced k + 2)
 
 While crossings are released back to back, the bank that the released
 crossings look up therefore scrubs at fixed cycles of every crossing, and a
@@ -882,33 +908,44 @@ bank without lookups starts a pair every other cycle.
    * - pile-up
      - every other cycle
      - every other cycle
+   * - shower shape and H/E
+     - R(n) + 49 and 51
+     - R(n) + 45, 47, 49 and 51
 
 Before the lock, after a relock and around the swap the same four
 conditions apply with the lookups that are actually made. The phase of the
 every-other-cycle pairs is set at cycle W and shifted by window accesses.
+For example, when crossing n is the first of the new bank, crossings are
+released back to back and no window access is made, the retiring bank of
+the shower-shape and H/E LUTs makes its last lookups at R(n) + 38 (reduced
+R(n) + 34) and starts pairs at R(n) + 39, 41, 43 and so on (reduced R(n) +
+35, 37 and so on). The new bank keeps its every-other-cycle phase, with no
+pair at R(n) + 42 or later until its first looked-up crossing pairs at
+R(n) + 49 (reduced R(n) + 45).
 
 A window access reaches its LUT two cycles after its AXI handshake, or two
 cycles after the response of the window access ahead of it, whichever is
 later. A write goes to the shadow bank. A read goes to the shadow bank, or to
 the bank that LUT_STATUS shows active for the active-bank windows. The LUT
 issues the access in the first cycle from its arrival in which the bank has
-no lookup (calibration and isolation) and no write-back. A pair that would
+no lookup (every LUT but pile-up) and no write-back. A pair that would
 have started in the issue cycle waits. In a bank without lookups it starts
 one cycle later. In the looked-up bank it takes the next cycle that meets
 the four conditions, so a calibration window read issued at R(n) + 37 drops
-that crossing's pair, and an isolation read issued at R(n) + 49 or 51 leaves
-one pair, at R(n) + 50 or 49. The response comes one cycle after the issue
-for a write and two cycles after it for a read. A refused access is answered
-without being issued and has no effect on the scrubber.
+that crossing's pair, and an isolation, shower-shape or H/E read issued at
+R(n) + 49 or 51 leaves one pair, at R(n) + 50 or 49. The response comes one
+cycle after the issue for a write and two cycles after it for a read. A
+refused access is answered without being issued and has no effect on the
+scrubber.
 
 Error counting
 ~~~~~~~~~~~~~~
 
 Every read that finds an error counts one event per word read:
 
-- a calibration or isolation lookup of a port whose slot holds a candidate,
-  once its LUT's init pass is over (for a crossing released before
-  INIT_DONE too),
+- a calibration, isolation, shower-shape or H/E lookup of a port whose slot
+  holds a candidate (an e/gamma candidate for the last two), once its LUT's
+  init pass is over (for a crossing released before INIT_DONE too),
 - a pile-up lookup, once for each of its entries with an error,
 - a scrub read, once for each replica of the bank with an error.
 
@@ -920,15 +957,20 @@ every scrub read of it, pass after pass, until a window write replaces it.
 Window reads and lookups of empty slots count nothing.
 
 Let S(t) be the number of corrected events found by the reads of cycle t in
-all three LUTs. Each field of LUT_ERR_COUNT is fed by a backlog b, 0 after
+all five LUTs. Each field of LUT_ERR_COUNT is fed by a backlog b, 0 after
 reset, that passes on at most one event per cycle:
 
-- in cycle t + 2 the pending number is p = b + S(t),
+- in cycle t + 3 the pending number is p = b + S(t),
 - if p > 0, one event is passed on in that cycle and b becomes
   min(p - 1, 65,535), otherwise b stays 0,
 - an event passed on in cycle c is added to the field on the edge that ends
   cycle c + 1, so a register read whose AR handshake is in cycle c + 2 or
   later sees it.
+
+With an empty backlog, an event found by a read of cycle t is therefore
+passed on in cycle t + 3 and seen by a read with its AR handshake in cycle
+t + 5 or later. Every LUT has the same delay, so the events reach the
+backlog in the order of their read cycles.
 
 The uncorrectable field works the same way with the uncorrectable events. An
 event found when the backlog already holds 65,535 events is lost. A write to
@@ -937,11 +979,16 @@ event was passed on in cycle c, and at 0 otherwise. The LUT sticky error is
 set by every uncorrectable event passed on, in the same cycle as the count.
 
 LUT_ERR_CAPTURE takes the first uncorrectable word found by the reads of
-cycle t, in this order: calibration, isolation, pile-up, and within a LUT
-the lookups in port order (pile-up: entry order), then the scrub reads of
-bank 0 and of bank 1 in replica order. It is written on the edge that ends
-cycle t + 3 without waiting for the backlog, and is kept only when the
-register is empty or being cleared in that cycle.
+cycle t, in this order: calibration, isolation, pile-up, shower shape, H/E,
+and within a LUT the lookups in port order (pile-up: entry order), then the
+scrub reads of bank 0 and of bank 1 in replica order. It is written on the
+edge that ends cycle t + 4 without waiting for the backlog, and is kept only
+when the register is empty or being cleared in that cycle. A read with its
+AR handshake in cycle t + 5 or later sees it. Across cycles the earliest
+read cycle wins, whatever the LUT. For example, an uncorrectable
+calibration word read at R(n + 1) + 29 is captured ahead of a shower-shape
+word read at R(n) + 43, because R(n + 1) + 29 is R(n) + 39 with crossings
+back to back.
 
 Register map
 ------------
