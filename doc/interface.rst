@@ -785,9 +785,9 @@ calibration is taken first, then isolation, pile-up, shower shape and H/E.
 - Init. After reset a hardware pass writes the default to every address of
   every replica of both banks and then sets LUT_STATUS.INIT_DONE. The pass
   ends between 2,048 and 4,200 cycles after reset, and a crossing released
-  less than 2,048 cycles after reset always uses the defaults (512 cycles in
-  the reduced build). Crossings released before then use the defaults, with
-  the LUT quality bit set. Window accesses wait until the pass is done.
+  less than 2,048 cycles after reset always uses the defaults. In the
+  reduced build the pass ends 512 cycles after reset. Crossings released
+  before then use the defaults, with the LUT quality bit set. Window accesses wait until the pass is done.
 - Code. Codeword bit 0 is the overall even parity. Bit p >= 1 is Hamming
   position p, check bit k sits at position 2^k and covers every position with
   bit k set, and the data bits fill the other positions in ascending order.
