@@ -3,25 +3,30 @@
 Desna-TAU is the tau stage of a level-1 calorimeter trigger. It takes one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
 links, finds tau candidates in every bunch crossing and sends the 12 best on
-two framed output links. The block runs on one 400 MHz clock, ten cycles per
+two framed output links. From the same seeds it builds e/gamma candidates
+and sends the 12 best of those on two more links. The block runs on one 400 MHz clock, ten cycles per
 bunch crossing, on a fixed schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
-This is release 1.0 of the tau block, tagged `v1.0`. It holds every unit of
-the requirements, both build options, the proofs, the mutant table and a
-layout of every unit of the full top. The measured results and the known
-issues below are those of this release.
+Release 1.0 of the tau block is tagged `v1.0`. It holds every unit of the
+requirements, both build options, the proofs, the mutant table and a layout
+of every unit of the full top. Since then, e/gamma identification has been
+added, the first feature of the requirements' later work. It runs end to end
+in every build and its tests pass, but its own proofs, mutants, coverage
+points per LUT, timing closure and layouts are not done yet (see Known
+issues). The measured results name the revision they were taken on.
 
 ```
- link_rx_i[36]                                                                  link_tx_o[2]
+ link_rx_i[36]                                                                  link_tx_o[4]
       |                                                                               ^
       v                                                                               |
  +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
  | dtau_link_lane |->| dtau_spy |->|dtau_grid|->|dtau_     |->|dtau_row_  |->| dtau_cand_path |
- | x 36           |  | capture, |  | two     |  |pileup    |  |pipe       |  | calibration,   |
- | rx, CRC,       |  | playback |  | buffers,|  | LUT,     |  | maxima,   |  | sort, iso      |
- | elastic buffer,|  | (option) |  | nTT     |  | subtract |  | clusters, |  | decision,      |
- | link FSM       |  |          |  |         |  | (option) |  | isolation |  | output framer  |
+ | x 36           |  | capture, |  | two     |  |pileup    |  |pipe       |  | tau: calib,    |
+ | rx, CRC,       |  | playback |  | buffers,|  | LUT,     |  | maxima,   |  | sort, iso LUT  |
+ | elastic buffer,|  | (option) |  | nTT,    |  | subtract |  | clusters, |  | e/gamma: sort, |
+ | link FSM       |  |          |  | H/E, FG |  | (option) |  | isolation |  | shape, H/E LUT |
+ |                |  |          |  |         |  |          |  | e/gamma   |  | four framers   |
  +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
          ^                ^            ^            ^              ^                  ^
          |               release timeline and crossing tag         |                  |
@@ -33,7 +38,7 @@ issues below are those of this release.
 One RTL serves three builds, chosen by the configuration struct in
 `dtau_pkg` or by a define where a tool cannot pass a struct parameter.
 
-| Build | Define | Links | Grid | Sent | Options |
+| Build | Define | Links | Grid | Sent per kind | Options |
 |---|---|---|---|---|---|
 | full | none | 36 | 16 x 36 | 12 | spy/playback, pile-up subtraction |
 | min | `DTAU_BUILD_MIN` | 36 | 16 x 36 | 12 | none |
@@ -51,7 +56,8 @@ the block, and the specification decides any disagreement.
 - A validity flag on every tower from the link to the output. Towers of a
   bad frame, a lane not UP or a masked link read as ET 0 everywhere and set
   the quality bits of the candidates they touch.
-- Double-buffered grid with the nTT pile-up count.
+- Double-buffered grid with the nTT pile-up count. It keeps each tower's
+  ET, H/E code, fine-grain bit and validity.
 - Pile-up subtraction in the full and reduced builds. Every tower, halo
   included, loses the LUT entry of its |ieta| bin in the crossing's
   compressed-nTT bin, floored at 0. The 8 x 18 entries of each bank are
@@ -66,6 +72,14 @@ the block, and the specification decides any disagreement.
 - Sorter of up to 32 candidates to the 12 best, isolation decision, and two
   output links with a header, valid mask, candidates, summary words and
   CRC-32.
+- E/gamma identification on the tau seeds, in every build. Each kept seed
+  gives an e/gamma cluster of the seed and its eight neighbours above the
+  EG_THR threshold, plus the ET of the maxima the seed merged, saturated at
+  12 bits, with an 8-bit shape. The e/gamma candidates are sorted by the
+  same sorter module, looked up in a shower-shape LUT (2,048 words of 32
+  decisions) and an H/E LUT (256 words of 16), both protected, scrubbed and
+  committed like the tau LUTs, and sent on output links 2 and 3 in the same
+  cycle as the tau frames.
 - Output word 0 leaves exactly 40 cycles after the last input word of the
   crossing (target at most 48), one crossing every ten cycles with no stall.
 - AXI4-Lite register block with per-link status and counters, sticky errors
@@ -136,28 +150,30 @@ Verification notes and the Design review are in `doc/` too.
 
 ## Measured results
 
-Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone
-unless the row says otherwise.
+Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
+main with e/gamma identification unless the row says otherwise. Rows marked
+`v1.0` were measured on release 1.0, before e/gamma was added.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included | at most 48, identical in every test | `make test` |
+| Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included, measured on link 0; links 1 to 3 send every word in the same cycle as link 0, checked word by word | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank | within one scrub pass (1,024 or 2,048 crossings, 288 cycles for pile-up) | `make test TESTS="lut_upsets lut_pileup"` |
-| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup"` |
+| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 and 52 (e/gamma figures measured before the last change of `eg_lut_upsets`) | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets"` |
+| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup eg_lut_upsets eg_lut_capture"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification | | `make test` |
-| Unit tests and top-level cases, team simulator | 50 passed, 0 failed in the full build, 50 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator, full build | 50 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.8% (1,890 of 1,894), branches 98.9% (554 of 560), 15 exclusions with reasons, 54 of 54 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
+| Unit tests and top-level cases, team simulator | 62 passed, 0 failed in the full build, 62 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator, full build | 62 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.8% (2,138 of 2,142), branches 98.9% (605 of 612), exclusions with reasons in `dv/coverage/exclusions.txt`, 72 of 72 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 14 proof tasks pass on the reduced build, depths in the Verification notes, 202 s with four at a time | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +19 ps by the layout estimate of synthesis and +8 ps with ideal clocks (486,221 cells, 22 macros); min build +42 ps and +132 ps | no negative slack | `make synth`, `make synth BUILD=min` |
-| Layout of every unit of the full top at WC and BC | every net routed and no router DRC violation in all eight; setup at WC from +6 ps (grid) to +820 ps, hold at BC from +5 ps to +19 ps, in seven of eight; `dtau_spy` misses setup by 283 ps (best of three attempts -236 ps); every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, `v1.0` | full build +19 ps by the layout estimate of synthesis and +8 ps with ideal clocks (486,221 cells, 22 macros); min build +42 ps and +132 ps | no negative slack | `make synth`, `make synth BUILD=min` |
+| Timing as above, with e/gamma, full build only | +45 ps by the estimate and +37 ps with ideal clocks (535,374 cells), one run, not yet in the Synthesis and layout notes | no negative slack | `make synth` |
+| Layout of every unit of the full top at WC and BC, `v1.0` | every net routed and no router DRC violation in all eight; setup at WC from +6 ps (grid) to +820 ps, hold at BC from +5 ps to +19 ps, in seven of eight; `dtau_spy` misses setup by 283 ps (best of three runs -236 ps); every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC | every net routed, no router DRC violation, setup +274 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL, on the RTL before the release copies of the timing unit | all nets routed, no DRC, no negative slack | `make pnr` |
-| Gate level, synthesized netlist of the full top | `good_crossing` passes with latency 40, and every control output is known from reset | pass | `make gate` |
+| Gate level, synthesized netlist of the full top with the release copies, before the shared LUT window and e/gamma | `good_crossing` passes with latency 40, and every control output is known from reset | pass | `make gate` |
 | CI, `.ci/run` on a clean clone with an empty HOME | lint, both builds of the tests, elab, coverage, formal and mutants passed in 21 min 41 s | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
@@ -165,6 +181,25 @@ a loaded machine and are described with the unit layouts in the Synthesis
 and layout notes (`syn/README.rst`).
 
 ## Known issues
+
+- E/gamma identification is not closed yet. Its seed conservation and bank
+  commit checks are in the existing proofs (`cand_count` checks links 2 and
+  3, `bank_commit` covers the two new LUTs and EG_THR), but there is no proof
+  of e/gamma conservation through the real row pipeline, no SECDED proof at
+  its 32 and 16 data bits, no mutant row on its RTL, no layout of the units
+  it changed (grid, pile-up stage, row pipeline, candidate path, register
+  block), no `make synth` of the min build and no gate-level run with four
+  links. The unit layouts and the reduced-top layout in the results are of
+  release 1.0.
+- Verilator merges the coverage of LUT instances with the same port count, so
+  the LUT-level cover points of the isolation, shower-shape and H/E LUTs
+  share one entry. The e/gamma SEC and DED flags are covered separately at
+  the output links only.
+- No case reads LUT_ERR_COUNT close enough to an event to tell the event
+  delay of the specification (three cycles to the backlog) from one cycle
+  less. The calibration lookups leave the replica of their capture open,
+  since the specification does not fix which port reads which candidate.
+- `dtau_cand_path` and `dtau_row_pipe` are at about 600 lines of logic each.
 
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
