@@ -166,7 +166,7 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | Unit tests and top-level cases, Verilator, full build | 62 passed, 0 failed | | `make coverage` |
 | Line and branch coverage of `rtl/` | lines 99.8% (2,138 of 2,142), branches 98.9% (605 of 612), exclusions with reasons in `dv/coverage/exclusions.txt`, 72 of 72 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 14 proof tasks pass on the reduced build, depths in the Verification notes, 202 s with four at a time | | `make formal` |
+| Proofs | 16 proof tasks pass on the reduced build, depths in the Verification notes, 196 s with four at a time | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
 | Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, `v1.0` | full build +19 ps by the layout estimate of synthesis and +8 ps with ideal clocks (486,221 cells, 22 macros); min build +42 ps and +132 ps | no negative slack | `make synth`, `make synth BUILD=min` |
@@ -174,7 +174,7 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | Layout of every unit of the full top at WC and BC, `v1.0` | every net routed and no router DRC violation in all eight; setup at WC from +6 ps (grid) to +820 ps, hold at BC from +5 ps to +19 ps, in seven of eight; `dtau_spy` misses setup by 283 ps (best of three runs -236 ps); every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC | every net routed, no router DRC violation, setup +274 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL, on the RTL before the release copies of the timing unit | all nets routed, no DRC, no negative slack | `make pnr` |
 | Gate level, synthesized netlist of the full top with the release copies, before the shared LUT window and e/gamma | `good_crossing` passes with latency 40, and every control output is known from reset | pass | `make gate` |
-| CI, `.ci/run` on a clean clone with an empty HOME | lint, both builds of the tests, elab, coverage, formal and mutants passed in 21 min 41 s | about 30 minutes | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 25 min 9 s | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
