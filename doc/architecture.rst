@@ -11,7 +11,7 @@ stalls. Only the AXI4-Lite slave has backpressure.
                     (rx, CRC, elastic      (capture,   (double     (LUT and      (maxima, clusters,
                      buffer, link FSM)      playback)   buffer)     subtraction)  isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
-                        -> dtau_out_framer -> link_tx_o[2]
+                        -> dtau_out_framer -> link_tx_o[4]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
    dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
 
@@ -68,19 +68,27 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
      - the row pipeline loads the whole grid, the survivor map and the
        owner map into row shift registers
    * - R + 22 + i to R + 27 + i
-     - row step i: maxima and neighbour choice, pre-sort ranks, column sums,
-       window sum, saturation
+     - row step i: maxima and neighbour choice, e/gamma neighbours and
+       column sums, pre-sort ranks, e/gamma cluster sum, column sums, window
+       sum, saturation
    * - R + 28 + i (RowOut)
      - the row pipeline gives core row i, up to four clusters
    * - R + 29 + i to R + 32 + i
      - four calibration lookups per row (LUT read latency 2), calibrated
        row into the sorter
+   * - R + 29 + i to R + 32 + i
+     - the e/gamma fields of row i wait in four register stages, so the
+       e/gamma sorter takes the row together with the calibrated row
    * - R + 42
-     - sorted list of the crossing and the dropped-candidate counts
+     - sorted tau and e/gamma lists of the crossing and the dropped-candidate
+       counts
    * - R + 43 + k
-     - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k
+     - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k,
+       and in the same cycles shower-shape and H/E lookups for e/gamma ranks
+       k and k + 6
    * - R + 46 (OutputOffset)
-     - word 0 of both output frames, words 1 to 9 on the next nine cycles
+     - word 0 of all four output frames (tau on links 0 and 1, e/gamma on
+       links 2 and 3), words 1 to 9 on the next nine cycles
 
 The next crossing of the same parity overwrites row pair k of a grid buffer
 from R + 23 + k, after the read side has moved to the other buffer at
@@ -161,10 +169,11 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_grid``
   Inputs ``rel_i``, the words and validity from the spy, and
-  ``ntt_thr_i[2]``.
-  Outputs ``et_o[GridRows][GridCols]`` and ``valid_o[GridRows][GridCols]``,
-  gated, and ``xing_valid_o`` with ``xing_o`` (``dtau_xing_t``: tag, nTT,
-  compressed nTT and link-valid mask) at R + 13.
+  ``ntt_thr_i[2]``. Each buffer holds the ET, H/E code and fine-grain bit of
+  every tower. Outputs ``et_o``, ``hoe_o``, ``fg_o`` and ``valid_o``, each
+  ``[GridRows][GridCols]`` and gated by validity, and ``xing_valid_o`` with
+  ``xing_o`` (``dtau_xing_t``: tag, nTT, compressed nTT and link-valid mask)
+  at R + 13.
 
 ``dtau_pileup``
   Three register stages between the grid and the row pipeline in every
@@ -174,45 +183,135 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   response, and the LUT init-done flag, event counts and capture, which
   ``dtau_cand_path`` merges into the LUT status. In builds with pile-up it
   contains ``dtau_pileup_lut``. In the min build the stages are plain
-  registers and the window answers with an error.
+  registers and the window answers with an error. H/E code and fine grain
+  (``hoe_i``, ``fg_i``) pass through the three stages unchanged in every
+  build.
 
 ``dtau_row_pipe``
   Contains ``dtau_veto`` (maxima, resolution passes and owners over the
-  whole grid), ``dtau_seed_finder``, ``dtau_clusterer`` and
-  ``dtau_isolation``. Inputs the pile-up stage outputs and ``seed_thr_i[2]``. Outputs ``row_valid_o``,
-  ``row_index_o``, ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted) and
-  ``xing_o``, which is valid in every row cycle and has its seed, pre-sort
-  overflow and unmerged counts final in the last row cycle.
+  whole grid), ``dtau_seed_finder``, ``dtau_clusterer``, ``dtau_eg_cluster``
+  and ``dtau_isolation``. Inputs the pile-up stage outputs, ``seed_thr_i[2]``
+  and ``eg_thr_i[2]``. Outputs ``row_valid_o``, ``row_index_o``,
+  ``clus_o[RowKeep]`` (``dtau_cluster_t``, pre-sorted, with the tau and
+  e/gamma fields of each kept seed) and ``xing_o``, which is valid in every
+  row cycle and has its seed, pre-sort overflow and unmerged counts final in
+  the last row cycle.
+
+  ``dtau_eg_cluster`` builds the e/gamma cluster of every core column in the
+  same two stages as the tau core. The first compares each tower of the
+  three rows once with the e/gamma threshold and registers the sum of the
+  included towers of every column, with the seed always counted in its own
+  column. The second adds the three column sums to the merged ET that
+  ``dtau_clusterer`` already holds for the tau cluster and saturates at
+  4095. H/E code and fine grain of the core rows are loaded with the grid and
+  shifted with the survivor map, so only the seed's own are kept.
 
 ``dtau_cand_path``
-  Calibration, sort, isolation decision, output framer and their LUTs.
-  Inputs the row pipeline outputs, the calibration and isolation window
-  requests (``dtau_win_req_t``) and the pile-up LUT status. Outputs
-  ``link_tx_o[2]``, the window responses, ``lut_status_o``
-  (``dtau_lut_status_t``) and ``drop_o`` (``dtau_drop_t``). The LUT status
-  sums the events of all three LUTs, and its capture takes calibration
-  first, then isolation, then pile-up. The isolation decision sets the LUT
-  quality bit of every candidate of a crossing with ``pu_ded``, and the
-  framer copies ``pu_sec`` and ``pu_ded`` into the summary word.
+  The tau branch (calibration, sort, isolation decision, output framer) and
+  the e/gamma branch (sort, ``dtau_eg_decision``, output framer), with their
+  four LUTs. Inputs the row pipeline outputs, the calibration, isolation,
+  shower-shape and H/E window requests (``dtau_win_req_t``) and the pile-up
+  LUT status. Outputs ``link_tx_o[4]``, the window responses,
+  ``lut_status_o`` (``dtau_lut_status_t``), ``drop_o`` and ``eg_drop_o``
+  (``dtau_drop_t``). The LUT status sums the events of all five LUTs, and its
+  capture takes calibration first, then isolation, pile-up, shower shape and
+  H/E. Both decisions set the LUT quality bit of every candidate of a
+  crossing with ``pu_ded``, and both framers copy ``pu_sec`` and ``pu_ded``
+  into their summary words.
+
+  One ``dtau_sorter`` serves both kinds. Its candidate type is a parameter
+  that must have the fields ``valid``, ``et``, ``phi`` and ``eta``, and it
+  ranks by ``et``, then lower phi and lower eta. The tau instance sorts
+  ``dtau_cand_t`` by calibrated ET and the e/gamma instance sorts
+  ``dtau_eg_cand_t`` by cluster ET. The e/gamma fields of the kept seeds are
+  delayed by the four cycles of calibration, so both sorters see the same
+  rows in the same cycles, carry the same crossing summary and give their lists
+  in the same cycle.
+
+  ``dtau_eg_decision`` reads ranks k and k + 6 in the cycle the isolation
+  decision reads its pair, one port per rank in each e/gamma LUT, so the
+  last configuration read of a crossing stays at R + 48 and inside the
+  commit hold. It tells both LUTs the bank one cycle ahead, as calibration
+  and isolation do. ``dtau_out_framer`` takes a parameter for the frame kind,
+  which sets header bit 22 and leaves nTT and the unmerged count out of the
+  e/gamma summaries. The shape and H/E events take the calibration and
+  isolation places of the summary on link 3.
+
+  Several LUTs can report events in one cycle (up to 12 calibration, 6 for
+  each of the other RAM LUTs and 20 pile-up). The counts of one cycle are
+  summed in a register stage of their own and then added to a 16-bit backlog
+  that leaves as one ``ev_sec`` or ``ev_ded`` pulse per cycle, so no event
+  is lost below 65,535 waiting events, at the cost of a late count when many
+  arrive together. The sum and the backlog update missed the clock in one
+  cycle. The capture is delayed by the same stage, so ``cap_valid`` stays
+  beside the ``ev_ded`` pulse of its event, two cycles after the LUT reports
+  it.
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
   parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It holds
   every register, both banks of the shadowed registers, the per-link counters
-  and the sticky errors, and drives ``irq_o``.
+  and the sticky errors, and drives ``irq_o``. The thresholds leave per bank
+  on ``seed_thr_o``, ``ntt_thr_o`` and ``eg_thr_o``, and the link masks on
+  ``link_mask_o``. It contains ``dtau_csr_window``, ``dtau_csr_counters``
+  and one ``dtau_csr_link_count`` per link.
+
+``dtau_csr_window``
+  Forwards one window access at a time to the unit that owns the window, in
+  handshake order, and holds the request until that unit answers ``done``.
+  The request carries the word address and all 32 data bits. A LUT unit
+  drops the bits above its word width on a write and reads them as 0, so the
+  register block needs no width per window.
+
+``dtau_csr_counters``
+  LUT_ERR_COUNT, LUT_ERR_CAPTURE, DROP_COUNT and EG_DROP_COUNT. The
+  e/gamma path shares the tau seeds and pre-sort, so only the e/gamma sort
+  overflow (``eg_drop_i.sort``) is summed, and the pre-sort count of
+  ``eg_drop_i`` is ignored.
+
+The register block decodes every window to one of six ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Windows
+     - Word address
+   * - ``cal_win_req_o``
+     - CAL_SHADOW, CAL_ACTIVE
+     - byte address [11:2]
+   * - ``iso_win_req_o``
+     - ISO_SHADOW, ISO_ACTIVE
+     - byte address [12:2]
+   * - ``pu_win_req_o``
+     - PU_SHADOW, PU_ACTIVE
+     - byte address [11:2], 32b + i
+   * - ``spy_win_req_o``
+     - SPY, SPY_CTRL
+     - byte address [16:2], 0x8000 for SPY_CTRL
+   * - ``eg_shape_win_req_o``
+     - EG_SHAPE_SHADOW, EG_SHAPE_ACTIVE
+     - byte address [12:2]
+   * - ``eg_hoe_win_req_o``
+     - EG_HOE_SHADOW, EG_HOE_ACTIVE
+     - byte address [11:2]
+
+The active-bank windows set ``active`` in the request. Addresses past the
+build's LUT size answer SLVERR without a request.
 
 RAMs and wrappers
 -----------------
 
-Each calibration and isolation LUT bank has one replica per read port
-(calibration 4, isolation 2), each a ``dtau_ram_1p`` that holds SECDED
-codewords. The port of a replica
+Each calibration, isolation, shower-shape and H/E LUT bank has one replica
+per read port (calibration 4, the others 2), each a ``dtau_ram_1p`` that
+holds SECDED codewords. The port of a replica
 serves, in priority order, the init pass, lookups, a scrub write-back, window
 accesses and scrub reads. Calibration and isolation tell the LUT one cycle
 ahead which bank they will read, so a scrub pair never meets a lookup. A
 testbench reaches a stored word at
-``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``)
-below the candidate path, for bank B, replica R and address A.
+``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``,
+``u_eg_shape_lut`` and ``u_eg_hoe_lut``) below the candidate path, for bank
+B, replica R and address A.
 
 .. list-table::
    :header-rows: 1
@@ -230,6 +329,16 @@ below the candidate path, for bank B, replica R and address A.
    * - isolation
      - 2,048 (512 reduced)
      - 24
+     - 2
+     - ``dtau_ram_1p``
+   * - shower shape
+     - 2,048 (512 reduced)
+     - 39
+     - 2
+     - ``dtau_ram_1p``
+   * - H/E
+     - 256 (64 reduced)
+     - 22
      - 2
      - ``dtau_ram_1p``
    * - pile-up
@@ -294,8 +403,9 @@ bank when the read is issued, so it passes the same word for both banks.
 
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and, with ``DTAU_RAM_MACROS`` defined, maps arrays over 4,096
-bits to the PDK's one-port macros. An array up to 39 bits wide takes one
-2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
+bits to the PDK's one-port macros. An array of up to 256 words of up to 32
+bits takes one 256 x 32 macro (the H/E replicas of the full and min builds),
+and any other array up to 39 bits wide one 2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
 address bits selecting a row of tiles and a registered copy of them choosing
 the read data.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second

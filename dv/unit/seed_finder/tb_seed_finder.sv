@@ -70,7 +70,7 @@ module tb_seed_finder;
     e.overflow = 0;
     for (int c = 0; c < Cols; c++) e.maxima[c] = model.is_max(r, c);
     if (r >= HaloRows && r < Rows - HaloRows) begin
-      res = model.row_result(thr, r);
+      res = model.row_result(thr, 0, r);  // e/gamma fields unused here
       e.seeds = res.seeds;
       e.overflow = res.overflow;
       for (int k = 0; k < RowKeep; k++) begin
