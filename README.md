@@ -8,7 +8,7 @@ and sends the 12 best of those on two more links. The block runs on one 400 MHz 
 bunch crossing, on a fixed schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
-Release 1.0 of the tau block is tagged `v1.0`. It holds every unit of the
+Release 1.0 of the tau block is tagged `v1.0` (commit f9d253e). It holds every unit of the
 requirements, both build options, the proofs, the mutant table and a layout
 of every unit of the full top. Since then, e/gamma identification has been
 added, the first feature of the requirements' later work. It runs end to end
