@@ -90,8 +90,10 @@ module dtau_out_framer #(
   logic                     forming;
   logic [WordIndexBits-1:0] word_index;
 
+  // The index returns to 0 after the CRC word, so a frame start finds it at
+  // 0 already and the word select and CRC take it straight from the flop.
   assign forming    = frame_start_i || active_q;
-  assign word_index = frame_start_i ? '0 : word_q;
+  assign word_index = word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,7 +101,7 @@ module dtau_out_framer #(
       word_q   <= '0;
     end else if (forming) begin
       active_q <= (32'(word_index) != CrcWord);
-      word_q   <= word_index + 1'b1;
+      word_q   <= (32'(word_index) == CrcWord) ? '0 : word_index + 1'b1;
     end
   end
 
@@ -164,7 +166,7 @@ module dtau_out_framer #(
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frame_start_i |-> !active_q || 32'(word_q) == CrcWord)
+                   frame_start_i |-> !active_q && word_q == '0)
   else $error("dtau_out_framer: frame started inside a frame");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start_i |-> !$isunknown(
