@@ -81,6 +81,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--kind", choices=("control", "data"), default=None,
+                        help="draw every row from lines of this kind, default half of each")
     parser.add_argument("--tests", required=True,
                         help="file=test pairs mapping each RTL file to the test that should catch it")
     args = parser.parse_args()
@@ -94,7 +96,8 @@ def main():
     pool = [line for line in candidate_lines(files) if (line[0], line[1]) not in taken]
     control = [line for line in shuffled(pool, args.seed) if line[2] == "control"]
     data = [line for line in shuffled(pool, args.seed + 1) if line[2] == "data"]
-    drawn = control[:args.count // 2] + data[:args.count - args.count // 2]
+    control_count = {"control": args.count, "data": 0}.get(args.kind, args.count // 2)
+    drawn = control[:control_count] + data[:args.count - control_count]
     if len(drawn) < args.count:
         sys.exit(f"only {len(drawn)} lines available")
 
