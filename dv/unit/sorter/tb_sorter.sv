@@ -89,7 +89,10 @@ module tb_sorter;
   int cycle;
   int errors;
   int checked;
+  int held_checked;
   expect_t expected[$];
+  expect_t held;
+  bit listed;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -269,7 +272,9 @@ module tb_sorter;
         $error("MISMATCH cycle %0d: sorted output with no crossing pending", cycle);
         errors++;
       end else begin
-        want = expected.pop_front();
+        want   = expected.pop_front();
+        held   = want;
+        listed = 1'b1;
         checked++;
         if (cycle != want.due) begin
           $error("MISMATCH cycle %0d: sorted output expected at cycle %0d", cycle, want.due);
@@ -314,12 +319,45 @@ module tb_sorter;
     end
   end
 
+  // HELD LISTS
+  // The decisions read both lists and the crossing summary for several cycles
+  // after the valid cycle, so every output must hold between lists. Before the
+  // first list no candidate may be valid.
+  always @(posedge clk) begin
+    if (rst_n && !sorted_valid) begin
+      held_checked++;
+      if (!listed) begin
+        for (int rank = 0; rank < NumOut; rank++) begin
+          if (sorted[rank].valid !== 1'b0 || eg_sorted[rank].valid !== 1'b0) begin
+            $error("MISMATCH cycle %0d rank %0d: valid candidate before the first list", cycle,
+                   rank);
+            errors++;
+          end
+        end
+      end else begin
+        if (sorted !== held.sorted || sort_overflow !== held.overflow ||
+            sorted_xing !== held.xing || sorted_sec !== held.cal_sec ||
+            sorted_ded !== held.cal_ded) begin
+          $error("MISMATCH cycle %0d: tau list not held since the last crossing", cycle);
+          errors++;
+        end
+        if (eg_sorted !== held.eg_sorted || eg_overflow !== held.eg_overflow ||
+            eg_xing !== held.xing || eg_sorted_side !== held.eg_side) begin
+          $error("MISMATCH cycle %0d: e/gamma list not held since the last crossing", cycle);
+          errors++;
+        end
+      end
+    end
+  end
+
   // SEQUENCE
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     errors = 0;
     checked = 0;
+    held_checked = 0;
+    listed = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
     row_valid = 1'b0;
@@ -365,8 +403,8 @@ module tb_sorter;
       $error("MISMATCH cycle %0d: %0d crossings never sorted", cycle, expected.size());
       errors++;
     end
-    $display("sorter: %0d crossings checked", checked);
-    if (errors == 0 && checked > 300) begin
+    $display("sorter: %0d crossings checked, lists held in %0d cycles", checked, held_checked);
+    if (errors == 0 && checked > 300 && held_checked > 1000) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
