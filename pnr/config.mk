@@ -26,14 +26,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 45
 
 # Units with many ports get a die sized for their pins. At 45% utilization
-# the grid (7,144 ports) has 535 um of perimeter where its pins need 686 um,
-# and the pile-up stage (11,868 ports) 626 um where they need about 1,140 um.
-# Their utilization gives some 5% and 10% over those lengths.
+# the grid (9,448 ports) has about 630 um of perimeter where its pins need
+# 907 um, and the pile-up stage (16,476 ports) about 690 um where they need
+# 1,582 um. Their utilization gives some 4% and 9% over those lengths.
 ifeq ($(PNR_TOP),dtau_grid)
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 20
 endif
 ifeq ($(PNR_TOP),dtau_pileup)
-export CORE_UTILIZATION = 11
+export CORE_UTILIZATION = 7
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
