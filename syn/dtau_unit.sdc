@@ -72,19 +72,20 @@ switch $unit {
       ntt_thr_i}
 
     # First tower registers of the pile-up stage
-    set registered_outputs {et_o valid_o}
+    set registered_outputs {et_o hoe_o fg_o valid_o}
   }
   dtau_pileup {
     # Output registers of the grid, the bank register of the timing unit and
     # the window request register
-    set registered_inputs {active_bank_i et_i valid_i xing_valid_i xing_i
-      win_req_i}
+    set registered_inputs {active_bank_i et_i hoe_i fg_i valid_i xing_valid_i
+      xing_i win_req_i}
     set registered_outputs {}
   }
   dtau_row_pipe {
-    # Output registers of the pile-up stage, and the threshold register of the
+    # Output registers of the pile-up stage, and the threshold registers of the
     # register block
-    set registered_inputs {et_i valid_i xing_valid_i xing_i seed_thr_i}
+    set registered_inputs {et_i hoe_i fg_i valid_i xing_valid_i xing_i
+      seed_thr_i eg_thr_i}
 
     # First registers of the calibration stage
     set registered_outputs {row_index_o clus_o}
@@ -93,16 +94,17 @@ switch $unit {
     # Output registers of the row pipeline, the bank register, the window
     # request registers and the event and capture registers of the pile-up LUT
     set registered_inputs {active_bank_i row_valid_i row_index_i clus_i xing_i
-      cal_win_req_i iso_win_req_i pu_init_done_i pu_sec_count_i pu_ded_count_i
-      pu_cap_valid_i pu_cap_bank_i pu_cap_addr_i}
+      cal_win_req_i iso_win_req_i eg_shape_win_req_i eg_hoe_win_req_i
+      pu_init_done_i pu_sec_count_i pu_ded_count_i pu_cap_valid_i pu_cap_bank_i
+      pu_cap_addr_i}
     set registered_outputs {}
   }
   dtau_csr {
-    # Lane status registers, the response registers of the three LUTs and the
-    # drop registers of the sorter. The timing status, the spy response and
+    # Lane status registers, the response registers of the five LUTs and the
+    # drop registers of both sorters. The timing status, the spy response and
     # the LUT status are partly combinational.
     set registered_inputs {lane_status_i cal_win_rsp_i iso_win_rsp_i
-      pu_win_rsp_i drop_i}
+      pu_win_rsp_i eg_shape_win_rsp_i eg_hoe_win_rsp_i drop_i eg_drop_i}
     set registered_outputs {}
   }
   default {
