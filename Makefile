@@ -76,9 +76,12 @@ $(PROOF_TARGETS): formal-%:
 
 # MUTANTS
 
+# MUTANTS= names the rows to run, all by default.
+MUTANTS ?=
+
 mutants:
-	python3 dv/mutants/run.py --sim $(SIM) --hook "$(SIM_HOOK)" --equiv "$(EQUIV_RESET)" \
-	  --seed $(SEED) --jobs $(JOBS) --out $(BUILD_DIR)/mutants
+	python3 dv/mutants/run.py --ids "$(MUTANTS)" --sim $(SIM) --hook "$(SIM_HOOK)" \
+	  --equiv "$(EQUIV_RESET)" --seed $(SEED) --jobs $(JOBS) --out $(BUILD_DIR)/mutants
 
 # SYNTHESIS AND TIMING
 

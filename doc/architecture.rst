@@ -228,6 +228,17 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   rows in the same cycles, carry the same crossing summary and give their lists
   in the same cycle.
 
+  Both decisions are built on ``dtau_pair_lookup``, which holds what they
+  share: the pair counter that picks ranks k and k + NumOut/2, the lookup
+  stage, the two cycles of wait for the LUT read, the rule for an
+  uncorrectable word or a crossing released before init, the position fields
+  of the candidate word, the SEC and DED flags of each LUT over the crossing
+  and the output stage. Its candidate, address and LUT word types are
+  parameters. Each decision keeps only its addresses and its decision bits.
+  ``dtau_iso_decision`` compares the isolation sum with the two thresholds,
+  and ``dtau_eg_decision`` selects the shape and H/E bits from the words of
+  its two LUTs.
+
   ``dtau_eg_decision`` reads ranks k and k + 6 in the cycle the isolation
   decision reads its pair, one port per rank in each e/gamma LUT, so the
   last configuration read of a crossing stays at R + 48 and inside the

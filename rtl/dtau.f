@@ -24,6 +24,7 @@ rtl/dtau_pileup_lut.sv
 rtl/dtau_pileup.sv
 rtl/dtau_calib.sv
 rtl/dtau_sorter.sv
+rtl/dtau_pair_lookup.sv
 rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_out_framer.sv
