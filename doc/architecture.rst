@@ -248,6 +248,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   e/gamma summaries. The shape and H/E events take the calibration and
   isolation places of the summary on link 3.
 
+  ``dtau_lut_status`` merges the init flags, event counts and captures of
+  the five LUTs into ``lut_status_o``, each LUT at its capture code.
   Several LUTs can report events in one cycle (up to 12 calibration, 6 for
   each of the other RAM LUTs and 20 pile-up). The counts of one cycle are
   summed in a register stage of their own and then added to a 16-bit backlog

@@ -48,7 +48,6 @@ module dtau_cand_path #(
   localparam int unsigned HoeAddrBits = eg_hoe_addr_bits(Cfg);
   localparam int unsigned EgEventBits = $clog2(3 * 2 + 1);
   localparam int unsigned CalibDelay = 4;  // row in to calibrated row out
-  localparam int unsigned BacklogBits = 16;
   localparam int unsigned EventSumBits = 8;  // events of all five LUTs in one cycle
 
   // Sorted list to frame start. Row 0 reaches the sorted list ten cycles
@@ -524,123 +523,38 @@ module dtau_cand_path #(
   assign link_tx_o[3] = eg_tx[1];
 
   // LUT STATUS
-  // The event bits carry one count per cycle. Events found together wait in
-  // a saturating backlog and leave as one pulse per cycle, so the counters
-  // in the register block see every one of them. The counts of the five LUTs
-  // are added in a stage of their own, because the sum and the backlog
-  // update together miss the clock, and the capture waits one cycle with
-  // them so it stays beside its ev_ded pulse.
-  logic [EventSumBits-1:0] sec_sum_q;
-  logic [EventSumBits-1:0] ded_sum_q;
-  logic [ BacklogBits-1:0] sec_backlog_q;
-  logic [ BacklogBits-1:0] ded_backlog_q;
-  logic [   BacklogBits:0] sec_pending;
-  logic [   BacklogBits:0] ded_pending;
-  logic                    ev_sec_q;
-  logic                    ev_ded_q;
-  logic                    cap_found_q;
-  logic [ LutCodeBits-1:0] cap_found_lut_q;
-  logic                    cap_found_bank_q;
-  logic [             1:0] cap_found_replica_q;
-  logic [            10:0] cap_found_addr_q;
-  logic                    cap_valid_q;
-  logic [ LutCodeBits-1:0] cap_lut_q;
-  logic                    cap_bank_q;
-  logic [             1:0] cap_replica_q;
-  logic [            10:0] cap_addr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sec_sum_q <= '0;
-      ded_sum_q <= '0;
-    end else begin
-      sec_sum_q <= EventSumBits'(cal_sec_count) + EventSumBits'(iso_sec_count) +
-          EventSumBits'(pu_sec_count_i) + EventSumBits'(shape_sec_count) +
-          EventSumBits'(hoe_sec_count);
-      ded_sum_q <= EventSumBits'(cal_ded_count) + EventSumBits'(iso_ded_count) +
-          EventSumBits'(pu_ded_count_i) + EventSumBits'(shape_ded_count) +
-          EventSumBits'(hoe_ded_count);
-    end
-  end
-
-  assign sec_pending = (BacklogBits + 1)'(sec_backlog_q) + (BacklogBits + 1)'(sec_sum_q);
-  assign ded_pending = (BacklogBits + 1)'(ded_backlog_q) + (BacklogBits + 1)'(ded_sum_q);
-
-  function automatic logic [BacklogBits-1:0] drain(logic [BacklogBits:0] pending);
-    logic [BacklogBits:0] left;
-    left = (pending == '0) ? '0 : pending - 1'b1;
-    return left[BacklogBits] ? '1 : left[BacklogBits-1:0];
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sec_backlog_q <= '0;
-      ded_backlog_q <= '0;
-      ev_sec_q      <= 1'b0;
-      ev_ded_q      <= 1'b0;
-      cap_found_q   <= 1'b0;
-      cap_valid_q   <= 1'b0;
-    end else begin
-      sec_backlog_q <= drain(sec_pending);
-      ded_backlog_q <= drain(ded_pending);
-      ev_sec_q <= sec_pending != '0;
-      ev_ded_q <= ded_pending != '0;
-      cap_found_q   <= cal_cap_valid || iso_cap_valid || pu_cap_valid_i || shape_cap_valid ||
-          hoe_cap_valid;
-      cap_valid_q <= cap_found_q;
-    end
-  end
-
-  // Calibration, isolation, pile-up, shape and H/E win in that order when
-  // LUTs capture in one cycle.
-  always_ff @(posedge clk_i) begin
-    if (cal_cap_valid) begin
-      cap_found_lut_q     <= 3'd0;
-      cap_found_bank_q    <= cal_cap_bank;
-      cap_found_replica_q <= 2'(cal_cap_replica);
-      cap_found_addr_q    <= 11'(cal_cap_addr);
-    end else if (iso_cap_valid) begin
-      cap_found_lut_q     <= 3'd1;
-      cap_found_bank_q    <= iso_cap_bank;
-      cap_found_replica_q <= 2'(iso_cap_replica);
-      cap_found_addr_q    <= 11'(iso_cap_addr);
-    end else if (pu_cap_valid_i) begin
-      cap_found_lut_q     <= 3'd2;
-      cap_found_bank_q    <= pu_cap_bank_i;
-      cap_found_replica_q <= 2'd0;
-      cap_found_addr_q    <= pu_cap_addr_i;
-    end else if (shape_cap_valid) begin
-      cap_found_lut_q     <= 3'd3;
-      cap_found_bank_q    <= shape_cap_bank;
-      cap_found_replica_q <= 2'(shape_cap_replica);
-      cap_found_addr_q    <= 11'(shape_cap_addr);
-    end else begin
-      cap_found_lut_q     <= 3'd4;
-      cap_found_bank_q    <= hoe_cap_bank;
-      cap_found_replica_q <= 2'(hoe_cap_replica);
-      cap_found_addr_q    <= 11'(hoe_cap_addr);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cap_lut_q     <= cap_found_lut_q;
-    cap_bank_q    <= cap_found_bank_q;
-    cap_replica_q <= cap_found_replica_q;
-    cap_addr_q    <= cap_found_addr_q;
-  end
-
-  always_comb begin
-    lut_status_o = '0;
-    lut_status_o.init_done   = cal_init_done && iso_init_done && pu_init_done_i &&
-        shape_init_done && hoe_init_done;
-    lut_status_o.ev_sec = ev_sec_q;
-    lut_status_o.ev_ded = ev_ded_q;
-    lut_status_o.cap_valid = cap_valid_q;
-    lut_status_o.cap_lut = cap_lut_q;
-    lut_status_o.cap_bank = cap_bank_q;
-    lut_status_o.cap_replica = cap_replica_q;
-    lut_status_o.cap_addr = cap_addr_q;
-  end
+  // Each LUT sits at its capture code, calibration at 0.
+  dtau_lut_status #(
+      .Luts   (5),
+      .SumBits(EventSumBits)
+  ) u_lut_status (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_done_i({hoe_init_done, shape_init_done, pu_init_done_i, iso_init_done, cal_init_done}),
+      .sec_count_i({
+        EventSumBits'(hoe_sec_count),
+        EventSumBits'(shape_sec_count),
+        EventSumBits'(pu_sec_count_i),
+        EventSumBits'(iso_sec_count),
+        EventSumBits'(cal_sec_count)
+      }),
+      .ded_count_i({
+        EventSumBits'(hoe_ded_count),
+        EventSumBits'(shape_ded_count),
+        EventSumBits'(pu_ded_count_i),
+        EventSumBits'(iso_ded_count),
+        EventSumBits'(cal_ded_count)
+      }),
+      .cap_valid_i({hoe_cap_valid, shape_cap_valid, pu_cap_valid_i, iso_cap_valid, cal_cap_valid}),
+      .cap_bank_i({hoe_cap_bank, shape_cap_bank, pu_cap_bank_i, iso_cap_bank, cal_cap_bank}),
+      .cap_replica_i({
+        2'(hoe_cap_replica), 2'(shape_cap_replica), 2'd0, 2'(iso_cap_replica), 2'(cal_cap_replica)
+      }),
+      .cap_addr_i({
+        11'(hoe_cap_addr), 11'(shape_cap_addr), pu_cap_addr_i, 11'(iso_cap_addr), 11'(cal_cap_addr)
+      }),
+      .lut_status_o(lut_status_o)
+  );
 
   // ASSERTIONS
   // Lint builds the long delay from flops that see the reset as data.
@@ -663,8 +577,5 @@ module dtau_cand_path #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) eg_sorted_valid == sorted_valid)
   else $error("dtau_cand_path: e/gamma and tau lists out of step");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cap_valid_q |-> ev_ded_q)
-  else $error("dtau_cand_path: capture without an uncorrectable event");
 
 endmodule

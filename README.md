@@ -199,7 +199,7 @@ and layout notes (`syn/README.rst`).
   delay of the specification (three cycles to the backlog) from one cycle
   less. The calibration lookups leave the replica of their capture open,
   since the specification does not fix which port reads which candidate.
-- `dtau_cand_path` and `dtau_row_pipe` are at about 600 lines of logic each.
+- `dtau_row_pipe` is at about 600 lines of logic.
 
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
