@@ -5,31 +5,19 @@ module fakeram7_2048x39 (
     input  logic        we_in,
     input  logic [10:0] addr_in,
     input  logic [38:0] wd_in,
-    output logic [38:0] rd_out   // holds until the next read
+    output logic [38:0] rd_out    // holds until the next read
 );
 
-  localparam int unsigned Words = 2048;
-
-  logic [38:0] mem[Words];
-
-  // An unknown enable, or an enabled access with an unknown address or write
-  // enable, spoils the output and, if it may write, every word. The init pass
-  // of the LUTs writes every word again after reset.
-  always_ff @(posedge clk) begin
-    if (ce_in === 1'b1 && !$isunknown({we_in, addr_in})) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end else if (ce_in !== 1'b0) begin
-      rd_out <= 'x;
-      if (we_in !== 1'b0) begin
-        for (int word = 0; word < Words; word++) begin
-          mem[word] <= 'x;
-        end
-      end
-    end
-  end
+  dtau_fakeram_model #(
+      .Words(2048),
+      .Width(39)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

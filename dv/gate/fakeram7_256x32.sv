@@ -8,28 +8,16 @@ module fakeram7_256x32 (
     output logic [31:0] rd_out    // holds until the next read
 );
 
-  localparam int unsigned Words = 256;
-
-  logic [31:0] mem[Words];
-
-  // An unknown enable, or an enabled access with an unknown address or write
-  // enable, spoils the output and, if it may write, every word. The init pass
-  // of the LUTs writes every word again after reset.
-  always_ff @(posedge clk) begin
-    if (ce_in === 1'b1 && !$isunknown({we_in, addr_in})) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end else if (ce_in !== 1'b0) begin
-      rd_out <= 'x;
-      if (we_in !== 1'b0) begin
-        for (int word = 0; word < Words; word++) begin
-          mem[word] <= 'x;
-        end
-      end
-    end
-  end
+  dtau_fakeram_model #(
+      .Words(256),
+      .Width(32)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
