@@ -30,8 +30,8 @@ platform=${PLATFORM_DIR:-${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7}
 model_dir=$platform/verilog/stdcell
 models=("$model_dir"/asap7sc7p5t_*_RVT_TT_*.v "$model_dir/empty.v")
 case_file=dv/tests/cases/$case_name.py
-for file in "${models[@]}" "$netlist" "$case_file" dv/gate/dtau_top.sv dv/gate/fakeram7_2048x39.sv \
-  dv/gate/fakeram7_256x256.sv dv/gate/fakeram7_256x32.sv \
+for file in "${models[@]}" "$netlist" "$case_file" dv/gate/dtau_top.sv dv/gate/dtau_fakeram_model.sv \
+  dv/gate/fakeram7_2048x39.sv dv/gate/fakeram7_256x256.sv dv/gate/fakeram7_256x32.sv \
   dv/gate/dtau_gate_reset_tb.sv dv/tb/files.f; do
   if [ ! -f "$file" ]; then
     echo "$file not found" >&2
@@ -55,6 +55,7 @@ fi
   echo rtl/dtau_pkg.sv
   echo rtl/dtau_cand_pkg.sv
   printf '%s\n' "${models[@]}"
+  echo dv/gate/dtau_fakeram_model.sv
   echo dv/gate/fakeram7_2048x39.sv
   echo dv/gate/fakeram7_256x256.sv
   echo dv/gate/fakeram7_256x32.sv
