@@ -108,11 +108,28 @@ module dtau_secded_check #(
     end
   end
 
-  // The default calibration factor of 1.0 has a fixed codeword.
-  if (DataBits == dtau_pkg::CalFactorBits) begin : g_default
-    always_comb begin
-      default_codeword : assert (reference_code(DataBits'(dtau_pkg::CalDefault)) == CodeBits'('h2112));
-    end
+  // CODE WIDTH AND DEFAULT WORD
+  // The check bits are sized by a formula shared with the RTL, so the code
+  // width is compared with the figures of the specification.
+  function automatic int unsigned spec_code_bits(int unsigned data_bits);
+    case (data_bits)
+      8: return 13;
+      10: return 15;
+      16: return 22;
+      18: return 24;
+      32: return 39;
+      default: return 0;
+    endcase
+  endfunction
+
+  localparam logic [CodeBits-1:0] DefaultCode = (DataBits == dtau_pkg::CalFactorBits) ?
+      CodeBits'('h2112) : '0;
+  localparam logic [DataBits-1:0] DefaultData = (DataBits == dtau_pkg::CalFactorBits) ?
+      DataBits'(dtau_pkg::CalDefault) : '0;
+
+  always_comb begin
+    code_bits : assert (CodeBits == spec_code_bits(DataBits));
+    default_codeword : assert (reference_code(DefaultData) == DefaultCode);
   end
 
 endmodule
