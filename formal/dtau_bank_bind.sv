@@ -17,6 +17,7 @@ bind dtau_top dtau_bank_props u_bank_props (
     .grid_threshold(u_grid.threshold),
     .seed_step(u_row_pipe.stream_q),
     .seed_threshold(u_row_pipe.thr_run_q),
+    .eg_threshold(u_row_pipe.eg_thr_run_q),
     .cal_valid(u_cand_path.cal_lookup_valid),
     .cal_bank(u_cand_path.cal_lookup_bank),
     .iso_valid(u_cand_path.iso_lookup_valid),

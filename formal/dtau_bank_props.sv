@@ -17,6 +17,7 @@ module dtau_bank_props #(
     input logic [ThrBits-1:0] grid_threshold,  // nTT threshold in use
     input logic seed_step,  // row pipeline streaming
     input logic [ThrBits-1:0] seed_threshold,  // seed threshold in use
+    input logic [ThrBits-1:0] eg_threshold,  // e/gamma threshold in use
     input logic [Keep-1:0] cal_valid,
     input logic [Keep-1:0] cal_bank,
     input logic [1:0] iso_valid,
@@ -166,6 +167,7 @@ module dtau_bank_props #(
     if (rst_n && seed_step) begin
       seed_slot_of_one_crossing : assert (one_release_in(SeedFirst, SeedLast));
       seed_threshold_of_tag_bank : assert (seed_threshold == seed_thr[seed_bank]);
+      eg_threshold_of_tag_bank : assert (eg_threshold == eg_thr[seed_bank]);
     end
   end
 

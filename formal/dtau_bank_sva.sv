@@ -78,6 +78,7 @@ module dtau_bank_sva #(
   logic                    hoe_win_write;
   logic                    hoe_win_bank;
   logic [1:0][ThrBits-1:0] eg_thr;
+  logic [ThrBits-1:0]      eg_threshold;
 
   assign eg_valid = u_cand_path.eg_lookup_valid;
   assign eg_bank = u_cand_path.eg_lookup_bank;
@@ -88,6 +89,7 @@ module dtau_bank_sva #(
       u_cand_path.u_eg_hoe_lut.win_req_i.write;
   assign hoe_win_bank = u_cand_path.u_eg_hoe_lut.win_bank;
   assign eg_thr = u_csr.eg_thr_o;
+  assign eg_threshold = u_row_pipe.eg_thr_run_q;
 
   // RELEASES OF THE LAST CYCLES
   logic              release_start;
@@ -140,6 +142,13 @@ module dtau_bank_sva #(
     ) |-> ##SeedFirst(seed_step && seed_threshold == seed_thr[b]) [* CoreRows];
   endproperty
 
+  property eg_threshold_held;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##SeedFirst(seed_step && eg_threshold == eg_thr[b]) [* CoreRows];
+  endproperty
+
   property cal_lookups_in_bank;
     logic b;
     (release_start,
@@ -187,6 +196,9 @@ module dtau_bank_sva #(
 
   seed_threshold_of_tag_bank :
   assert property (seed_threshold_held);
+
+  eg_threshold_of_tag_bank :
+  assert property (eg_threshold_held);
 
   seed_slot_of_one_crossing :
   assert property (reads_in_slot(started_q, seed_step, SeedFirst, SeedLast));
