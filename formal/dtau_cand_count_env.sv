@@ -64,6 +64,8 @@ module dtau_cand_count_env #(
   // ROW PIPELINE CONTRACT
   // Slots are filled from slot 0 in pre-sort order, each with a core tower of
   // the current row, so no two candidates of a crossing share a position.
+  // The seed_count task rows proves each of these, and the row schedule
+  // above, on the real row pipeline.
   for (genvar slot = 0; slot < Cfg.RowKeep; slot++) begin : g_slot
     always_comb begin
       if (clus_i[slot].valid) begin
