@@ -65,13 +65,17 @@ $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid
 PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
 FORMAL_JOBS ?= 4
-.PHONY: $(PROOF_TARGETS)
+
+# Left out of make formal for their run time, each is run by its own target.
+SLOW_PROOFS = eg_seed_count
+SLOW_PROOF_TARGETS = $(addprefix formal-,$(SLOW_PROOFS))
+.PHONY: $(PROOF_TARGETS) $(SLOW_PROOF_TARGETS)
 
 formal:
 	$(MAKE) -j$(FORMAL_JOBS) $(PROOF_TARGETS)
 
 # The proof tool takes its task slots from the make job server.
-$(PROOF_TARGETS): formal-%:
+$(PROOF_TARGETS) $(SLOW_PROOF_TARGETS): formal-%:
 	+sby -f formal/$*.sby --prefix $(BUILD_DIR)/formal/$*
 
 # MUTANTS

@@ -29,6 +29,35 @@ bind dtau_top dtau_seed_sva #(
     .link_tx_o(link_tx_o[0:1])
 );
 
+// The e/gamma links carry the seed count and the pre-sort overflow of the
+// tau links, with the e/gamma sort overflow.
+bind dtau_top dtau_seed_sva #(
+    .Cfg(Cfg)
+) u_eg_seed_sva (
+    .clk_i    (clk_i),
+    .rst_n    (rst_n),
+    .load     (u_row_pipe.load),
+    .grid     (u_row_pipe.et_i),
+    .survivor (u_row_pipe.veto_survivor),
+    .threshold(u_row_pipe.thr_in_q),
+    .row_valid(row_valid),
+    .row_index(row_index),
+    .clus     (row_clus),
+    .xing     (row_xing),
+    .link_tx_o(link_tx_o[2:3])
+);
+
+bind dtau_top dtau_row_contract_sva #(
+    .Cfg(Cfg)
+) u_row_contract_sva (
+    .clk_i    (clk_i),
+    .rst_n    (rst_n),
+    .row_valid(row_valid),
+    .row_index(row_index),
+    .clus     (row_clus),
+    .xing     (row_xing)
+);
+
 bind dtau_seed_finder dtau_presort_sva #(.Cfg(Cfg)) u_presort_sva (.*);
 
 bind dtau_top dtau_bank_sva #(

@@ -5,6 +5,7 @@ formal/dtau_timing_sva.sv
 formal/dtau_link_fsm_sva.sv
 formal/dtau_top_latency_sva.sv
 formal/dtau_seed_sva.sv
+formal/dtau_row_contract_sva.sv
 formal/dtau_presort_sva.sv
 formal/dtau_bank_sva.sv
 formal/dtau_lut_bank_sva.sv
