@@ -12,9 +12,9 @@ Release 1.0 of the tau block is tagged `v1.0` (commit f9d253e). It holds every u
 requirements, both build options, the proofs, the mutant table and a layout
 of every unit of the full top. Since then, e/gamma identification has been
 added, the first feature of the requirements' later work. It runs end to end
-in every build and its tests pass, but its own proofs, mutants, coverage
-points per LUT, timing closure and layouts are not done yet (see Known
-issues). The measured results name the revision they were taken on.
+in every build and its tests pass, and its proofs are done, but its
+mutants, coverage points per LUT, timing closure and layouts are not done
+yet (see Known issues). The measured results name the revision they were taken on.
 
 ```
  link_rx_i[36]                                                                  link_tx_o[4]
@@ -166,7 +166,8 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | Unit tests and top-level cases, Verilator, full build | 62 passed, 0 failed | | `make coverage` |
 | Line and branch coverage of `rtl/` | lines 99.8% (2,138 of 2,142), branches 98.9% (605 of 612), exclusions with reasons in `dv/coverage/exclusions.txt`, 72 of 72 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 16 proof tasks pass on the reduced build, depths in the Verification notes, 196 s with four at a time | | `make formal` |
+| Proofs | 18 proof tasks pass on the reduced build, depths in the Verification notes, 543 s with four at a time on the shared machine at a load average of 16 to 25 (196 s before e/gamma, without other load) | | `make formal` |
+| E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
 | Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, `v1.0` | full build +19 ps by the layout estimate of synthesis and +8 ps with ideal clocks (486,221 cells, 22 macros); min build +42 ps and +132 ps | no negative slack | `make synth`, `make synth BUILD=min` |
@@ -182,13 +183,11 @@ and layout notes (`syn/README.rst`).
 
 ## Known issues
 
-- E/gamma identification is not closed yet. Its seed conservation and bank
-  commit checks are in the existing proofs (`cand_count` checks links 2 and
-  3, `bank_commit` covers the two new LUTs and EG_THR), but there is no proof
-  of e/gamma conservation through the real row pipeline, no SECDED proof at
-  its 32 and 16 data bits, no mutant row on its RTL, no layout of the units
-  it changed (grid, pile-up stage, row pipeline, candidate path, register
-  block), no `make synth` of the min build and no gate-level run with four
+- E/gamma identification is not closed yet. Its proofs are in place (seed
+  conservation, bank commit with the two new LUTs and EG_THR, SECDED at 16
+  and 32 data bits), but there is no mutant row on its RTL, no layout of
+  the units it changed (grid, pile-up stage, row pipeline, candidate path,
+  register block), no `make synth` of the min build and no gate-level run with four
   links. The unit layouts and the reduced-top layout in the results are of
   release 1.0.
 - Verilator merges the coverage of LUT instances with the same port count, so
@@ -235,12 +234,16 @@ and layout notes (`syn/README.rst`).
 - The RAM macro Liberty files have a typical corner only, so the RAM paths
   are not derated at the slow corner. Routed netlists were not simulated,
   and there is no DRC beyond the router's own check and no LVS.
-- Seed conservation is proven in parts. The row pipeline's count is proven
-  on the reduced top over two back-to-back crossings (`seed_count`), the
-  path from the row pipeline to the output frame (`cand_count`) for one
-  crossing with the row pipeline replaced by its contract. A single proof
-  from grid to frame did not finish within 10 minutes. Every top-level test
-  checks the whole chain as a concurrent assertion.
+- Seed conservation is proven in parts in `make formal`. The row
+  pipeline's count and the contract that `cand_count` assumes are proven on
+  the reduced top over two back-to-back crossings (`seed_count`), and the
+  path from the row pipeline to the summary words of all four links
+  (`cand_count`) for one crossing under that contract. The single proof
+  from the grid to the e/gamma summary word (`make formal-eg_seed_count`)
+  covers one crossing, released in cycles 3 to 5 after reset, and takes 8
+  to 13 minutes, so CI does not run it. No such proof has finished for the tau links. Every
+  top-level test checks the whole chain of both kinds as concurrent
+  assertions.
 - The bank commit proof on the reduced top is bounded to 60 cycles (the
   calibration and isolation LUT parts are unbounded). The pile-up LUT's own
   read and write-back paths are covered by its unit testbench only.
