@@ -119,6 +119,7 @@ Verilator. CI stops at the first target that fails.
 | `make coverage` | the whole suite of the full build in Verilator with line, branch and cover point counts, report in `build/coverage/report.txt`, fails below 90% of lines or branches of `rtl/` or on a cover point never hit |
 | `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
 | `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
+| `make formal-eg_seed_count` | proof outside CI: the e/gamma seed count from the loaded grid to link 2 on the reduced top, about 8 to 13 minutes |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
 | `make pnr` | release run outside CI: synthesis and layout of the reduced top at the WC and BC corners, report check, equivalence of the routed netlist with its RTL, then `make synth gate` |
