@@ -68,6 +68,9 @@ module dtau_lut_status #(
   // waits one cycle with the sum, so it stays beside its ev_ded pulse.
   logic                   cap_found_q;
   logic [LutCodeBits-1:0] cap_code;
+  logic                   cap_bank;
+  logic [            1:0] cap_replica;
+  logic [           10:0] cap_addr;
   logic [LutCodeBits-1:0] cap_found_lut_q;
   logic                   cap_found_bank_q;
   logic [            1:0] cap_found_replica_q;
@@ -79,10 +82,16 @@ module dtau_lut_status #(
   logic [           10:0] cap_addr_q;
 
   always_comb begin
-    cap_code = LutCodeBits'(Luts - 1);
+    cap_code    = LutCodeBits'(Luts - 1);
+    cap_bank    = cap_bank_i[Luts-1];
+    cap_replica = cap_replica_i[Luts-1];
+    cap_addr    = cap_addr_i[Luts-1];
     for (int lut = Luts - 2; lut >= 0; lut--) begin
       if (cap_valid_i[lut]) begin
-        cap_code = LutCodeBits'(lut);
+        cap_code    = LutCodeBits'(lut);
+        cap_bank    = cap_bank_i[lut];
+        cap_replica = cap_replica_i[lut];
+        cap_addr    = cap_addr_i[lut];
       end
     end
   end
@@ -107,9 +116,9 @@ module dtau_lut_status #(
 
   always_ff @(posedge clk_i) begin
     cap_found_lut_q     <= cap_code;
-    cap_found_bank_q    <= cap_bank_i[cap_code];
-    cap_found_replica_q <= cap_replica_i[cap_code];
-    cap_found_addr_q    <= cap_addr_i[cap_code];
+    cap_found_bank_q    <= cap_bank;
+    cap_found_replica_q <= cap_replica;
+    cap_found_addr_q    <= cap_addr;
     cap_lut_q           <= cap_found_lut_q;
     cap_bank_q          <= cap_found_bank_q;
     cap_replica_q       <= cap_found_replica_q;

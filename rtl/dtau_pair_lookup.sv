@@ -200,6 +200,21 @@ module dtau_pair_lookup #(
   ))
   else $error("dtau_pair_lookup: sorted inputs changed during lookups");
 
+  // Decision bits must stay clear of the fields this module writes.
+  localparam logic [31:0] PositionBits = (32'(1) << CandValidBit)
+      | (((32'(1) << EtBits) - 1) << CandEtLsb)
+      | (((32'(1) << EtaIdxBits) - 1) << CandEtaLsb)
+      | (((32'(1) << PhiIdxBits) - 1) << CandPhiLsb);
+
+  if (((PassBits | (32'(1) << LutFlagBit)) & PositionBits) != '0) begin : gen_field_check
+    $error("dtau_pair_lookup: decision bits overlap the position fields");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wait_valid_q[1] |-> ((result_bits_i[0] & PositionBits) == '0 || !pair_valid[0])
+                   && ((result_bits_i[1] & PositionBits) == '0 || !pair_valid[1]))
+  else $error("dtau_pair_lookup: decision bits written into the position fields");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wait_valid_q[1] && wait_ready_q[1] |-> !$isunknown(
       lookup_data_i
