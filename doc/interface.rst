@@ -1225,7 +1225,8 @@ Access rules
 - Sticky bits. A write of 1 clears a bit. A hardware set in the same cycle
   wins, so the bit stays set.
 - Counters. A write clears. An increment in the same cycle wins over the
-  clear, so the counter reads 1.
+  clear, so the counter holds the increment of that cycle (1 for an event
+  counter, the crossing's overflow for DROP_COUNT and EG_DROP_COUNT).
 - LUT windows. A window write updates every replica of the shadow bank. A
   window read returns the corrected word of replica 0. Scrub pairs and window
   accesses to one replica never overlap. A shadow write made while a commit is

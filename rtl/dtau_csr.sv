@@ -525,10 +525,10 @@ module dtau_csr
   // LUT AND DROP COUNTERS
   // ---------------------------------------------------------------------------
 
-  logic [31:0] lut_err_count;
-  logic [31:0] lut_err_capture;
-  logic [31:0] drop_count;
-  logic [31:0] eg_drop_count;
+  logic [WordBits-1:0] lut_err_count;
+  logic [WordBits-1:0] lut_err_capture;
+  logic [WordBits-1:0] drop_count;
+  logic [WordBits-1:0] eg_drop_count;
 
   dtau_csr_counters #(
       .Cfg(Cfg)

@@ -8,27 +8,27 @@ module dtau_csr_window #(
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t,
     localparam int unsigned TargetBits = $clog2(NumTargets),
-    localparam int unsigned WordBits = 16,
+    localparam int unsigned WindowAddrBits = 16,
     localparam int unsigned DataBits = 32
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      write_pending_i,  // write waits for a window
-    input  logic                      write_start_i,    // write handshake to a window
-    input  logic     [TargetBits-1:0] write_target_i,
-    input  logic     [  WordBits-1:0] write_word_i,
-    input  logic     [  DataBits-1:0] write_data_i,
-    input  logic                      read_pending_i,
-    input  logic                      read_start_i,
-    input  logic     [TargetBits-1:0] read_target_i,
-    input  logic                      read_active_i,
-    input  logic     [  WordBits-1:0] read_word_i,
-    output logic                      write_done_o,
-    output logic                      read_done_o,
-    output logic                      error_o,
-    output logic     [  DataBits-1:0] rdata_o,
-    output win_req_t [NumTargets-1:0] win_req_o,
-    input  win_rsp_t [NumTargets-1:0] win_rsp_i
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          write_pending_i,  // write waits for a window
+    input  logic                          write_start_i,    // write handshake to a window
+    input  logic     [    TargetBits-1:0] write_target_i,
+    input  logic     [WindowAddrBits-1:0] write_word_i,
+    input  logic     [      DataBits-1:0] write_data_i,
+    input  logic                          read_pending_i,
+    input  logic                          read_start_i,
+    input  logic     [    TargetBits-1:0] read_target_i,
+    input  logic                          read_active_i,
+    input  logic     [WindowAddrBits-1:0] read_word_i,
+    output logic                          write_done_o,
+    output logic                          read_done_o,
+    output logic                          error_o,
+    output logic     [      DataBits-1:0] rdata_o,
+    output win_req_t [    NumTargets-1:0] win_req_o,
+    input  win_rsp_t [    NumTargets-1:0] win_rsp_i
 );
 
   logic                      write_older_q;  // the write request came first
@@ -109,6 +109,10 @@ module dtau_csr_window #(
 
   // The reset only disables the checks here, it is not sampled by logic.
   // verilator lint_off SYNCASYNCNET
+
+  initial begin
+    address_fits : assert ($bits(req_q.addr) >= WindowAddrBits);
+  end
 
   request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
