@@ -578,4 +578,11 @@ module dtau_cand_path #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) eg_sorted_valid == sorted_valid)
   else $error("dtau_cand_path: e/gamma and tau lists out of step");
 
+  // Both sorters take the same seeds, so the register block sums the
+  // pre-sort count once and the two sort overflows must agree.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sorted_valid |-> eg_drop_o.presort == drop_o.presort &&
+                   eg_drop_o.sort == drop_o.sort)
+  else $error("dtau_cand_path: e/gamma and tau drops differ");
+
 endmodule
