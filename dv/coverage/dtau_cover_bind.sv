@@ -12,21 +12,6 @@ bind dtau_link_fsm dtau_cover_link_fsm u_cover (
     .frame_class_i(frame_class)
 );
 
-bind dtau_lut dtau_cover_lut #(
-    .Ports(Ports)
-) u_cover (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .active_bank_i(active_bank_i),
-    .read_valid_i (read_valid_q),
-    .read_cand_i  (read_cand_q),
-    .read_init_i  (read_init_q),
-    .read_bank_i  (read_bank_q),
-    .word_sec_i   (word_sec),
-    .word_ded_i   (word_ded),
-    .scrub_check_i(scrub_check_q)
-);
-
 bind dtau_csr dtau_cover_csr u_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -90,6 +75,53 @@ bind dtau_pileup_lut dtau_cover_pileup_lut #(
     .scrub_check_i (scrub_check_q),
     .scrub_sec_i   (scrub_sec),
     .scrub_ded_i   (scrub_ded)
+);
+
+bind dtau_cand_path dtau_cover_cand_luts #(
+    .CalPorts(Keep)
+) u_cover (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .active_bank_i      (active_bank_i),
+    .cal_read_valid_i   (u_cal_lut.read_valid_q),
+    .cal_read_cand_i    (u_cal_lut.read_cand_q),
+    .cal_read_init_i    (u_cal_lut.read_init_q),
+    .cal_read_bank_i    (u_cal_lut.read_bank_q),
+    .cal_word_sec_i     (u_cal_lut.word_sec),
+    .cal_word_ded_i     (u_cal_lut.word_ded),
+    .cal_scrub_check_i  (u_cal_lut.scrub_check_q),
+    .iso_read_valid_i   (u_iso_lut.read_valid_q),
+    .iso_read_cand_i    (u_iso_lut.read_cand_q),
+    .iso_read_init_i    (u_iso_lut.read_init_q),
+    .iso_read_bank_i    (u_iso_lut.read_bank_q),
+    .iso_word_sec_i     (u_iso_lut.word_sec),
+    .iso_word_ded_i     (u_iso_lut.word_ded),
+    .iso_scrub_check_i  (u_iso_lut.scrub_check_q),
+    .shape_read_valid_i (u_eg_shape_lut.read_valid_q),
+    .shape_read_cand_i  (u_eg_shape_lut.read_cand_q),
+    .shape_read_init_i  (u_eg_shape_lut.read_init_q),
+    .shape_read_bank_i  (u_eg_shape_lut.read_bank_q),
+    .shape_word_sec_i   (u_eg_shape_lut.word_sec),
+    .shape_word_ded_i   (u_eg_shape_lut.word_ded),
+    .shape_scrub_check_i(u_eg_shape_lut.scrub_check_q),
+    .hoe_read_valid_i   (u_eg_hoe_lut.read_valid_q),
+    .hoe_read_cand_i    (u_eg_hoe_lut.read_cand_q),
+    .hoe_read_init_i    (u_eg_hoe_lut.read_init_q),
+    .hoe_read_bank_i    (u_eg_hoe_lut.read_bank_q),
+    .hoe_word_sec_i     (u_eg_hoe_lut.word_sec),
+    .hoe_word_ded_i     (u_eg_hoe_lut.word_ded),
+    .hoe_scrub_check_i  (u_eg_hoe_lut.scrub_check_q),
+    .eg_lookup_valid_i  (u_eg_shape_lut.lookup_valid_i),
+    .eg_lookup_bank_i   (u_eg_shape_lut.lookup_bank_i),
+    .eg_lookup_cand_i   (u_eg_shape_lut.lookup_cand_i)
+);
+
+bind dtau_eg_cluster dtau_cover_eg_cluster #(
+    .CoreCols(CoreCols)
+) u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .total_i(total)
 );
 
 bind dtau_top dtau_cover_eg_links u_cover (

@@ -1,5 +1,7 @@
 dv/coverage/dtau_cover_link_fsm.sv
-dv/coverage/dtau_cover_lut.sv
+dv/coverage/dtau_cover_lut_events.sv
+dv/coverage/dtau_cover_cand_luts.sv
+dv/coverage/dtau_cover_eg_cluster.sv
 dv/coverage/dtau_cover_pileup_lut.sv
 dv/coverage/dtau_cover_csr.sv
 dv/coverage/dtau_cover_seed_finder.sv

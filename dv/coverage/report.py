@@ -85,11 +85,6 @@ def main():
                 continue
             index = hier.index("u_cover")
             module = re.sub(r"__\w+$", "", page.split("/", 1)[1])
-            if module == "dtau_cover_lut":
-                # Each LUT counts on its own, named by the instance above it
-                tables = [re.match(r"u_(?:eg_)?(cal|iso|pu|shape|hoe)", part) for part in reversed(hier[:index])]
-                tables = [match.group(1) for match in tables if match]
-                module += f"[{tables[0] if tables else hier[index - 1]}]"
             name = ".".join([module] + hier[index + 1:])
             cover_hits[name] += count
             continue
