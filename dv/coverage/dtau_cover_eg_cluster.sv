@@ -3,8 +3,8 @@ module dtau_cover_eg_cluster #(
     parameter  int unsigned CoreCols = 28,
     localparam int unsigned SumBits  = dtau_pkg::RawEtBits + 2
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
+    input logic                             clk_i,
+    input logic                             rst_ni,
     input logic [CoreCols-1:0][SumBits-1:0] total_i
 );
 

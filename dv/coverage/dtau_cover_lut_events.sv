@@ -3,19 +3,19 @@ module dtau_cover_lut_events #(
     parameter  int unsigned Ports = 1,
     localparam int unsigned Banks = 2
 ) (
-    input  logic                              active_bank_i,
-    input  logic [     Ports-1:0]             read_valid_i,
-    input  logic [     Ports-1:0]             read_cand_i,
-    input  logic [     Ports-1:0]             read_init_i,
-    input  logic [     Ports-1:0]             read_bank_i,
-    input  logic [     Banks-1:0][Ports-1:0] word_sec_i,
-    input  logic [     Banks-1:0][Ports-1:0] word_ded_i,
-    input  logic [     Banks-1:0]             scrub_check_i,
-    output logic                              lookup_sec_o,
-    output logic                              lookup_ded_o,
-    output logic                              scrub_sec_active_o,
-    output logic                              scrub_sec_shadow_o,
-    output logic                              scrub_ded_o
+    input  logic                        active_bank_i,
+    input  logic [Ports-1:0]            read_valid_i,
+    input  logic [Ports-1:0]            read_cand_i,
+    input  logic [Ports-1:0]            read_init_i,
+    input  logic [Ports-1:0]            read_bank_i,
+    input  logic [Banks-1:0][Ports-1:0] word_sec_i,
+    input  logic [Banks-1:0][Ports-1:0] word_ded_i,
+    input  logic [Banks-1:0]            scrub_check_i,
+    output logic                        lookup_sec_o,
+    output logic                        lookup_ded_o,
+    output logic                        scrub_sec_active_o,
+    output logic                        scrub_sec_shadow_o,
+    output logic                        scrub_ded_o
 );
 
   always_comb begin
