@@ -12,9 +12,8 @@ Release 1.0 of the tau block is tagged `v1.0` (commit f9d253e). It holds every u
 requirements, both build options, the proofs, the mutant table and a layout
 of every unit of the full top. Since then, e/gamma identification has been
 added, the first feature of the requirements' later work. It runs end to end
-in every build and its tests pass, but its own proofs, mutants, coverage
-points per LUT, timing closure and layouts are not done yet (see Known
-issues). The measured results name the revision they were taken on.
+in every build and its tests pass, but its own proofs, mutants, timing
+closure and layouts are not done yet (see Known issues). The measured results name the revision they were taken on.
 
 ```
  link_rx_i[36]                                                                  link_tx_o[4]
@@ -164,7 +163,7 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification | | `make test` |
 | Unit tests and top-level cases, team simulator | 62 passed, 0 failed in the full build, 62 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator, full build | 62 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.8% (2,138 of 2,142), branches 98.9% (605 of 612), exclusions with reasons in `dv/coverage/exclusions.txt`, 72 of 72 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.8% (2,138 of 2,142), branches 98.9% (605 of 612), exclusions with reasons in `dv/coverage/exclusions.txt`, 89 of 89 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 16 proof tasks pass on the reduced build, depths in the Verification notes, 196 s with four at a time | | `make formal` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
@@ -191,10 +190,6 @@ and layout notes (`syn/README.rst`).
   block), no `make synth` of the min build and no gate-level run with four
   links. The unit layouts and the reduced-top layout in the results are of
   release 1.0.
-- Verilator merges the coverage of LUT instances with the same port count, so
-  the LUT-level cover points of the isolation, shower-shape and H/E LUTs
-  share one entry. The e/gamma SEC and DED flags are covered separately at
-  the output links only.
 - No case reads LUT_ERR_COUNT close enough to an event to tell the event
   delay of the specification (three cycles to the backlog) from one cycle
   less. The calibration lookups leave the replica of their capture open,
