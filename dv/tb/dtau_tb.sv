@@ -34,7 +34,8 @@ module dtau_tb;
     AxiWrite,
     AxiRead,
     AxiPoll,
-    AxiRange
+    AxiRange,
+    AxiTimed
   } axi_kind_e;
 
   typedef struct {
@@ -45,6 +46,8 @@ module dtau_tb;
     logic [31:0] mask;
     logic [1:0]  resp;
     int          tries;
+    int          first;  // timed read: AR handshake cycle of its first table entry
+    int          entry;  // timed read: index of its first table entry
   } axi_cmd_t;
 
   typedef struct {
@@ -139,6 +142,8 @@ module dtau_tb;
   int           bc0_cycles [$];
   reset_pulse_t resets     [$];
   axi_cmd_t     axi_cmds   [$];
+  logic [31:0]  timed_data [$];  // expected data of timed reads by AR handshake cycle
+  logic [31:0]  timed_mask [$];
   int           end_cycle;
   int           quiet_cycle;  // block idle from here, so the run may end before END
   upset_t       upsets     [$];
@@ -254,6 +259,7 @@ module dtau_tb;
     int          replica;
     int          word;
     int          value;
+    int          first;
     why = "";
     if (tokens.size() < 2 || !parse_dec(tokens[0], at)) begin
       why = "expected <cycle> <kind>";
@@ -298,7 +304,7 @@ module dtau_tb;
           why = "bad write line";
           return 0;
         end
-        axi_cmds.push_back('{AxiWrite, at, addr, data, '1, resp[1:0], 1});
+        axi_cmds.push_back('{AxiWrite, at, addr, data, '1, resp[1:0], 1, 0, 0});
       end
       "R": begin
         if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
@@ -306,7 +312,7 @@ module dtau_tb;
           why = "bad read line";
           return 0;
         end
-        axi_cmds.push_back('{AxiRead, at, addr, data, mask, resp[1:0], 1});
+        axi_cmds.push_back('{AxiRead, at, addr, data, mask, resp[1:0], 1, 0, 0});
       end
       "P": begin
         if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
@@ -314,7 +320,7 @@ module dtau_tb;
           why = "bad poll line";
           return 0;
         end
-        axi_cmds.push_back('{AxiPoll, at, addr, data, mask, AxiOkay, tries});
+        axi_cmds.push_back('{AxiPoll, at, addr, data, mask, AxiOkay, tries, 0, 0});
       end
       "N": begin
         if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
@@ -322,7 +328,25 @@ module dtau_tb;
           why = "bad range read line";
           return 0;
         end
-        axi_cmds.push_back('{AxiRange, at, addr, data, mask, resp[1:0], 1});
+        axi_cmds.push_back('{AxiRange, at, addr, data, mask, resp[1:0], 1, 0, 0});
+      end
+      "T": begin
+        if (tokens.size() < 6 || !parse_hex(tokens[2], addr) || !parse_dec(tokens[3], resp) ||
+            resp > 3 || !parse_dec(tokens[4], first) || !parse_dec(tokens[5], count) ||
+            count < 1 || tokens.size() != 6 + 2 * count) begin
+          why = "bad timed read line";
+          return 0;
+        end
+        axi_cmds.push_back('{AxiTimed, at, addr, '0, '0, resp[1:0], count, first,
+                             timed_data.size()});
+        for (int i = 0; i < count; i++) begin
+          if (!parse_hex(tokens[6+2*i], data) || !parse_hex(tokens[7+2*i], mask)) begin
+            why = "bad timed read line";
+            return 0;
+          end
+          timed_data.push_back(data);
+          timed_mask.push_back(mask);
+        end
       end
       "U", "K": begin
         if (tokens.size() != 7 || !parse_dec(tokens[2], lut) || !parse_dec(tokens[3], bank) ||
@@ -795,14 +819,15 @@ module dtau_tb;
   endtask
 
   task automatic read_transfer(input logic [31:0] addr, output logic [31:0] data,
-                               output logic [1:0] resp, output bit done);
+                               output logic [1:0] resp, output int ar_cycle, output bit done);
     bit          ar_done = 0;
     int unsigned hold = draw_hold();
     int unsigned waited = 0;
 
-    done = 0;
-    data = '0;
-    resp = '0;
+    done     = 0;
+    data     = '0;
+    resp     = '0;
+    ar_cycle = -1;
     axil_req.araddr  = addr;
     axil_req.arprot  = '0;
     axil_req.arvalid = 1'b1;
@@ -818,7 +843,10 @@ module dtau_tb;
         waited++;
         axi_held_cycles++;
       end
-      if (axil_req.arvalid && axil_rsp.arready === 1'b1) ar_done = 1;
+      if (axil_req.arvalid && axil_rsp.arready === 1'b1) begin
+        ar_done  = 1;
+        ar_cycle = cycle;
+      end
 
       @(negedge clk);
       if (ar_done) axil_req.arvalid = 1'b0;
@@ -852,8 +880,9 @@ module dtau_tb;
                            input logic [31:0] mask, input logic [1:0] exp_resp);
     logic [31:0] data;
     logic [ 1:0] resp;
+    int          ar_cycle;
     bit          done;
-    read_transfer(addr, data, resp, done);
+    read_transfer(addr, data, resp, ar_cycle, done);
     if (done && ((data & mask) !== exp_data || resp !== exp_resp)) begin
       report_mismatch(axi_finish_cycle, $sformatf(
                       "AXI read %08h: expected data %08h mask %08h resp %0d, seen data %08h resp %0d",
@@ -871,9 +900,10 @@ module dtau_tb;
                            input logic [31:0] mask, input int tries);
     logic [31:0] data;
     logic [ 1:0] resp;
+    int          ar_cycle;
     bit          done;
     for (int i = 0; i < tries; i++) begin
-      read_transfer(addr, data, resp, done);
+      read_transfer(addr, data, resp, ar_cycle, done);
       if (!done) return;
       if (resp !== AxiOkay) begin
         report_mismatch(axi_finish_cycle, $sformatf(
@@ -896,8 +926,9 @@ module dtau_tb;
                             input logic [31:0] high, input logic [1:0] exp_resp);
     logic [31:0] data;
     logic [ 1:0] resp;
+    int          ar_cycle;
     bit          done;
-    read_transfer(addr, data, resp, done);
+    read_transfer(addr, data, resp, ar_cycle, done);
     if (done && (resp !== exp_resp || data[15:0] < low[15:0] || data[15:0] > high[15:0] ||
                  data[31:16] < low[31:16] || data[31:16] > high[31:16])) begin
       report_mismatch(axi_finish_cycle, $sformatf(
@@ -912,6 +943,40 @@ module dtau_tb;
     end
   endtask
 
+  // The count and capture registers can change in any cycle, so their reads may come with
+  // one expected value per AR handshake cycle the model allows.
+  task automatic axil_timed(input axi_cmd_t cmd);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int          ar_cycle;
+    bit          done;
+    int          slot;
+    read_transfer(cmd.addr, data, resp, ar_cycle, done);
+    if (!done) return;
+    slot = ar_cycle - cmd.first;
+    if (slot < 0 || slot >= cmd.tries) begin
+      report_mismatch(axi_finish_cycle, $sformatf(
+                      "AXI read %08h: expected AR handshake in cycles %0d to %0d, seen in cycle %0d",
+                      cmd.addr,
+                      cmd.first,
+                      cmd.first + cmd.tries - 1,
+                      ar_cycle
+                      ));
+    end else if ((data & timed_mask[cmd.entry+slot]) !== timed_data[cmd.entry+slot] ||
+                 resp !== cmd.resp) begin
+      report_mismatch(axi_finish_cycle, $sformatf(
+                      "AXI read %08h with AR handshake in cycle %0d: expected data %08h mask %08h resp %0d, seen data %08h resp %0d",
+                      cmd.addr,
+                      ar_cycle,
+                      timed_data[cmd.entry+slot],
+                      timed_mask[cmd.entry+slot],
+                      cmd.resp,
+                      data,
+                      resp
+                      ));
+    end
+  endtask
+
   task automatic axi_runner();
     foreach (axi_cmds[i]) begin
       axi_cmd_t cmd = axi_cmds[i];
@@ -920,6 +985,7 @@ module dtau_tb;
         AxiWrite: axil_write(cmd.addr, cmd.data, cmd.resp);
         AxiRead:  axil_read(cmd.addr, cmd.data, cmd.mask, cmd.resp);
         AxiRange: axil_range(cmd.addr, cmd.data, cmd.mask, cmd.resp);
+        AxiTimed: axil_timed(cmd);
         default:  axil_poll(cmd.addr, cmd.data, cmd.mask, cmd.tries);
       endcase
       axi_done_count++;

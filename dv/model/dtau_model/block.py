@@ -48,6 +48,8 @@ class AxiOp:
     start: tuple = None
     end: tuple = None
     seen: int = None
+    timed: tuple = None       # (first cycle, [(data, mask)]) by AR handshake cycle
+    handshake: tuple = None   # earliest and latest handshake cycle
 
 
 @dataclass
@@ -714,6 +716,7 @@ class Block:
                 self.axi_wait = op
                 self._poll_check(cycle)
                 return
+            op.handshake = (start_lo, start_hi + AXI_ACCEPT)
             if op.kind == "W":
                 resp = self._write(op, cycle, (start_lo, start_hi + AXI_ACCEPT))
             else:

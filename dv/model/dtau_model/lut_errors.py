@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 from . import scrub, secded
 from .config import (CAL_DEFAULT, COMMIT_HOLD, CYCLES_PER_BX, ERR_LUT_DED, FRAME_WORDS,
                      OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
-                     REG_LUT_ERR_COUNT)
+                     REG_LUT_ERR_CAPTURE, REG_LUT_ERR_COUNT)
 
 CAL, ISO, PILEUP, SHAPE, HOE = 0, 1, 2, 3, 4
 KIND_OF = {"cal": CAL, "iso": ISO, "pu": PILEUP, "shape": SHAPE, "hoe": HOE}
@@ -20,6 +20,7 @@ SUMMARY_LINKS = {CAL: (1,), ISO: (1,), PILEUP: (1, 3), SHAPE: (3,), HOE: (3,)}
 LOOKUP_SPAN = OUTPUT_OFFSET
 CAPTURE_LUT_HIGH = 25
 REPORT_DELAY = 8
+WINDOW_ARRIVAL = 2        # cycles from a window handshake to its LUT
 NEVER = 1 << 40
 
 
@@ -227,7 +228,10 @@ class LutErrors:
         for op, lut, bank, index, write in self.accesses:
             if op.start is None or op.end is None or op.start[0] < cycle0:
                 continue
-            accesses.append((op.start[0] + 2, op.end[1], lut, bank, index, write))
+            # An access reaches its LUT two cycles after its handshake, and the schedule
+            # lets it wait there for a free cycle of the bank.
+            arrival = min(op.end[1], op.handshake[1] + WINDOW_ARRIVAL)
+            accesses.append((op.start[0] + WINDOW_ARRIVAL, arrival, lut, bank, index, write))
         releases = [r for r in self.releases if r[0] >= cycle0]
         upsets = [u for u in getattr(block.stim, "upsets", []) if u.code is not None]
         return scrub.Schedule(self.cfg, cycle0, releases, upsets, accesses, stop)
@@ -238,33 +242,42 @@ class LutErrors:
             results = self.schedule().results
         for op, addr, (lo, hi), count_clear, capture_clear in self.deferred:
             if addr == REG_LUT_ERR_COUNT:
-                low, high = scrub.count_bounds(results, lo, hi, count_clear)
-                # the looser pass bounds cross-check the schedule
-                bound_low, bound_high = self.count_range(lo, hi, count_clear)
-                low = [max(a, b) for a, b in zip(low, bound_low)]
-                high = [min(a, b) for a, b in zip(high, bound_high)]
-                if low[0] > high[0] or low[1] > high[1]:
-                    self.block.fail(f"R {addr:#x} at {op.cycle}: count bounds cross, "
-                                    f"{low} above {high}")
-                op.data = low[0] | low[1] << 16
-                op.mask = 0xFFFFFFFF
-                if low != high:
-                    self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_COUNT depends on "
-                                    f"timing, from {low} to {high}")
-                if op.expect_data is not None and op.data != op.expect_data:
-                    self.block.fail(f"R {addr:#x} at {op.cycle}: case expects "
-                                    f"{op.expect_data:#010x}, model gives {low} to {high}")
-                continue
-            capture = scrub.capture_exact(results, lo, hi, capture_clear)
-            if capture is None:
-                capture = self.capture_value(lo, hi, capture_clear)
-            if capture is None:
-                self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_CAPTURE depends on timing")
-                continue
-            op.data, op.mask = capture[0] & capture[1], capture[1]
+                clear = count_clear
+                value = self._count_value(results, op, lo, hi, clear)
+            else:
+                clear = capture_clear
+                value = scrub.capture_exact(results, lo, hi, clear)
+                span = scrub.capture_range(results, lo, hi, clear) if value is None else None
+                if span is not None:
+                    # Only the scrub address is open, so both halves are checked as ranges.
+                    op.kind = "N"
+                    op.data, op.mask = span
+                    if op.expect_data is not None:
+                        self.block.fail(f"R {addr:#x} at {op.cycle}: case expects one value, "
+                                        f"the model gives {span[0]:#010x} to {span[1]:#010x}")
+                    continue
+                if value is None:
+                    value = self.capture_value(lo, hi, clear)
+            if value is None:
+                # Take the value at the AR handshake cycle that the testbench sees.
+                values = []
+                for cycle in range(lo, hi + 1):
+                    if addr == REG_LUT_ERR_COUNT:
+                        values.append(self._count_value(results, op, cycle, cycle, clear))
+                    else:
+                        values.append(self._capture_value(results, cycle, cycle, clear))
+                if None in values:
+                    self._timing_failure(results, op, addr, lo, hi, clear)
+                    continue
+                op.timed = (lo, values)
+                value = values[0]
+                if op.expect_data is not None:
+                    self.block.fail(f"R {addr:#x} at {op.cycle}: case expects one value, "
+                                    f"the model gives one per AR handshake cycle")
+            op.data, op.mask = value[0] & value[1], value[1]
             if op.expect_data is not None and (op.expect_data & op.mask) != op.data:
                 self.block.fail(f"R {addr:#x} at {op.cycle}: case expects "
-                                f"{op.expect_data:#010x}, model gives {capture[0]:#010x} "
+                                f"{op.expect_data:#010x}, model gives {op.data:#010x} "
                                 f"mask {op.mask:#010x}")
         for (lo, hi), queued in self.window_reads:
             for swap in self.swaps:
@@ -281,6 +294,38 @@ class LutErrors:
                                      upset.code))
         for upset in self.planned:
             self.block.fail(f"upset {upset.number} at {upset.cycle} is after END or in reset")
+
+    def _count_bounds(self, results, lo, hi, clear):
+        low, high = scrub.count_bounds(results, lo, hi, clear)
+        # the looser pass bounds cross-check the schedule
+        bound_low, bound_high = self.count_range(lo, hi, clear)
+        low = [max(a, b) for a, b in zip(low, bound_low)]
+        high = [min(a, b) for a, b in zip(high, bound_high)]
+        return low, high
+
+    def _count_value(self, results, op, lo, hi, clear):
+        """(value, mask) of LUT_ERR_COUNT for a read taken in [lo, hi], or None if open."""
+        low, high = self._count_bounds(results, lo, hi, clear)
+        if low[0] > high[0] or low[1] > high[1]:
+            self.block.fail(f"R {REG_LUT_ERR_COUNT:#x} at {op.cycle}: count bounds cross, "
+                            f"{low} above {high}")
+        if low != high:
+            return None
+        return low[0] | low[1] << 16, 0xFFFFFFFF
+
+    def _capture_value(self, results, lo, hi, clear):
+        capture = scrub.capture_exact(results, lo, hi, clear)
+        if capture is None:
+            capture = self.capture_value(lo, hi, clear)
+        return capture
+
+    def _timing_failure(self, results, op, addr, lo, hi, clear):
+        if addr == REG_LUT_ERR_CAPTURE:
+            self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_CAPTURE depends on timing")
+            return
+        low, high = self._count_bounds(results, lo, hi, clear)
+        self.block.fail(f"R {addr:#x} at {op.cycle}: LUT_ERR_COUNT depends on timing, "
+                        f"from {low} to {high}")
 
     def reset(self, cycle):
         if self.active():

@@ -454,6 +454,10 @@ class Scenario:
         for order, op in enumerate(stim.axi):
             if op.kind == "W":
                 text = f"{op.cycle} W {op.addr:08x} {op.data & 0xFFFFFFFF:08x} {op.resp}"
+            elif op.kind == "R" and op.timed is not None:
+                first, values = op.timed
+                table = "".join(f" {data & mask:08x} {mask:08x}" for data, mask in values)
+                text = f"{op.cycle} T {op.addr:08x} {op.resp} {first} {len(values)}{table}"
             elif op.kind == "R":
                 text = f"{op.cycle} R {op.addr:08x} {op.data:08x} {op.mask:08x} {op.resp}"
             elif op.kind == "N":

@@ -20,6 +20,7 @@ READ_DELAY = 2      # an event passed in c is seen by a read taken in c + 2
 CAPTURE_DELAY = 4   # capture written on the edge that ends t + 4
 
 MAX_WORLDS = 256
+MAX_COMBINATIONS = 4096
 
 
 @dataclass
@@ -48,7 +49,7 @@ class World:
     window_now: bool = False
 
     def key(self):
-        return (self.addr, self.last_pair, self.writeback, self.issued,
+        return (self.addr, self.last_pair, self.writeback, self.issued, self.window_now,
                 tuple((f.cycle, f.uncorrectable, f.capture) for f in self.found),
                 tuple(sorted(self.errors.items())), tuple(sorted(self.clearing.items())))
 
@@ -289,7 +290,7 @@ def combinations(results):
     combos = [[]]
     for res in results.values():
         combos = [c + [w] for c in combos for w in res.worlds]
-        if len(combos) > MAX_WORLDS:
+        if len(combos) > MAX_COMBINATIONS:
             return None
     return combos
 
@@ -320,11 +321,12 @@ def count_bounds(results, lo, hi, clear):
             known = {id(f) for f in events if f.count is not None and f.uncorrectable is not None}
             full = passes(events)
 
-            # unsure events present delay the known ones, absent they do not
+            # Unsure events present delay the known ones, absent they do not, so the known
+            # events alone give each its earliest pass.
             sure = sum(1 for f, at in full if id(f) in known
                        and f.earliest + PASS_DELAY >= clear_hi - 1 and at <= lo - READ_DELAY)
             maybe = sum(1 for f, at in passes([f for f in events if id(f) in known])
-                        if at >= clear_lo - 1 and f.earliest + PASS_DELAY <= hi - READ_DELAY)
+                        if at >= clear_lo - 1 and at <= hi - READ_DELAY)
             maybe += sum(1 for f, at in full if id(f) not in known
                          and f.earliest + PASS_DELAY <= hi - READ_DELAY and at >= clear_lo - 1)
             low[index] = min(low[index], sure)
@@ -370,3 +372,49 @@ def capture_exact(results, lo, hi, clear):
              | (lut >> 2) << CAPTURE_LUT_HIGH | addr)
     mask = 0xFFFFFFFF if replica is not None else 0xFFFFFFFF & ~(3 << 26)
     return value, mask
+
+
+def capture_range(results, lo, hi, clear):
+    """(low, high) of LUT_ERR_CAPTURE for a read taken in [lo, hi] when the worlds of one
+    bank agree on everything but the scrub address, and those addresses are consecutive.
+    None otherwise."""
+    clear_lo, clear_hi = clear
+
+    def in_reach(f):
+        return (f.uncorrectable is not False and f.cycle + CAPTURE_DELAY >= clear_lo
+                and f.earliest + CAPTURE_DELAY <= hi - 1)
+
+    keys = set()
+    for key, res in results.items():
+        if res.open_from <= hi:
+            return None
+        if any(in_reach(f) for w in res.worlds for f in w.found):
+            keys.add(key)
+    if len(keys) != 1:
+        return None
+
+    captures = set()
+    for w in results[keys.pop()].worlds:
+        reach = sorted((f for f in w.found if in_reach(f)), key=lambda f: (f.cycle, f.order))
+        if not reach:
+            return None
+        first = reach[0]
+        if (first.uncorrectable is None or first.count is None
+                or first.earliest + CAPTURE_DELAY < clear_hi
+                or first.cycle + CAPTURE_DELAY > lo - 1 or first.capture[2] is None):
+            return None
+        if any(f.earliest < first.cycle or (f.cycle == first.cycle and f.order == first.order
+                                            and f.capture != first.capture)
+               for f in reach[1:]):
+            return None
+        captures.add(first.capture)
+
+    if len({c[:3] for c in captures}) != 1:
+        return None
+    addrs = sorted(c[3] for c in captures)
+    if addrs[-1] - addrs[0] != len(addrs) - 1:
+        return None
+    lut, bank, replica, _ = captures.pop()
+    fields = (1 << 31 | (lut & 3) << 29 | bank << 28 | replica << 26
+              | (lut >> 2) << CAPTURE_LUT_HIGH)
+    return fields | addrs[0], fields | addrs[-1]
