@@ -85,8 +85,11 @@ def build(sc):
     sc.read(REG_LUT_STATUS, expect=1 | 2)
     sc.run_to(SECOND_SWAP, 75)
     sc.read(REG_LUT_STATUS, expect=1)
-    # The scrubber now finds an uncorrectable word every other cycle, so LUT_ERR_COUNT
-    # has no value that a read could be checked against exactly.
+    # The scrubber now finds an uncorrectable word every other cycle, so the count read
+    # is checked against the value of its own AR handshake cycle. The capture may name any
+    # of three consecutive scrub addresses, because the issue cycles of the earlier window
+    # accesses to bank 1 are not fixed.
+    sc.read(REG_LUT_ERR_COUNT)
     sc.read(REG_LUT_ERR_CAPTURE)
     sc.read(WIN_CAL_SHADOW + 4 * addr, resp=SLVERR)
     sc.read(WIN_CAL_ACTIVE + 4 * addr, expect=CAL_DEFAULT)
@@ -109,7 +112,13 @@ def build(sc):
         counts = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT and op.kind != "W"]
         assert all(op.kind == "R" and op.mask == 0xFFFFFFFF for op in counts)
         assert counts[0].data >> 16 >= 1 and counts[1].data == 0
-        capture = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE and op.kind == "R"]
-        assert capture[-1].data == 1 << 31 | 1 << 28 and capture[-1].mask == 0xFFFFF800
+        _, values = counts[2].timed
+        scrubbed = [data >> 16 for data, _ in values]
+        assert all(later - earlier == 1 for earlier, later in zip(scrubbed, scrubbed[2:]))
+        assert all(data & 0xFFFF == 0 for data, _ in values)
+        capture = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE and op.kind != "W"]
+        low, high = capture[-1].data, capture[-1].mask
+        assert capture[-1].kind == "N" and low >> 11 == high >> 11 == (1 << 31 | 1 << 28) >> 11
+        assert 0 < high - low <= 2
 
     sc.check(one_bank_each)

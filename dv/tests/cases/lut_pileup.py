@@ -45,7 +45,11 @@ def build(sc):
 
     sc.wait_lut_init()
     sc.write(REG_NTT_THR, 40)
-    sc.load_lut("pu", {32 * b + i: 3 + i for b in range(8) for i in (single, double)})
+    # Each write waits for the one before, so the scrub phase of bank 1 stays known to a
+    # few cycles.
+    for index in sorted(32 * b + i for b in range(8) for i in (single, double)):
+        sc.write(WIN_PU_SHADOW + 4 * index, 3 + index % 32)
+        sc.sync()
     sc.write(REG_IRQ_ENABLE, 1 << ERR_LUT_DED)
     sc.configure(orbit_len=ORBIT)
     sc.commit(0)
@@ -60,6 +64,9 @@ def build(sc):
     upset(sc, PILEUP, ACTIVE, 0, single, [int(rng.integers(0, 13))])
     sc.run_to(DOUBLE_AT, -12)
     check_irq(sc, 0)
+    # Each crossing since the single-bit upset has counted it once, and the count climbs
+    # at every lookup, so the read is checked at its own AR handshake cycle.
+    sc.read(REG_LUT_ERR_COUNT)
     sc.run_to(DOUBLE_AT, -3)
     upset(sc, PILEUP, ACTIVE, 0, double, [1, 12])
     sc.run_to(DOUBLE_AT, 60)
@@ -105,5 +112,8 @@ def build(sc):
                 assert all(c.q_lut for c in result.sent)
                 assert result.lut_flags & 1 << 5
         assert model.crossing(SINGLE_AT).result.lut_flags == 1 << 4
+        first = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT][0]
+        values = [data for data, _ in first.timed[1]] if first.timed else [first.data]
+        assert all(data >> 16 == 0 and data & 0xFFFF > 0 for data in values), values
 
     sc.check(pileup_upsets_seen)
