@@ -85,23 +85,54 @@ module dtau_out_framer #(
   end
 
   // WORD SEQUENCE
+  // The index returns to 0 after the CRC word and the CRC to its seed, so a
+  // frame start finds both ready. The word select is kept one-hot in flops
+  // loaded from the next index, which keeps the decode off the CRC path.
   logic                     active_q;
   logic [WordIndexBits-1:0] word_q;
+  logic [WordIndexBits-1:0] word_next;
   logic                     forming;
-  logic [WordIndexBits-1:0] word_index;
+  logic                     last_word;
 
-  // The index returns to 0 after the CRC word, so a frame start finds it at
-  // 0 already and the word select and CRC take it straight from the flop.
-  assign forming    = frame_start_i || active_q;
-  assign word_index = word_q;
+  assign forming   = frame_start_i || active_q;
+  assign last_word = 32'(word_q) == CrcWord;
+
+  always_comb begin
+    word_next = word_q;
+    if (forming) word_next = last_word ? '0 : word_q + 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       word_q   <= '0;
     end else if (forming) begin
-      active_q <= (32'(word_index) != CrcWord);
-      word_q   <= (32'(word_index) == CrcWord) ? '0 : word_index + 1'b1;
+      active_q <= !last_word;
+      word_q   <= word_next;
+    end
+  end
+
+  logic             sel_header_q;
+  logic             sel_mask_q;
+  logic             sel_summary_q;
+  logic             sel_crc_q;
+  logic [Pairs-1:0] sel_pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_header_q  <= 1'b1;
+      sel_mask_q    <= 1'b0;
+      sel_summary_q <= 1'b0;
+      sel_crc_q     <= 1'b0;
+      sel_pair_q    <= '0;
+    end else begin
+      sel_header_q  <= word_next == '0;
+      sel_mask_q    <= word_next == 1;
+      sel_summary_q <= 32'(word_next) == SummaryWord;
+      sel_crc_q     <= 32'(word_next) == CrcWord;
+      for (int pair = 0; pair < Pairs; pair++) begin
+        sel_pair_q[pair] <= 32'(word_next) == CandWordFirst + pair;
+      end
     end
   end
 
@@ -109,37 +140,29 @@ module dtau_out_framer #(
   dtau_lut_events_t             events;
   logic             [1:0][31:0] word;
   logic             [1:0][31:0] crc_q;
-  logic             [1:0][31:0] crc_in;
   logic             [1:0][31:0] crc_next;
 
   assign events = start_events_q | late_events_i;
 
   always_comb begin
     for (int link = 0; link < 2; link++) begin
-      int unsigned pair;
-      pair = 32'(word_index) - CandWordFirst;
+      logic [31:0] header;
+      logic [31:0] summary;
+      header = header_base;
+      header[OutHdrLinkBit] = 1'(link);
+      summary = (link == 0) ? summary0_q : (summary1_q | 32'(events));
 
-      word[link] = '0;
-      if (word_index == '0) begin
-        word[link]                = header_base;
-        word[link][OutHdrLinkBit] = 1'(link);
-      end else if (word_index == 1) begin
-        word[link] = mask_word_q;
-      end else if (32'(word_index) == SummaryWord) begin
-        word[link] = (link == 0) ? summary0_q : (summary1_q | 32'(events));
-      end else if (32'(word_index) == CrcWord) begin
-        word[link] = ~crc_q[link];
-      end else if (pair < Pairs) begin
-        word[link] = cand_q[link][pair];
+      word[link] = ({32{sel_header_q}} & header) | ({32{sel_mask_q}} & mask_word_q)
+          | ({32{sel_summary_q}} & summary) | ({32{sel_crc_q}} & ~crc_q[link]);
+      for (int pair = 0; pair < Pairs; pair++) begin
+        word[link] = word[link] | ({32{sel_pair_q[pair]}} & cand_q[link][pair]);
       end
-
-      crc_in[link] = (word_index == '0) ? '1 : crc_q[link];
     end
   end
 
   for (genvar link = 0; link < 2; link++) begin : gen_crc
     dtau_crc32 u_crc (
-        .crc_i (crc_in[link]),
+        .crc_i (crc_q[link]),
         .data_i(word[link]),
         .crc_o (crc_next[link])
     );
@@ -155,10 +178,10 @@ module dtau_out_framer #(
     end else begin
       for (int link = 0; link < 2; link++) begin
         link_tx_o[link].valid <= forming;
-        link_tx_o[link].sof   <= forming && (word_index == '0);
+        link_tx_o[link].sof   <= forming && sel_header_q;
         link_tx_o[link].data  <= forming ? word[link] : '0;
-        if (forming && 32'(word_index) != CrcWord) begin
-          crc_q[link] <= crc_next[link];
+        if (forming) begin
+          crc_q[link] <= last_word ? '1 : crc_next[link];
         end
       end
     end
@@ -168,6 +191,23 @@ module dtau_out_framer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    frame_start_i |-> !active_q && word_q == '0)
   else $error("dtau_out_framer: frame started inside a frame");
+
+  logic [Pairs-1:0] pair_decode;
+
+  always_comb begin
+    for (int pair = 0; pair < Pairs; pair++) begin
+      pair_decode[pair] = 32'(word_q) == CandWordFirst + pair;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sel_header_q == (word_q == '0) && sel_mask_q == (word_q == 1) &&
+                   sel_summary_q == (32'(word_q) == SummaryWord) && sel_crc_q == last_word &&
+                   sel_pair_q == pair_decode)
+  else $error("dtau_out_framer: word select differs from the word index");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |-> crc_q == '1)
+  else $error("dtau_out_framer: CRC not at its seed between frames");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start_i |-> !$isunknown(
       {xing_i, sort_overflow_i, start_events_i}
@@ -183,8 +223,8 @@ module dtau_out_framer #(
   else $error("dtau_out_framer: candidate index out of range");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   forming && 32'(word_index) >= CandWordFirst &&
-                   32'(word_index) < CandWordFirst + Pairs |-> !$isunknown(
+                   forming && 32'(word_q) >= CandWordFirst &&
+                   32'(word_q) < CandWordFirst + Pairs |-> !$isunknown(
       word
   ))
   else $error("dtau_out_framer: candidate word not written");
