@@ -137,7 +137,10 @@ module dtau_out_framer #(
   end
 
   // WORD CONTENT
+  // The CRC word itself never enters the CRC, so the CRC input leaves it out
+  // and its select stays off the CRC path.
   dtau_lut_events_t             events;
+  logic             [1:0][31:0] crc_data;
   logic             [1:0][31:0] word;
   logic             [1:0][31:0] crc_q;
   logic             [1:0][31:0] crc_next;
@@ -152,18 +155,19 @@ module dtau_out_framer #(
       header[OutHdrLinkBit] = 1'(link);
       summary = (link == 0) ? summary0_q : (summary1_q | 32'(events));
 
-      word[link] = ({32{sel_header_q}} & header) | ({32{sel_mask_q}} & mask_word_q)
-          | ({32{sel_summary_q}} & summary) | ({32{sel_crc_q}} & ~crc_q[link]);
+      crc_data[link] = ({32{sel_header_q}} & header) | ({32{sel_mask_q}} & mask_word_q)
+          | ({32{sel_summary_q}} & summary);
       for (int pair = 0; pair < Pairs; pair++) begin
-        word[link] = word[link] | ({32{sel_pair_q[pair]}} & cand_q[link][pair]);
+        crc_data[link] = crc_data[link] | ({32{sel_pair_q[pair]}} & cand_q[link][pair]);
       end
+      word[link] = crc_data[link] | ({32{sel_crc_q}} & ~crc_q[link]);
     end
   end
 
   for (genvar link = 0; link < 2; link++) begin : gen_crc
     dtau_crc32 u_crc (
         .crc_i (crc_q[link]),
-        .data_i(word[link]),
+        .data_i(crc_data[link]),
         .crc_o (crc_next[link])
     );
   end
