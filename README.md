@@ -11,10 +11,10 @@ register port has backpressure.
 Release 1.0 of the tau block is tagged `v1.0` (commit f9d253e). It holds every unit of the
 requirements, both build options, the proofs, the mutant table and a layout
 of every unit of the full top. Since then, e/gamma identification has been
-added, the first feature of the requirements' later work. It runs end to end
-in every build and its tests pass, and its proofs are done, but its
-mutants, coverage points per LUT, timing closure and layouts are not done
-yet (see Known issues). The measured results name the revision they were taken on.
+added, the first feature of the requirements' later work, with its own
+proofs, mutants, cover points, synthesis of every build, layouts of the
+units it changed and of the reduced top, and a gate-level run with four
+output links. The measured results name the revision they were taken on.
 
 ```
  link_rx_i[36]                                                                  link_tx_o[4]
@@ -171,11 +171,11 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, `v1.0` | full build +19 ps by the layout estimate of synthesis and +8 ps with ideal clocks (486,221 cells, 22 macros); min build +42 ps and +132 ps | no negative slack | `make synth`, `make synth BUILD=min` |
-| Timing as above, with e/gamma, full build only | +45 ps by the estimate and +37 ps with ideal clocks (535,374 cells), one run, not yet in the Synthesis and layout notes | no negative slack | `make synth` |
-| Layout of every unit of the full top at WC and BC, `v1.0` | every net routed and no router DRC violation in all eight; setup at WC from +6 ps (grid) to +820 ps, hold at BC from +5 ps to +19 ps, in seven of eight; `dtau_spy` misses setup by 283 ps (best of three runs -236 ps); every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC | every net routed, no router DRC violation, setup +274 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL, on the RTL before the release copies of the timing unit | all nets routed, no DRC, no negative slack | `make pnr` |
-| Gate level, synthesized netlist of the full top with the release copies, before the shared LUT window and e/gamma | `good_crossing` passes with latency 40, and every control output is known from reset | pass | `make gate` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision fad470d | full build +97 ps by the layout estimate of synthesis and +9 ps with ideal clocks (534,416 cells, 30 macros); min build +34 ps and +108 ps (460,404 cells, 20 macros); reduced build +99 ps and +35 ps | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Layout of the units changed by e/gamma, full build, WC and BC | grid, pile-up stage, row pipeline, candidate path and register block: every net routed, no router DRC violation, setup at WC from +40 ps (grid) to +671 ps, hold at BC from +2 ps (pile-up stage) to +20 ps, every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the other units, full build, `v1.0` | timing unit and lane: met; `dtau_spy` misses setup by 283 ps (best -236 ps); routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision fad470d | every net routed, no router DRC violation, setup +382 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
+| Gate level, synthesized netlists of revision fad470d | full and min builds: `good_crossing` passes with latency 40 and all four output links checked word by word, and every control output is known from reset | pass | `make gate`, `make gate BUILD=min` |
 | CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 25 min 9 s | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
@@ -184,18 +184,18 @@ and layout notes (`syn/README.rst`).
 
 ## Known issues
 
-- E/gamma identification is not closed yet. Its proofs are in place (seed
-  conservation, bank commit with the two new LUTs and EG_THR, SECDED at 16
-  and 32 data bits), but there is no mutant row on its RTL, no layout of
-  the units it changed (grid, pile-up stage, row pipeline, candidate path,
-  register block), no `make synth` of the min build and no gate-level run with four
-  links. The unit layouts and the reduced-top layout in the results are of
-  release 1.0.
-- No case reads LUT_ERR_COUNT close enough to an event to tell the event
-  delay of the specification (three cycles to the backlog) from one cycle
-  less. The calibration lookups leave the replica of their capture open,
-  since the specification does not fix which port reads which candidate.
+- The calibration lookups leave the replica of their capture open, since
+  the specification does not fix which port reads which candidate. No read
+  pins the capture delay down to the cycle, and the scrub address of the
+  capture in `lut_commit_ded` is checked as a range of three addresses.
 - `dtau_row_pipe` is at about 600 lines of logic.
+- The refactor that moved the pair schedule of both LUT decisions into
+  `dtau_pair_lookup` and the LUT status merge into `dtau_lut_status` was
+  checked by the tests, the proofs and a mutant, not by an equivalence
+  check of the candidate path, which cannot synthesize its LUT RAMs.
+- M38 (reset value of the sorter's list) is killed by the sorter's unit
+  test only. As we read the decisions it cannot reach the outputs of the
+  candidate path, but that is not proved.
 
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
@@ -221,9 +221,8 @@ and layout notes (`syn/README.rst`).
   which keeps half a cycle at its output because the register block passes
   the response through logic. Its register-to-register paths have more than
   700 ps left, and the whole top meets this path in synthesis.
-- The grid laid out alone meets the clock by 6 ps only.
-- The reduced top was laid out and proved equal to its RTL before the release
-  copies of the timing unit were added, and has not been laid out again.
+- The pile-up stage laid out alone meets hold at BC by 2 ps only. Its die
+  is sized for its 16,476 ports at 7% utilization.
 - The routed netlist of the pile-up stage is proved equal to its RTL from
   reset, with the x of the reference free, a weaker claim than from any
   state. The scrub read of its pile-up LUT can name an entry past the end of
@@ -250,12 +249,6 @@ and layout notes (`syn/README.rst`).
   the team simulator, because Verilator refuses one of their sequences.
 - The reduced build has no top-level cases, since the model generates cases
   for the full and min builds only. CI runs its unit tests.
-- Every LUT_ERR_COUNT read of the top-level cases is exact, but
-  `lut_commit_ded` does not read it while the scrubber meets its
-  uncorrectable word every other cycle, and LUT_ERR_CAPTURE is not checked
-  for the replica of a lookup capture nor, in `lut_commit_ded`, for the scrub
-  address. The single-bit upset of `lut_pileup` is cleared from the count
-  before it is read.
 - LUT errors reach LUT_ERR_COUNT through a backlog that passes one event per
   cycle. Dense errors make the register lag, and events are lost once 65,535
   are waiting (the Interface specification, Error counting).
