@@ -152,7 +152,7 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main with e/gamma identification unless the row says otherwise. Rows marked
+main at revision 6d2ec43 unless the row says otherwise. Rows marked
 `v1.0` were measured on release 1.0, before e/gamma was added.
 
 | Figure | Value | Target | Measured by |
@@ -160,14 +160,14 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included, measured on link 0; links 1 to 3 send every word in the same cycle as link 0, checked word by word | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 and 52 (e/gamma figures measured before the last change of `eg_lut_upsets`) | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets"` |
+| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 active and 52 shadow | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets"` |
 | LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup eg_lut_upsets eg_lut_capture"` |
-| LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification | | `make test` |
-| Unit tests and top-level cases, team simulator | 62 passed, 0 failed in the full build, 62 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator, full build | 62 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.8% (2,138 of 2,142), branches 98.9% (605 of 612), exclusions with reasons in `dv/coverage/exclusions.txt`, 89 of 89 cover points hit | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 36 rows: 26 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36) | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 18 proof tasks pass on the reduced build, depths in the Verification notes, 543 s with four at a time on the shared machine at a load average of 16 to 25 (196 s before e/gamma, without other load) | | `make formal` |
+| LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
+| Unit tests and top-level cases, team simulator | 63 passed, 0 failed in the full build, 63 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator, full build | 63 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.8% (2,082 of 2,086), branches 98.8% (591 of 598), exclusions with reasons in `dv/coverage/exclusions.txt`, 89 of 89 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | 40 rows: 30 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36); the four e/gamma rows M37 to M40 are killed | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 18 proof tasks pass on the reduced build, depths in the Verification notes, 239 s with four at a time | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
@@ -176,7 +176,7 @@ main with e/gamma identification unless the row says otherwise. Rows marked
 | Layout of the other units, full build, `v1.0` | timing unit and lane: met; `dtau_spy` misses setup by 283 ps (best -236 ps); routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision fad470d | every net routed, no router DRC violation, setup +382 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
 | Gate level, synthesized netlists of revision fad470d | full and min builds: `good_crossing` passes with latency 40 and all four output links checked word by word, and every control output is known from reset | pass | `make gate`, `make gate BUILD=min` |
-| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 25 min 9 s | about 30 minutes | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 31 min 44 s (coverage 635 s, formal 239 s) | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
