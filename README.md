@@ -196,6 +196,12 @@ and layout notes (`syn/README.rst`).
 - M38 (reset value of the sorter's list) is killed by the sorter's unit
   test only. As we read the decisions it cannot reach the outputs of the
   candidate path, but that is not proved.
+- The e/gamma saturation cover points see a kept cluster at 4,095 and a
+  clamped sum apart, not as one event, and the merged-cluster point counts
+  only clusters with no neighbour included, where the merged ET shows at the
+  row pipeline output.
+- The `cand_count` proof starts its rows in cycle 1 with the pile-up init
+  done, a state the real top reaches only later, and covers one crossing.
 
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
@@ -237,11 +243,12 @@ and layout notes (`syn/README.rst`).
   (`cand_count`) for one crossing under that contract. The single proof
   from the grid to the e/gamma summary word (`make formal-eg_seed_count`)
   covers one crossing, released in cycles 3 to 5 after reset, and takes 8
-  to 13 minutes, so CI does not run it. No such proof has finished for the tau links. Every
-  top-level test checks the whole chain of both kinds as concurrent
+  to 13 minutes, so CI does not run it. No such proof has finished for the
+  tau links. Every top-level test checks the whole chain of both kinds as concurrent
   assertions.
 - The bank commit proof on the reduced top is bounded to 60 cycles (the
-  calibration and isolation LUT parts are unbounded). The pile-up LUT's own
+  parts on the calibration, isolation, shower-shape and H/E LUTs alone are
+  unbounded). The pile-up LUT's own
   read and write-back paths are covered by its unit testbench only.
 - `lane_recovery` proves the recovery bound for one lane alone with an orbit
   of 16.
