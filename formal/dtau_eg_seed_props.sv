@@ -14,37 +14,25 @@ module dtau_eg_seed_props #(
 
   import dtau_pkg::*;
 
+  localparam int unsigned CoreRows = core_rows(Cfg);
+
   // The grid is loaded at R + 21 and the summary word leaves at R + 54.
   localparam int unsigned LoadToSummary = OutputOffset + 8 - 21;
 
   // SEEDS OF THE LOADED GRID
-  function automatic logic is_max(int r, int c);
-    logic result;
-    result = grid[r][c] != '0;
-    for (int dr = -1; dr <= 1; dr++) begin
-      for (int dc = -1; dc <= 1; dc++) begin
-        if (dr < 0 || (dr == 0 && dc < 0)) begin
-          result &= grid[r][c] > grid[r+dr][c+dc];
-        end else if (dr > 0 || dc > 0) begin
-          result &= grid[r][c] >= grid[r+dr][c+dc];
-        end
-      end
-    end
-    return result;
-  endfunction
+  logic [CoreRows-1:0][7:0] row_seeds;
+  logic [         7:0]      seeds_loaded;
 
-  logic [7:0] seeds_loaded;
+  dtau_grid_seeds #(
+      .Cfg(Cfg)
+  ) u_seeds (
+      .grid_i     (grid),
+      .survivor_i (survivor),
+      .threshold_i(threshold),
+      .row_seeds_o(row_seeds)
+  );
 
-  always_comb begin
-    seeds_loaded = '0;
-    for (int r = Cfg.HaloRows; r < Rows - Cfg.HaloRows; r++) begin
-      for (int c = Cfg.HaloCols; c < Cols - Cfg.HaloCols; c++) begin
-        if (is_max(r, c) && survivor[r][c] && ThrBits'(grid[r][c]) > threshold) begin
-          seeds_loaded = seeds_loaded + 1'b1;
-        end
-      end
-    end
-  end
+  assign seeds_loaded = row_seeds[CoreRows-1];
 
   logic [LoadToSummary:1]      loaded_q;
   logic [LoadToSummary:1][7:0] seeds_q;

@@ -21,36 +21,17 @@ module dtau_row_count_props #(
   localparam int unsigned CountBits = 8;
 
   // SEEDS OF THE LOADED GRID
-  function automatic logic is_max(int r, int c);
-    logic result;
-    result = grid[r][c] != '0;
-    for (int dr = -1; dr <= 1; dr++) begin
-      for (int dc = -1; dc <= 1; dc++) begin
-        if (dr < 0 || (dr == 0 && dc < 0)) begin
-          result &= grid[r][c] > grid[r+dr][c+dc];
-        end else if (dr > 0 || dc > 0) begin
-          result &= grid[r][c] >= grid[r+dr][c+dc];
-        end
-      end
-    end
-    return result;
-  endfunction
-
   // Seeds of each core row, counted up to and including that row
   logic [CoreRows-1:0][CountBits-1:0] seeds_loaded;
 
-  always_comb begin
-    for (int i = 0; i < CoreRows; i++) begin
-      seeds_loaded[i] = (i == 0) ? '0 : seeds_loaded[i-1];
-      for (int c = Cfg.HaloCols; c < Cols - Cfg.HaloCols; c++) begin
-        if (is_max(
-                Cfg.HaloRows + i, c
-            ) && survivor[Cfg.HaloRows+i][c] && ThrBits'(grid[Cfg.HaloRows+i][c]) > threshold) begin
-          seeds_loaded[i] = seeds_loaded[i] + 1'b1;
-        end
-      end
-    end
-  end
+  dtau_grid_seeds #(
+      .Cfg(Cfg)
+  ) u_seeds (
+      .grid_i     (grid),
+      .survivor_i (survivor),
+      .threshold_i(threshold),
+      .row_seeds_o(seeds_loaded)
+  );
 
   // The grid is loaded at R + 21, so row i leaves RowOut - 21 + i cycles later.
   localparam int unsigned LoadToRow = RowOut - 21;

@@ -31,49 +31,20 @@ module dtau_seed_sva #(
   default disable iff (!rst_n);
 
   // SEEDS OF THE LOADED GRID
-  function automatic logic is_max(int r, int c);
-    logic result;
-    result = grid[r][c] != '0;
-    for (int dr = -1; dr <= 1; dr++) begin
-      for (int dc = -1; dc <= 1; dc++) begin
-        if (dr < 0 || (dr == 0 && dc < 0)) begin
-          result &= grid[r][c] > grid[r+dr][c+dc];
-        end else if (dr > 0 || dc > 0) begin
-          result &= grid[r][c] >= grid[r+dr][c+dc];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  logic [7:0] seeds_loaded;
-
-  always_comb begin
-    seeds_loaded = '0;
-    for (int r = Cfg.HaloRows; r < Rows - Cfg.HaloRows; r++) begin
-      for (int c = Cfg.HaloCols; c < Cols - Cfg.HaloCols; c++) begin
-        if (is_max(r, c) && survivor[r][c] && ThrBits'(grid[r][c]) > threshold) begin
-          seeds_loaded = seeds_loaded + 1'b1;
-        end
-      end
-    end
-  end
-
   // Seeds of each core row, counted up to and including that row
   logic [CoreRows-1:0][7:0] row_seeds;
+  logic [         7:0]      seeds_loaded;
 
-  always_comb begin
-    for (int i = 0; i < CoreRows; i++) begin
-      row_seeds[i] = (i == 0) ? '0 : row_seeds[i-1];
-      for (int c = Cfg.HaloCols; c < Cols - Cfg.HaloCols; c++) begin
-        if (is_max(
-                Cfg.HaloRows + i, c
-            ) && survivor[Cfg.HaloRows+i][c] && ThrBits'(grid[Cfg.HaloRows+i][c]) > threshold) begin
-          row_seeds[i] = row_seeds[i] + 1'b1;
-        end
-      end
-    end
-  end
+  dtau_grid_seeds #(
+      .Cfg(Cfg)
+  ) u_seeds (
+      .grid_i     (grid),
+      .survivor_i (survivor),
+      .threshold_i(threshold),
+      .row_seeds_o(row_seeds)
+  );
+
+  assign seeds_loaded = row_seeds[CoreRows-1];
 
   // Clusters kept so far in the crossing
   logic [7:0] kept_q;

@@ -13,7 +13,7 @@ presort: abc pdr
 rows: abc bmc3
 
 [script]
-rows: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_row_count_props.sv dtau_row_contract_props.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_row_count_props --top dtau_row_contract_props --top dtau_presort_props
+rows: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_grid_seeds.sv dtau_row_count_props.sv dtau_row_contract_props.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_row_count_props --top dtau_row_contract_props --top dtau_presort_props
 rows: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_row_count_bind.sv --top dtau_top
 presort: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_presort_props
 presort: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_seed_finder.sv dtau_presort_bind.sv --top dtau_seed_finder
@@ -28,6 +28,7 @@ rows: cutpoint w:seed_thr w:ntt_thr w:link_mask w:release_lat w:orbit_len w:relo
 [files]
 rtl
 formal/dtau_formal_reset.sv
+formal/dtau_grid_seeds.sv
 formal/dtau_row_count_props.sv
 formal/dtau_row_contract_props.sv
 formal/dtau_presort_props.sv

@@ -4,6 +4,7 @@ formal/dtau_row_max_sva.sv
 formal/dtau_timing_sva.sv
 formal/dtau_link_fsm_sva.sv
 formal/dtau_top_latency_sva.sv
+formal/dtau_grid_seeds.sv
 formal/dtau_seed_sva.sv
 formal/dtau_row_contract_sva.sv
 formal/dtau_presort_sva.sv
