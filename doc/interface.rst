@@ -3,8 +3,9 @@ Interface specification
 
 Desna-TAU is the tau stage of a level-1 calorimeter trigger. It receives one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
-links, finds tau and e/gamma candidates in every bunch crossing, and sends
-the 12 best of each kind on two framed output links per kind. Everything runs
+links, finds tau and e/gamma candidates and 9 x 9 jets in every bunch
+crossing, and sends the 12 best of each kind on two framed output links per
+kind. Everything runs
 on one clock at 400 MHz, ten cycles per bunch crossing (BX), on a fixed
 schedule with no stall. This document defines what is seen at the ports and
 registers, and is the reference for the transaction-level model and the
@@ -66,6 +67,11 @@ E/gamma identification is built in every build. It uses the seeds of the tau
 path and sends as many e/gamma candidates as tau candidates (12, or 4 in the
 reduced build).
 
+The jet finder is built in every build too. It has seeds of its own, found
+in a 9 x 9 window (3 x 3 in the reduced build), and sends up to 12 jets (4
+in the reduced build). Its window half width is 4 (1 in the reduced build),
+equal to the halo, so every window lies inside the grid.
+
 Ports
 -----
 
@@ -92,10 +98,11 @@ Ports
      - in
      - ``dtau_link_t``
      - deserializer output per link: ``data`` (32), ``valid``, ``sof``
-   * - ``link_tx_o[4]``
+   * - ``link_tx_o[6]``
      - out
      - ``dtau_link_t``
-     - output links, same fields: links 0 and 1 tau, links 2 and 3 e/gamma
+     - output links, same fields: links 0 and 1 tau, links 2 and 3 e/gamma,
+       links 4 and 5 jets
    * - ``axil_req_i``
      - in
      - ``axil_req_t``
@@ -344,7 +351,8 @@ Algorithm
 The algorithm sees, per crossing, the grid E(r, c) of tower ET after validity
 gating (and after pile-up subtraction in builds that have it), the validity
 V(r, c), and the H/E code H(r, c) and fine-grain bit G(r, c) after validity
-gating.
+gating. The jet seeds alone use U(r, c), the tower ET after validity gating
+and before pile-up subtraction. In the min build U = E.
 
 nTT
 ~~~
@@ -575,14 +583,90 @@ candidate of that crossing, and leaves the pass bits as looked up. Errors in
 the calibration and isolation lookups do not touch the e/gamma candidates,
 and errors in the e/gamma lookups do not touch the tau candidates.
 
+Jet seeds
+~~~~~~~~~
+
+Let h be the jet half width (4, or 1 in the reduced build). The window of a
+tower (r, c) holds rows r - h to r + h and columns c - h to c + h, halo
+included. A core tower (r, c) is a jet seed when U(r, c) is greater than the
+jet threshold (JET_THR of the crossing's bank, compared at 9 bits) and, for
+every other tower (r', c') of its window:
+
+- U(r, c) > U(r', c') if (r', c') comes earlier in row-major order, that is
+  r' < r, or r' = r and c' < c,
+- U(r, c) >= U(r', c') if it comes later.
+
+The seed is therefore the maximum of its window under the order on
+{U, then the earlier position}. Jet seeds share nothing with the tau maxima,
+veto or merge. Some consequences, which the tests may rely on:
+
+- two jet seeds of one crossing are never inside each other's window, so
+  they are at least h + 1 apart in rows or in columns,
+- a plateau of equal towers inside one window gives one seed, at its first
+  tower in row-major order,
+- a tower in the halo can suppress a core tower, exactly as the neighbouring
+  region sees it, because U does not depend on the region's nTT,
+- in one core row, at most one seed lies in each group of h + 1 core
+  columns (0 to 4, 5 to 9, ..., 25 to 27 in the full build, and 0 to 1, 2 to
+  3, 4 to 5 in the reduced build),
+- a crossing has at most 12 jet seeds in the full and min builds and 6 in
+  the reduced build.
+
+The jet count of a crossing is its number of jet seeds.
+
+Jet ET and quality
+~~~~~~~~~~~~~~~~~~
+
+The raw ET of a jet is the exact sum of E over the (2h + 1) x (2h + 1)
+window of its seed, after pile-up subtraction. It is 16 bits and never
+saturates (81 x 511 = 41,391). An invalid tower adds 0.
+
+A jet has two quality flags:
+
+- window: a tower of the window is invalid, that is one of its columns (a
+  pair of columns in the reduced build) was invalid in the crossing,
+- LUT: the jet's calibration lookup was uncorrectable, or the crossing was
+  released before the LUT init pass had finished, or a pile-up entry of the
+  crossing was uncorrectable.
+
+Jet sort
+~~~~~~~~
+
+The jets of a crossing are ordered by raw ET, greater first, then by the
+lower phi index, then by the lower eta index, which leaves no ties. The
+first 12 (4 in the reduced build) are sent, the rest add to the jet sort
+overflow count. Jet conservation holds in every crossing: jet count = jets
+sent + jet sort overflow. The full and min builds can hold at most 12 jets,
+so their jet sort overflow is always 0.
+
+Jet calibration
+~~~~~~~~~~~~~~~
+
+Compressed jet ET (5 bits) of a raw ET x is the number of entries of this
+table that are at most x:
+
+    10, 20, 30, 40, 50, 60, 70, 80, 100, 120, 140, 160, 180, 200, 240, 280,
+    320, 360, 400, 480, 560, 640, 800, 960, 1120, 1280, 1600, 2000, 2400,
+    3200, 4000
+
+Every sent jet makes one lookup in the jet LUT of the crossing's bank. Let b
+be the |ieta| bin of the seed column and k the compressed jet ET. The jet
+LUT word at address {b, k[4:1]} (b in the high bits) holds two 10-bit
+factors with 8 fraction bits, the factor of k[0] = 0 in [9:0] and that of
+k[0] = 1 in [19:10]. The calibrated ET is min((raw ET x f) >> 8, 8191),
+13 bits. An uncorrectable word, or a crossing released before the LUT init
+pass had finished, gives f = 256 and sets the LUT flag. An uncorrectable
+pile-up entry sets the LUT flag of every jet of the crossing and leaves f as
+looked up. Calibration never reorders the list, which stays in raw-ET order.
+
 Output frames
 -------------
 
-Links 0 and 1 carry the tau candidates and links 2 and 3 the e/gamma
-candidates. After lock, each output link sends one frame per crossing, ten
+Links 0 and 1 carry the tau candidates, links 2 and 3 the e/gamma
+candidates and links 4 and 5 the jets. After lock, each output link sends one frame per crossing, ten
 words on ten consecutive cycles with ``valid`` high and ``sof`` on word 0, so
 ``valid`` stays high from the first frame on while the block is locked. Word
-0 of crossing n leaves at cycle R(n) + 46 on all four links.
+0 of crossing n leaves at cycle R(n) + 46 on all six links.
 
 Latency is counted from the last word of the crossing on the latest link to
 word 0 of its output frames, with L set so that this link sits at the near
@@ -590,7 +674,8 @@ edge of the deskew window (A = 3). That word is on the pins at R(n) + 6, so
 the latency is 40 cycles on every output link in every run, error runs
 included.
 
-Link j of a kind is link j (tau) or link 2 + j (e/gamma), for j = 0 or 1.
+Link j of a kind is link j (tau), link 2 + j (e/gamma) or link 4 + j (jets),
+for j = 0 or 1.
 
 .. list-table::
    :header-rows: 1
@@ -625,22 +710,23 @@ Header:
    * - [17:14]
      - tower-valid mask bits [35:32] (zero in the reduced build)
    * - [18]
-     - pre-sort or sort overflow (tau links) or pre-sort or e/gamma sort
-       overflow (e/gamma links) in this crossing
+     - pre-sort or sort overflow (tau links), pre-sort or e/gamma sort
+       overflow (e/gamma links), or jet sort overflow (jet links) in this
+       crossing
    * - [19]
      - configuration bank of the crossing
    * - [20]
      - LUT ready: the init pass had finished when the crossing was released
    * - [21]
      - at least one link invalid in this crossing
-   * - [22]
-     - frame kind, 0 tau, 1 e/gamma
-   * - [31:23]
+   * - [23:22]
+     - frame kind, 0 tau, 1 e/gamma, 2 jets (3 is kept for energy sums)
+   * - [31:24]
      - zero
 
-The headers of the four links of a crossing differ only in bits [13] and
-[22], because the two sort overflows are equal, and the four tower-valid
-masks are equal.
+The headers of the six links of a crossing differ only in bits [13],
+[18] (jet links only) and [23:22], because the tau and e/gamma sort
+overflows are equal, and the six tower-valid masks are equal.
 
 Bit k of the tower-valid mask is set when link k's towers were valid.
 
@@ -725,17 +811,51 @@ Summary word on link 3: shower-shape SEC [0] and DED [1], H/E SEC [2] and DED
 saw that event), configuration bank [6], invalid-link count [12:7], zero
 [31:13].
 
+Jet word, all zero for an empty slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [31]
+     - valid
+   * - [30:18]
+     - calibrated ET
+   * - [17:13]
+     - seed eta index (core column)
+   * - [12:10]
+     - seed phi index (core row)
+   * - [9]
+     - quality: LUT flag (see Jet ET and quality)
+   * - [8]
+     - quality: invalid tower in the window
+   * - [7:0]
+     - zero
+
+Words 2 to 7 of jet link j carry jet ranks 6j + (w - 2) ((NumOut/2) j +
+(w - 2) in the reduced build, other words zero).
+
+Summary word on link 4: jet count [6:0], zero [13:7], jet sort overflow
+[18:14], zero [31:19].
+
+Summary word on link 5: jet LUT SEC [0] and DED [1], zero [3:2], pile-up
+SEC [4] and DED [5], configuration bank [6], invalid-link count [12:7], zero
+[31:13]. The SEC and DED bits are set when a lookup of this crossing saw
+that event, as on links 1 and 3.
+
 Protected LUTs
 --------------
 
 The calibration LUT (1,024 x 10 bits), the isolation LUT (2,048 x 18 bits),
-the shower-shape LUT (2,048 x 32 bits), the H/E LUT (256 x 16 bits) and,
-where built, the pile-up LUT (8 x 18 x 8 bits) each have two banks. One
+the shower-shape LUT (2,048 x 32 bits), the H/E LUT (256 x 16 bits), the
+jet LUT (256 x 20 bits, two factors a word) and, where built, the pile-up LUT
+(8 x 18 x 8 bits) each have two banks. One
 is active and one is the shadow that software writes. Every entry is protected
 by SECDED (Hamming code plus overall parity).
 
-The two e/gamma LUTs follow every rule of this section. Their own figures
-are these:
+The two e/gamma LUTs and the jet LUT follow every rule of this section.
+Their own figures are these:
 
 .. list-table::
    :header-rows: 1
@@ -764,18 +884,28 @@ are these:
      - 0
      - 4
      - 128 crossings (16 reduced)
+   * - jet
+     - 256 (64 reduced)
+     - 20
+     - 26
+     - 2
+     - 0x40100 (both factors 256), codeword 0x1012013
+     - 5
+     - 128 crossings (16 reduced)
 
 Ranks 0 to 5 of the e/gamma sort (0 and 1 in the reduced build) read
 replica 0 of each e/gamma LUT, and the other ranks replica 1. The default
 word is 0, whose codeword is 0, so after init every candidate fails both
-decisions. The capture address is the word address. The init pass writes
-all five LUTs before INIT_DONE is set. When more than one LUT captures in the
-same cycle,
-calibration is taken first, then isolation, pile-up, shower shape and H/E.
+decisions. Ranks 0 to 5 of the jet sort (0 and 1 in the reduced build)
+read replica 0 of the jet LUT, and the other ranks replica 1. The capture
+address is the word address. The init pass writes all six LUTs before
+INIT_DONE is set. When more than one LUT captures in the same cycle,
+calibration is taken first, then isolation, pile-up, shower shape, H/E and
+jet.
 
 - Lookups correct a single-bit error and count it. An uncorrectable
   (double-bit) error returns the default (factor 256, thresholds 0, pile-up
-  0), sets the candidate's LUT quality bit, counts, captures the LUT, bank,
+  0, both jet factors 256), sets the candidate's LUT quality bit, counts, captures the LUT, bank,
   replica and address in LUT_ERR_CAPTURE if it is empty, and sets the LUT
   sticky error. Each read port has its own copy (replica) of each bank.
 - The pile-up LUT has one replica per bank. Its lookup reads the 18 entries
@@ -807,7 +937,7 @@ calibration is taken first, then isolation, pile-up, shower shape and H/E.
   is given below.
 - Commit. Software writes the shadow bank through the windows, then writes
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
-  NTT_THR, EG_THR and LINK_MASK) swaps banks at the release of the first BX 0
+  NTT_THR, EG_THR, JET_THR and LINK_MASK) swaps banks at the release of the first BX 0
   whose orbit number is that number or later (modulo 2^32, within half the
   range).
   The swap is a bit of the crossing tag, so every lookup and threshold of one
@@ -844,8 +974,11 @@ a) in cycle a, in every replica of both banks, so it is over from cycle W.
    * - H/E
      - 256
      - 64
+   * - jet
+     - 256
+     - 64
 
-LUT_STATUS.INIT_DONE is set when all five are over, from cycle 2,048 (512 in
+LUT_STATUS.INIT_DONE is set when all six are over, from cycle 2,048 (512 in
 the reduced build).
 
 A scrub pair of a bank reads one address of every replica of that bank in
@@ -865,8 +998,8 @@ A bank starts a pair in cycle t when all of these hold:
 - the bank did not start a pair in cycle t - 1,
 - no window access to the bank is issued in cycle t.
 
-Lookups take fixed slots. Calibration, isolation, shower shape and H/E look
-up with every port in every slot of every released crossing, from the bank
+Lookups take fixed slots. Calibration, isolation, shower shape, H/E and jet
+look up with every port in every slot of every released crossing, from the bank
 of the crossing's tag, whether or not the slot holds a candidate and also for
 crossings released before INIT_DONE. Pile-up looks up once per crossing, and
 only for crossings released with LUT ready. Port p reads replica p.
@@ -888,6 +1021,9 @@ only for crossings released with LUT ready. Port p reads replica p.
      - R(n) + 43 + k, both ports of both LUTs, for k = 0 to 5 (reduced 0 to
        1), port 0 for e/gamma rank k and port 1 for e/gamma rank k + 6
        (reduced k + 2)
+   * - jet
+     - R(n) + 43 + k, both ports, for k = 0 to 5 (reduced 0 to 1), port 0
+       for jet rank k and port 1 for jet rank k + 6 (reduced k + 2)
 
 While crossings are released back to back, the bank that the released
 crossings look up therefore scrubs at fixed cycles of every crossing, and a
@@ -908,7 +1044,7 @@ bank without lookups starts a pair every other cycle.
    * - pile-up
      - every other cycle
      - every other cycle
-   * - shower shape and H/E
+   * - shower shape, H/E and jet
      - R(n) + 49 and 51
      - R(n) + 45, 47, 49 and 51
 
@@ -917,7 +1053,7 @@ conditions apply with the lookups that are actually made. The phase of the
 every-other-cycle pairs is set at cycle W and shifted by window accesses.
 For example, when crossing n is the first of the new bank, crossings are
 released back to back and no window access is made, the retiring bank of
-the shower-shape and H/E LUTs makes its last lookups at R(n) + 38 (reduced
+the shower-shape, H/E and jet LUTs makes its last lookups at R(n) + 38 (reduced
 R(n) + 34) and starts pairs at R(n) + 39, 41, 43 and so on (reduced R(n) +
 35, 37 and so on). The new bank keeps its every-other-cycle phase, with no
 pair at R(n) + 42 or later until its first looked-up crossing pairs at
@@ -932,7 +1068,7 @@ no lookup (every LUT but pile-up) and no write-back. A pair that would
 have started in the issue cycle waits. In a bank without lookups it starts
 one cycle later. In the looked-up bank it takes the next cycle that meets
 the four conditions, so a calibration window read issued at R(n) + 37 drops
-that crossing's pair, and an isolation, shower-shape or H/E read issued at
+that crossing's pair, and an isolation, shower-shape, H/E or jet read issued at
 R(n) + 49 or 51 leaves one pair, at R(n) + 50 or 49. The response comes one
 cycle after the issue for a write and two cycles after it for a read. A
 refused access is answered without being issued and has no effect on the
@@ -943,8 +1079,9 @@ Error counting
 
 Every read that finds an error counts one event per word read:
 
-- a calibration, isolation, shower-shape or H/E lookup of a port whose slot
-  holds a candidate (an e/gamma candidate for the last two), once its LUT's
+- a calibration, isolation, shower-shape, H/E or jet lookup of a port whose
+  slot holds a candidate (an e/gamma candidate for shower shape and H/E, a
+  jet for the jet LUT), once its LUT's
   init pass is over (for a crossing released before INIT_DONE too),
 - a pile-up lookup, once for each of its entries with an error,
 - a scrub read, once for each replica of the bank with an error.
@@ -957,7 +1094,7 @@ every scrub read of it, pass after pass, until a window write replaces it.
 Window reads and lookups of empty slots count nothing.
 
 Let S(t) be the number of corrected events found by the reads of cycle t in
-all five LUTs. Each field of LUT_ERR_COUNT is fed by a backlog b, 0 after
+all six LUTs. Each field of LUT_ERR_COUNT is fed by a backlog b, 0 after
 reset, that passes on at most one event per cycle:
 
 - in cycle t + 3 the pending number is p = b + S(t),
@@ -980,7 +1117,7 @@ set by every uncorrectable event passed on, in the same cycle as the count.
 
 LUT_ERR_CAPTURE takes the first uncorrectable word found by the reads of
 cycle t, in this order: calibration, isolation, pile-up, shower shape, H/E,
-and within a LUT the lookups in port order (pile-up: entry order), then the
+jet, and within a LUT the lookups in port order (pile-up: entry order), then the
 scrub reads of bank 0 and of bank 1 in replica order. It is written on the
 edge that ends cycle t + 4 without waiting for the backlog, and is kept only
 when the register is empty or being cleared in that cycle. A read with its
@@ -1013,8 +1150,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - CAPS
      - RO
      - build
-     - [0] spy built, [1] pile-up built, [2] e/gamma built (1 in every
-       build), [13:8] links, [20:16] grid rows, [29:24] grid columns
+     - [0] spy built, [1] pile-up built, [2] e/gamma built, [3] jets built
+       (both 1 in every build), [13:8] links, [20:16] grid rows, [29:24] grid columns
    * - 0x00008
      - CTRL
      - RW
@@ -1092,7 +1229,7 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - 0
      - [31] valid, [30:29] LUT code bits [1:0], [28] bank, [27:26] replica,
        [25] LUT code bit [2], [10:0] address. LUT codes are 0 calibration,
-       1 isolation, 2 pile-up, 3 shower shape and 4 H/E
+       1 isolation, 2 pile-up, 3 shower shape, 4 H/E and 5 jet
    * - 0x00048
      - DROP_COUNT
      - RO, write clears
@@ -1114,6 +1251,16 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO, write clears
      - 0
      - [15:0] e/gamma sort overflow, saturating sum
+   * - 0x00058
+     - JET_THR
+     - RW, shadowed
+     - 0
+     - [8:0] jet seed threshold
+   * - 0x0005C
+     - JET_DROP_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] jet sort overflow, saturating sum
    * - 0x00100 + 4k
      - LINK_STATUS[k]
      - RO, write clears
@@ -1161,6 +1308,17 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO
      - 
      - active-bank copy of EG_HOE_SHADOW
+   * - 0x10000 + 4a
+     - JET_SHADOW[a]
+     - RW, shadowed
+     - 0x40100 after init
+     - [9:0] factor of even compressed jet ET, [19:10] factor of odd
+       compressed jet ET, of word a
+   * - 0x11000 + 4a
+     - JET_ACTIVE[a]
+     - RO
+     - 
+     - active-bank copy of JET_SHADOW
    * - 0x20000 + 4(512x + 8k + w)
      - SPY[x][k][w]
      - RW
@@ -1190,9 +1348,9 @@ Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
    * - 6
      - an unmasked lane leaving UP for DOWN (not by relock)
    * - 7
-     - uncorrectable error in any of the five LUTs
+     - uncorrectable error in any of the six LUTs
    * - 8
-     - pre-sort, sort or e/gamma sort overflow in a crossing
+     - pre-sort, sort, e/gamma sort or jet sort overflow in a crossing
 
 ``irq_o`` is high while any sticky bit is set together with its enable.
 
@@ -1226,7 +1384,8 @@ Access rules
   wins, so the bit stays set.
 - Counters. A write clears. An increment in the same cycle wins over the
   clear, so the counter holds the increment of that cycle (1 for an event
-  counter, the crossing's overflow for DROP_COUNT and EG_DROP_COUNT).
+  counter, the crossing's overflow for DROP_COUNT, EG_DROP_COUNT and
+  JET_DROP_COUNT).
 - LUT windows. A window write updates every replica of the shadow bank. A
   window read returns the corrected word of replica 0. Scrub pairs and window
   accesses to one replica never overlap. A shadow write made while a commit is
@@ -1234,6 +1393,9 @@ Access rules
   windows follow the same rules as the other LUT windows. Shower-shape word a
   is mapped for a below 2,048 (512 in the reduced build) and H/E word a below
   256 (64), and H/E window bits [31:16] read as zero and ignore writes.
+  The two jet windows follow the same rules. Jet word a is mapped for a
+  below 256 (64 in the reduced build), and bits [31:20] read as zero and
+  ignore writes.
 - Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
   for ``bc0_i``. While locked but before the first release it drops the lock
   at once.

@@ -44,7 +44,7 @@ module dtau_out_framer #(
     header_base[OutHdrBankBit]     = xing_i.tag.bank;
     header_base[OutHdrInitBit]     = xing_i.tag.lut_ready;
     header_base[OutHdrInvalidBit]  = (link_valid != LinkMask);
-    header_base[OutHdrKindBit]     = EgFrame;
+    header_base[OutHdrKindLsb+:OutKindBits] = EgFrame ? KindEg : KindTau;
   end
 
   // The e/gamma summaries leave out nTT and the unmerged count.

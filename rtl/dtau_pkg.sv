@@ -19,6 +19,7 @@ package dtau_pkg;
     int unsigned NumOut;       // candidates sent, split over two links
     int unsigned IetaBinBits;  // |ieta| bin width in LUT addresses
     int unsigned NttShift;     // compressed nTT = min(nTT >> NttShift, 7)
+    int unsigned JetHalf;      // jet window is 2*JetHalf+1 square
     bit          HasSpy;
     bit          HasPileup;
   } dtau_cfg_t;
@@ -37,6 +38,7 @@ package dtau_pkg;
       NumOut: 12,
       IetaBinBits: 4,
       NttShift: 5,
+      JetHalf: 4,
       HasSpy: 1'b1,
       HasPileup: 1'b1
   };
@@ -55,6 +57,7 @@ package dtau_pkg;
       NumOut: 12,
       IetaBinBits: 4,
       NttShift: 5,
+      JetHalf: 4,
       HasSpy: 1'b0,
       HasPileup: 1'b0
   };
@@ -73,6 +76,7 @@ package dtau_pkg;
       NumOut: 4,
       IetaBinBits: 2,
       NttShift: 2,
+      JetHalf: 1,
       HasSpy: 1'b1,
       HasPileup: 1'b1
   };
@@ -128,6 +132,7 @@ package dtau_pkg;
   localparam int unsigned OutputOffset = 46;  // word 0 on link_tx_o
   localparam int unsigned OutputLatency = 40;  // last input word to word 0
   localparam int unsigned CommitHold = 64;  // swap to commit-done
+  localparam int unsigned JetRowOut = 32;  // jet finder gives core row 0
 
   // Algorithm widths
   localparam int unsigned RawEtBits = 12;
@@ -149,6 +154,54 @@ package dtau_pkg;
   localparam int unsigned PhiIdxBits = 3;
   localparam int unsigned SeedCountBits = 7;
   localparam int unsigned NttBits = 8;
+
+  // Jets
+  localparam int unsigned JetEtBits = 16;  // raw jet ET, exact
+  localparam int unsigned JetCalEtBits = 13;
+  localparam int unsigned JetCalEtMax = (1 << JetCalEtBits) - 1;
+  localparam int unsigned JetCompBits = 5;
+  localparam int unsigned JetCountBits = 7;
+  localparam int unsigned JetFactorsPerWord = 2;
+  localparam int unsigned JetWordBits = JetFactorsPerWord * CalFactorBits;
+  localparam logic [JetWordBits-1:0] JetLutDefault = {
+    JetFactorsPerWord{CalFactorBits'(CalDefault)}
+  };
+
+  // Compressed jet ET: the number of thresholds at or below the value
+  localparam int unsigned JetCompSteps = 31;
+  localparam logic [JetCompSteps-1:0][JetEtBits-1:0] JetCompTable = {
+    16'd4000,
+    16'd3200,
+    16'd2400,
+    16'd2000,
+    16'd1600,
+    16'd1280,
+    16'd1120,
+    16'd960,
+    16'd800,
+    16'd640,
+    16'd560,
+    16'd480,
+    16'd400,
+    16'd360,
+    16'd320,
+    16'd280,
+    16'd240,
+    16'd200,
+    16'd180,
+    16'd160,
+    16'd140,
+    16'd120,
+    16'd100,
+    16'd80,
+    16'd70,
+    16'd60,
+    16'd50,
+    16'd40,
+    16'd30,
+    16'd20,
+    16'd10
+  };
 
   // Compressed ET: the number of thresholds at or below the value
   localparam int unsigned CompEtSteps = 15;
@@ -202,6 +255,24 @@ package dtau_pkg;
 
   function automatic int unsigned iso_addr_bits(dtau_cfg_t cfg);
     return cfg.IetaBinBits + CompEtBits + CompNttBits;
+  endfunction
+
+  // Jet seeds of one row are at least JetHalf + 1 columns apart, so each
+  // group of that many core columns holds at most one.
+  function automatic int unsigned jet_group_cols(dtau_cfg_t cfg);
+    return cfg.JetHalf + 1;
+  endfunction
+
+  function automatic int unsigned jet_slots(dtau_cfg_t cfg);
+    return (core_cols(cfg) + cfg.JetHalf) / (cfg.JetHalf + 1);
+  endfunction
+
+  function automatic int unsigned jet_max(dtau_cfg_t cfg);
+    return ((core_rows(cfg) + cfg.JetHalf) / (cfg.JetHalf + 1)) * jet_slots(cfg);
+  endfunction
+
+  function automatic int unsigned jet_addr_bits(dtau_cfg_t cfg);
+    return cfg.IetaBinBits + JetCompBits - 1;
   endfunction
 
   function automatic int unsigned lane_groups(dtau_cfg_t cfg);
@@ -310,6 +381,16 @@ package dtau_pkg;
     logic                  eg_q_cluster;  // invalid tower in the 3 x 3 cluster
   } dtau_cluster_t;
 
+  // Jet finder to the jet path, one per slot of a core row
+  typedef struct packed {
+    logic                  valid;
+    logic [JetEtBits-1:0]  et;        // raw jet ET after pile-up subtraction
+    logic [EtaIdxBits-1:0] eta;
+    logic [PhiIdxBits-1:0] phi;
+    logic [3:0]            ieta_bin;
+    logic                  q_window;  // invalid tower in the window
+  } dtau_jet_t;
+
   // Per-crossing summary that travels beside the candidates
   typedef struct packed {
     dtau_tag_t                tag;
@@ -342,7 +423,26 @@ package dtau_pkg;
   localparam int unsigned EgQMergedBit = 7;
   localparam int unsigned EgQClusterBit = 6;
   localparam int unsigned EgFineGrainBit = 5;
-  localparam int unsigned OutHdrKindBit = 22;  // 1 on the e/gamma links
+
+  // Frame kind in the output header
+  localparam int unsigned OutHdrKindLsb = 22;
+  localparam int unsigned OutKindBits = 2;
+  typedef enum logic [OutKindBits-1:0] {
+    KindTau  = 2'd0,
+    KindEg   = 2'd1,
+    KindJet  = 2'd2,
+    KindSums = 2'd3
+  } dtau_out_kind_e;
+
+  // Jet word fields; valid as above
+  localparam int unsigned JetWordEtLsb = 18;
+  localparam int unsigned JetWordEtaLsb = 13;
+  localparam int unsigned JetWordPhiLsb = 10;
+  localparam int unsigned JetQLutBit = 9;
+  localparam int unsigned JetQWindowBit = 8;
+
+  // Output links
+  localparam int unsigned NumTxLinks = 6;  // tau 0-1, e/gamma 2-3, jets 4-5
 
   // ---------------------------------------------------------------------------
   // STATUS TO THE REGISTER BLOCK
@@ -375,7 +475,7 @@ package dtau_pkg;
     logic        ev_sec;       // corrected error, one pulse per event
     logic        ev_ded;       // uncorrectable error, one pulse per event
     logic        cap_valid;    // capture data of this ev_ded
-    logic [LutCodeBits-1:0] cap_lut;  // 0 cal, 1 iso, 2 pile-up, 3 shape, 4 H/E
+    logic [LutCodeBits-1:0] cap_lut;  // 0 cal, 1 iso, 2 pile-up, 3 shape, 4 H/E, 5 jet
     logic        cap_bank;
     logic [1:0]  cap_replica;
     logic [10:0] cap_addr;
@@ -465,6 +565,8 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] RegSpyCtrl = 18'h0004C;
   localparam logic [AddrBits-1:0] RegEgThr = 18'h00050;
   localparam logic [AddrBits-1:0] RegEgDropCount = 18'h00054;
+  localparam logic [AddrBits-1:0] RegJetThr = 18'h00058;
+  localparam logic [AddrBits-1:0] RegJetDropCount = 18'h0005C;
   localparam logic [AddrBits-1:0] RegLinkStatus = 18'h00100;  // + 4 * link
   localparam logic [AddrBits-1:0] WinCalShadow = 18'h01000;
   localparam logic [AddrBits-1:0] WinIsoShadow = 18'h02000;
@@ -476,6 +578,8 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] WinEgShapeActive = 18'h0C000;
   localparam logic [AddrBits-1:0] WinEgHoeShadow = 18'h0E000;
   localparam logic [AddrBits-1:0] WinEgHoeActive = 18'h0F000;
+  localparam logic [AddrBits-1:0] WinJetShadow = 18'h10000;
+  localparam logic [AddrBits-1:0] WinJetActive = 18'h11000;
   localparam logic [AddrBits-1:0] WinSpy = 18'h20000;
 
   localparam logic [31:0] IdValue = 32'h4454_4155;  // "DTAU"
