@@ -5,31 +5,32 @@ module dtau_cand_path #(
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t,
     localparam int unsigned PuEventBits = $clog2(Cfg.GridCols / 2 + 3)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         active_bank_i,
-    input  logic                                         row_valid_i,
-    input  logic                       [            2:0] row_index_i,
-    input  dtau_pkg::dtau_cluster_t    [Cfg.RowKeep-1:0] clus_i,
-    input  dtau_pkg::dtau_xing_t                         xing_i,
-    input  win_req_t                                     cal_win_req_i,
-    output win_rsp_t                                     cal_win_rsp_o,
-    input  win_req_t                                     iso_win_req_i,
-    output win_rsp_t                                     iso_win_rsp_o,
-    input  win_req_t                                     eg_shape_win_req_i,
-    output win_rsp_t                                     eg_shape_win_rsp_o,
-    input  win_req_t                                     eg_hoe_win_req_i,
-    output win_rsp_t                                     eg_hoe_win_rsp_o,
-    input  logic                                         pu_init_done_i,
-    input  logic                       [PuEventBits-1:0] pu_sec_count_i,
-    input  logic                       [PuEventBits-1:0] pu_ded_count_i,
-    input  logic                                         pu_cap_valid_i,
-    input  logic                                         pu_cap_bank_i,
-    input  logic                       [           10:0] pu_cap_addr_i,
-    output dtau_pkg::dtau_link_t                         link_tx_o         [4],
-    output dtau_pkg::dtau_lut_status_t                   lut_status_o,
-    output dtau_pkg::dtau_drop_t                         drop_o,
-    output dtau_pkg::dtau_drop_t                         eg_drop_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              active_bank_i,
+    input  logic                                              row_valid_i,
+    input  logic                            [            2:0] row_index_i,
+    input  dtau_pkg::dtau_cluster_t         [Cfg.RowKeep-1:0] clus_i,
+    input  dtau_pkg::dtau_xing_t                              xing_i,
+    input  win_req_t                                          cal_win_req_i,
+    output win_rsp_t                                          cal_win_rsp_o,
+    input  win_req_t                                          iso_win_req_i,
+    output win_rsp_t                                          iso_win_rsp_o,
+    input  win_req_t                                          eg_shape_win_req_i,
+    output win_rsp_t                                          eg_shape_win_rsp_o,
+    input  win_req_t                                          eg_hoe_win_req_i,
+    output win_rsp_t                                          eg_hoe_win_rsp_o,
+    input  logic                                              pu_init_done_i,
+    input  logic                            [PuEventBits-1:0] pu_sec_count_i,
+    input  logic                            [PuEventBits-1:0] pu_ded_count_i,
+    input  logic                                              pu_cap_valid_i,
+    input  logic                                              pu_cap_bank_i,
+    input  logic                            [           10:0] pu_cap_addr_i,
+    input  dtau_cand_pkg::dtau_lut_report_t                   jet_lut_i,
+    output dtau_pkg::dtau_link_t                              link_tx_o         [4],
+    output dtau_pkg::dtau_lut_status_t                        lut_status_o,
+    output dtau_pkg::dtau_drop_t                              drop_o,
+    output dtau_pkg::dtau_drop_t                              eg_drop_o
 );
 
   import dtau_pkg::*;
@@ -48,7 +49,7 @@ module dtau_cand_path #(
   localparam int unsigned HoeAddrBits = eg_hoe_addr_bits(Cfg);
   localparam int unsigned EgEventBits = $clog2(3 * 2 + 1);
   localparam int unsigned CalibDelay = 4;  // row in to calibrated row out
-  localparam int unsigned EventSumBits = 8;  // events of all five LUTs in one cycle
+  localparam int unsigned EventSumBits = 8;  // events of all six LUTs in one cycle
 
   // Sorted list to frame start. Row 0 reaches the sorted list ten cycles
   // after the input and word 0 leaves eight cycles after that.
@@ -257,18 +258,7 @@ module dtau_cand_path #(
   dtau_eg_cand_t [CalibDelay-1:0][Keep-1:0] eg_delay_q;
 
   always_comb begin
-    for (int slot = 0; slot < Keep; slot++) begin
-      eg_row[slot].valid     = clus_i[slot].valid;
-      eg_row[slot].et        = clus_i[slot].eg_et;
-      eg_row[slot].eta       = clus_i[slot].eta;
-      eg_row[slot].phi       = clus_i[slot].phi;
-      eg_row[slot].ieta_bin  = clus_i[slot].ieta_bin;
-      eg_row[slot].shape     = clus_i[slot].eg_shape;
-      eg_row[slot].hoe       = clus_i[slot].hoe;
-      eg_row[slot].fg        = clus_i[slot].fg;
-      eg_row[slot].q_merged  = clus_i[slot].shape[1];
-      eg_row[slot].q_cluster = clus_i[slot].eg_q_cluster;
-    end
+    for (int slot = 0; slot < Keep; slot++) eg_row[slot] = eg_cand_of(clus_i[slot]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -484,8 +474,8 @@ module dtau_cand_path #(
   end
 
   dtau_out_framer #(
-      .Cfg    (Cfg),
-      .EgFrame(1'b0)
+      .Cfg (Cfg),
+      .Kind(KindTau)
   ) u_out_framer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -501,8 +491,8 @@ module dtau_cand_path #(
   );
 
   dtau_out_framer #(
-      .Cfg    (Cfg),
-      .EgFrame(1'b1)
+      .Cfg (Cfg),
+      .Kind(KindEg)
   ) u_eg_framer (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -523,15 +513,23 @@ module dtau_cand_path #(
   assign link_tx_o[3] = eg_tx[1];
 
   // LUT STATUS
-  // Each LUT sits at its capture code, calibration at 0.
+  // Each LUT sits at its capture code, calibration at 0 and jets at 5.
   dtau_lut_status #(
-      .Luts   (5),
+      .Luts   (6),
       .SumBits(EventSumBits)
   ) u_lut_status (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .init_done_i({hoe_init_done, shape_init_done, pu_init_done_i, iso_init_done, cal_init_done}),
+      .init_done_i({
+        jet_lut_i.init_done,
+        hoe_init_done,
+        shape_init_done,
+        pu_init_done_i,
+        iso_init_done,
+        cal_init_done
+      }),
       .sec_count_i({
+        jet_lut_i.sec_count,
         EventSumBits'(hoe_sec_count),
         EventSumBits'(shape_sec_count),
         EventSumBits'(pu_sec_count_i),
@@ -539,19 +537,39 @@ module dtau_cand_path #(
         EventSumBits'(cal_sec_count)
       }),
       .ded_count_i({
+        jet_lut_i.ded_count,
         EventSumBits'(hoe_ded_count),
         EventSumBits'(shape_ded_count),
         EventSumBits'(pu_ded_count_i),
         EventSumBits'(iso_ded_count),
         EventSumBits'(cal_ded_count)
       }),
-      .cap_valid_i({hoe_cap_valid, shape_cap_valid, pu_cap_valid_i, iso_cap_valid, cal_cap_valid}),
-      .cap_bank_i({hoe_cap_bank, shape_cap_bank, pu_cap_bank_i, iso_cap_bank, cal_cap_bank}),
+      .cap_valid_i({
+        jet_lut_i.cap_valid,
+        hoe_cap_valid,
+        shape_cap_valid,
+        pu_cap_valid_i,
+        iso_cap_valid,
+        cal_cap_valid
+      }),
+      .cap_bank_i({
+        jet_lut_i.cap_bank, hoe_cap_bank, shape_cap_bank, pu_cap_bank_i, iso_cap_bank, cal_cap_bank
+      }),
       .cap_replica_i({
-        2'(hoe_cap_replica), 2'(shape_cap_replica), 2'd0, 2'(iso_cap_replica), 2'(cal_cap_replica)
+        jet_lut_i.cap_replica,
+        2'(hoe_cap_replica),
+        2'(shape_cap_replica),
+        2'd0,
+        2'(iso_cap_replica),
+        2'(cal_cap_replica)
       }),
       .cap_addr_i({
-        11'(hoe_cap_addr), 11'(shape_cap_addr), pu_cap_addr_i, 11'(iso_cap_addr), 11'(cal_cap_addr)
+        jet_lut_i.cap_addr,
+        11'(hoe_cap_addr),
+        11'(shape_cap_addr),
+        pu_cap_addr_i,
+        11'(iso_cap_addr),
+        11'(cal_cap_addr)
       }),
       .lut_status_o(lut_status_o)
   );

@@ -31,6 +31,22 @@ package dtau_cand_pkg;
     logic                   q_cluster;
   } dtau_eg_cand_t;
 
+  // The e/gamma fields of a kept seed
+  function automatic dtau_eg_cand_t eg_cand_of(dtau_cluster_t clus);
+    dtau_eg_cand_t cand;
+    cand.valid     = clus.valid;
+    cand.et        = clus.eg_et;
+    cand.eta       = clus.eta;
+    cand.phi       = clus.phi;
+    cand.ieta_bin  = clus.ieta_bin;
+    cand.shape     = clus.eg_shape;
+    cand.hoe       = clus.hoe;
+    cand.fg        = clus.fg;
+    cand.q_merged  = clus.shape[1];
+    cand.q_cluster = clus.eg_q_cluster;
+    return cand;
+  endfunction
+
   // Per-crossing LUT event flags of the summary word on link 1. On link 3 the
   // shape and H/E events take the calibration and isolation places.
   typedef struct packed {
@@ -42,12 +58,32 @@ package dtau_cand_pkg;
     logic cal_sec;
   } dtau_lut_events_t;
 
+  // Init flag, error events of one cycle and first capture of one LUT
+  typedef struct packed {
+    logic        init_done;
+    logic [7:0]  sec_count;
+    logic [7:0]  ded_count;
+    logic        cap_valid;
+    logic        cap_bank;
+    logic [1:0]  cap_replica;
+    logic [10:0] cap_addr;
+  } dtau_lut_report_t;
+
   // Number of table entries at or below the value
   function automatic logic [CompEtBits-1:0] compress_et(logic [RawEtBits-1:0] value);
     logic [CompEtBits-1:0] count;
     count = '0;
     for (int step = 0; step < CompEtSteps; step++) begin
       if (value >= CompEtTable[step]) count = count + 1'b1;
+    end
+    return count;
+  endfunction
+
+  function automatic logic [JetCompBits-1:0] compress_jet_et(logic [JetEtBits-1:0] value);
+    logic [JetCompBits-1:0] count;
+    count = '0;
+    for (int step = 0; step < JetCompSteps; step++) begin
+      if (value >= JetCompTable[step]) count = count + 1'b1;
     end
     return count;
   endfunction

@@ -1,6 +1,6 @@
-// Error events, first capture and init state of the five LUTs for the register block.
+// Error events, first capture and init state of the six LUTs for the register block.
 module dtau_lut_status #(
-    parameter int unsigned Luts = 5,  // in the order of the capture codes
+    parameter int unsigned Luts = 6,  // in the order of the capture codes
     parameter int unsigned SumBits = 8,  // events of all LUTs in one cycle
     localparam int unsigned BacklogBits = 16
 ) (

@@ -1,14 +1,14 @@
 // Output frames of one link pair with header, candidates, summary and CRC-32.
 module dtau_out_framer #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
-    parameter bit EgFrame = 1'b0,  // e/gamma kind and summary content
+    parameter dtau_pkg::dtau_out_kind_e Kind = dtau_pkg::KindTau,  // header kind and summaries
     localparam int unsigned Pairs = Cfg.NumOut / 2,
     localparam int unsigned PairBits = $clog2(Pairs)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic frame_start_i,  // word 0 is formed in this cycle
-    input dtau_pkg::dtau_xing_t xing_i,  // sampled with frame_start_i
+    input dtau_pkg::dtau_xing_t xing_i,  // sampled with frame_start_i, jets count in seeds
     input logic [4:0] sort_overflow_i,  // sampled with frame_start_i
     input dtau_cand_pkg::dtau_lut_events_t start_events_i,  // sampled with frame_start_i
     input dtau_cand_pkg::dtau_lut_events_t late_events_i,  // sampled with the summary word
@@ -28,26 +28,29 @@ module dtau_out_framer #(
   localparam logic [MaxLinks-1:0] LinkMask = MaxLinks'((64'd1 << Cfg.NumLinks) - 1);
 
   // CROSSING INFO AT FRAME START
-  logic [MaxLinks-1:0] link_valid;
-  logic [         5:0] invalid_count;
-  logic [WordBits-1:0] header_base;
+  // Jets have no pre-sort, so their overflow bit is the jet sort overflow alone.
+  logic [     MaxLinks-1:0] link_valid;
+  logic [              5:0] invalid_count;
+  logic [SeedCountBits-1:0] presort;
+  logic [     WordBits-1:0] header_base;
 
   always_comb begin
     link_valid                     = xing_i.link_valid & LinkMask;
     invalid_count                  = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
+    presort                        = (Kind == KindJet) ? '0 : xing_i.presort_overflow;
 
     header_base                    = '0;
     header_base[HdrBxLsb+:BxBits]  = xing_i.tag.bx;
     header_base[HdrBc0Bit]         = xing_i.tag.bc0;
     header_base[OutHdrMaskLsb+:4]  = link_valid[35:32];
-    header_base[OutHdrOverflowBit] = (xing_i.presort_overflow != '0) || (sort_overflow_i != '0);
+    header_base[OutHdrOverflowBit] = (presort != '0) || (sort_overflow_i != '0);
     header_base[OutHdrBankBit]     = xing_i.tag.bank;
     header_base[OutHdrInitBit]     = xing_i.tag.lut_ready;
     header_base[OutHdrInvalidBit]  = (link_valid != LinkMask);
-    header_base[OutHdrKindLsb+:OutKindBits] = EgFrame ? KindEg : KindTau;
+    header_base[OutHdrKindLsb+:OutKindBits] = Kind;
   end
 
-  // The e/gamma summaries leave out nTT and the unmerged count.
+  // Only the tau summaries carry nTT and the unmerged count.
   logic             [WordBits-1:0] summary0_q;
   logic             [WordBits-1:0] summary1_q;
   logic             [        31:0] mask_word_q;
@@ -57,9 +60,9 @@ module dtau_out_framer #(
     if (frame_start_i) begin
       summary0_q        <= '0;
       summary0_q[6:0]   <= xing_i.seeds;
-      summary0_q[13:7]  <= xing_i.presort_overflow;
+      summary0_q[13:7]  <= presort;
       summary0_q[18:14] <= sort_overflow_i;
-      if (!EgFrame) begin
+      if (Kind == KindTau) begin
         summary0_q[26:19] <= xing_i.ntt;
         summary0_q[29:27] <= xing_i.ntt_comp;
       end
@@ -67,7 +70,7 @@ module dtau_out_framer #(
       summary1_q       <= '0;
       summary1_q[6]    <= xing_i.tag.bank;
       summary1_q[12:7] <= invalid_count;
-      if (!EgFrame) summary1_q[19:13] <= xing_i.unmerged;
+      if (Kind == KindTau) summary1_q[19:13] <= xing_i.unmerged;
 
       mask_word_q    <= link_valid[31:0];
       start_events_q <= start_events_i;

@@ -7,6 +7,10 @@ module dtau_pair_lookup #(
     parameter int unsigned Luts = 1,  // LUTs read for each candidate
     parameter logic [31:0] PassBits = '0,  // decision bits of the word
     parameter int unsigned LutFlagBit = 0,  // word bit that marks a LUT error
+    parameter bit WordEt = 1'b1,  // copy et into the word, clear for a decision that scales it
+    parameter int unsigned EtLsb = dtau_pkg::CandEtLsb,
+    parameter int unsigned EtaLsb = dtau_pkg::CandEtaLsb,
+    parameter int unsigned PhiLsb = dtau_pkg::CandPhiLsb,
     localparam int unsigned NumOut = Cfg.NumOut,
     localparam int unsigned Pairs = Cfg.NumOut / 2,
     localparam int unsigned PairBits = $clog2(Pairs)
@@ -155,9 +159,9 @@ module dtau_pair_lookup #(
         word[link] = result_bits_i[link] & ~(pair_clear[link] ? PassBits : '0);
         word[link][LutFlagBit] = word[link][LutFlagBit] || pair_clear[link] || wait_pu_ded_q[1];
         word[link][CandValidBit] = 1'b1;
-        word[link][CandEtLsb+:EtBits] = wait_pair_q[1][link].et;
-        word[link][CandEtaLsb+:EtaIdxBits] = wait_pair_q[1][link].eta;
-        word[link][CandPhiLsb+:PhiIdxBits] = wait_pair_q[1][link].phi;
+        if (WordEt) word[link] = word[link] | (32'(wait_pair_q[1][link].et) << EtLsb);
+        word[link][EtaLsb+:EtaIdxBits] = wait_pair_q[1][link].eta;
+        word[link][PhiLsb+:PhiIdxBits] = wait_pair_q[1][link].phi;
       end
     end
   end
@@ -202,9 +206,9 @@ module dtau_pair_lookup #(
 
   // Decision bits must stay clear of the fields this module writes.
   localparam logic [31:0] PositionBits = (32'(1) << CandValidBit)
-      | (((32'(1) << EtBits) - 1) << CandEtLsb)
-      | (((32'(1) << EtaIdxBits) - 1) << CandEtaLsb)
-      | (((32'(1) << PhiIdxBits) - 1) << CandPhiLsb);
+      | (WordEt ? (((32'(1) << EtBits) - 1) << EtLsb) : '0)
+      | (((32'(1) << EtaIdxBits) - 1) << EtaLsb)
+      | (((32'(1) << PhiIdxBits) - 1) << PhiLsb);
 
   if (((PassBits | (32'(1) << LutFlagBit)) & PositionBits) != '0) begin : gen_field_check
     $error("dtau_pair_lookup: decision bits overlap the position fields");

@@ -1,16 +1,16 @@
-// Top NumOut of a crossing's candidates by rank counting, four per cycle.
+// Top NumOut of a crossing's candidates by rank counting, one row per cycle.
 module dtau_sorter #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type cand_t = dtau_cand_pkg::dtau_cand_t,  // needs valid, et, phi and eta
     parameter type side_t = logic [1:0],  // crossing flags that travel with the list
-    localparam int unsigned Keep = Cfg.RowKeep,
+    parameter int unsigned RowSlots = Cfg.RowKeep,  // candidates per row
     localparam int unsigned NumOut = Cfg.NumOut
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic row_valid_i,
     input logic [2:0] row_index_i,
-    input cand_t [Keep-1:0] cand_i,
+    input cand_t [RowSlots-1:0] cand_i,
     input dtau_pkg::dtau_xing_t xing_i,
     input side_t side_i,  // sampled with the last row
     output logic sorted_valid_o,  // outputs then hold for one crossing
@@ -23,8 +23,8 @@ module dtau_sorter #(
   import dtau_pkg::*;
 
   localparam int unsigned CoreRows = core_rows(Cfg);
-  localparam int unsigned NumCand = num_cand(Cfg);
-  localparam int unsigned EarlyCand = NumCand - Keep;  // slots that can precede a row
+  localparam int unsigned NumCand = CoreRows * RowSlots;
+  localparam int unsigned EarlyCand = NumCand - RowSlots;  // slots that can precede a row
   localparam int unsigned RankBits = $clog2(NumCand);
   localparam int unsigned KeptBits = $clog2(NumCand + 1);
 
@@ -58,12 +58,12 @@ module dtau_sorter #(
   assign select = row0_pipe_q[SelectDelay-1];
 
   // COMPARE NEW ROW WITH STORED SLOTS
-  cand_t [NumCand-1:0]                slot_q;
-  logic  [   Keep-1:0][EarlyCand-1:0] older_gt_q;  // stored slot outranks new candidate
-  logic  [   Keep-1:0][     Keep-1:0] row_gt_q;  // row neighbour outranks new candidate
-  logic                               compared_q;
-  logic  [        2:0]                compared_row_q;
-  logic  [   Keep-1:0]                compared_valid_q;
+  cand_t [ NumCand-1:0]                slot_q;
+  logic  [RowSlots-1:0][EarlyCand-1:0] older_gt_q;  // stored slot outranks new candidate
+  logic  [RowSlots-1:0][ RowSlots-1:0] row_gt_q;  // row neighbour outranks new candidate
+  logic                                compared_q;
+  logic  [         2:0]                compared_row_q;
+  logic  [RowSlots-1:0]                compared_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,12 +75,12 @@ module dtau_sorter #(
 
   always_ff @(posedge clk_i) begin
     compared_row_q <= row_index_i;
-    for (int fresh = 0; fresh < Keep; fresh++) begin
+    for (int fresh = 0; fresh < RowSlots; fresh++) begin
       compared_valid_q[fresh] <= cand_i[fresh].valid;
       for (int slot = 0; slot < EarlyCand; slot++) begin
         older_gt_q[fresh][slot] <= sort_key(slot_q[slot]) > sort_key(cand_i[fresh]);
       end
-      for (int other = 0; other < Keep; other++) begin
+      for (int other = 0; other < RowSlots; other++) begin
         row_gt_q[fresh][other] <= sort_key(cand_i[other]) > sort_key(cand_i[fresh]);
       end
     end
@@ -91,8 +91,8 @@ module dtau_sorter #(
     if (!rst_ni) begin
       slot_q <= '0;
     end else if (row_valid_i) begin
-      for (int fresh = 0; fresh < Keep; fresh++) begin
-        slot_q[32'(row_index_i)*Keep+fresh] <= cand_i[fresh];
+      for (int fresh = 0; fresh < RowSlots; fresh++) begin
+        slot_q[32'(row_index_i)*RowSlots+fresh] <= cand_i[fresh];
       end
     end
   end
@@ -110,34 +110,34 @@ module dtau_sorter #(
       kept_q <= '0;
     end else if (compared_q) begin
       for (int slot = 0; slot < EarlyCand; slot++) begin
-        if (32'(slot / Keep) < 32'(compared_row_q)) begin
+        if (32'(slot / RowSlots) < 32'(compared_row_q)) begin
           logic [RankBits-1:0] beaten;
           beaten = '0;
-          for (int fresh = 0; fresh < Keep; fresh++) begin
+          for (int fresh = 0; fresh < RowSlots; fresh++) begin
             beaten = beaten + RankBits'(!older_gt_q[fresh][slot]);
           end
           rank_q[slot] <= rank_q[slot] + beaten;
         end
       end
 
-      for (int fresh = 0; fresh < Keep; fresh++) begin
+      for (int fresh = 0; fresh < RowSlots; fresh++) begin
         logic [RankBits-1:0] above;
         above = '0;
         for (int slot = 0; slot < EarlyCand; slot++) begin
-          if (32'(slot / Keep) < 32'(compared_row_q)) begin
+          if (32'(slot / RowSlots) < 32'(compared_row_q)) begin
             above = above + RankBits'(older_gt_q[fresh][slot]);
           end
         end
-        for (int other = 0; other < Keep; other++) begin
+        for (int other = 0; other < RowSlots; other++) begin
           if (other != fresh) above = above + RankBits'(row_gt_q[fresh][other]);
         end
-        rank_q[32'(compared_row_q)*Keep+fresh] <= above;
+        rank_q[32'(compared_row_q)*RowSlots+fresh] <= above;
       end
 
       begin
         logic [KeptBits-1:0] row_kept;
         row_kept = '0;
-        for (int fresh = 0; fresh < Keep; fresh++) begin
+        for (int fresh = 0; fresh < RowSlots; fresh++) begin
           row_kept = row_kept + KeptBits'(compared_valid_q[fresh]);
         end
         kept_q <= ((compared_row_q == '0) ? '0 : kept_q) + row_kept;
