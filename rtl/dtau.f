@@ -32,6 +32,7 @@ rtl/dtau_lut_status.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_link_count.sv
 rtl/dtau_csr_counters.sv
+rtl/dtau_csr_regs.sv
 rtl/dtau_csr_window.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv

@@ -24,6 +24,7 @@ module dtau_csr
     output logic                [               1:0][ ThrBits-1:0] seed_thr_o,
     output logic                [               1:0][ ThrBits-1:0] ntt_thr_o,
     output logic                [               1:0][ ThrBits-1:0] eg_thr_o,
+    output logic                [               1:0][ ThrBits-1:0] jet_thr_o,
     output logic                [               1:0][MaxLinks-1:0] link_mask_o,
     input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]               lane_status_i,
     output win_req_t                                               cal_win_req_o,
@@ -38,9 +39,12 @@ module dtau_csr
     input  win_rsp_t                                               eg_shape_win_rsp_i,
     output win_req_t                                               eg_hoe_win_req_o,
     input  win_rsp_t                                               eg_hoe_win_rsp_i,
+    output win_req_t                                               jet_win_req_o,
+    input  win_rsp_t                                               jet_win_rsp_i,
     input  dtau_lut_status_t                                       lut_status_i,
     input  dtau_drop_t                                             drop_i,
     input  dtau_drop_t                                             eg_drop_i,
+    input  dtau_drop_t                                             jet_drop_i,
     output logic                                                   irq_o
 );
 
@@ -52,6 +56,7 @@ module dtau_csr
   localparam int unsigned IsoWords = 1 << iso_addr_bits(Cfg);
   localparam int unsigned EgShapeWords = 1 << eg_shape_addr_bits(Cfg);
   localparam int unsigned EgHoeWords = 1 << eg_hoe_addr_bits(Cfg);
+  localparam int unsigned JetWords = 1 << jet_addr_bits(Cfg);
   localparam int unsigned PileupIetaBins = Cfg.GridCols / 2;
   localparam int unsigned PileupWords = PileupBins * 32;
   localparam int unsigned SpyLinkWords = 8 * Cfg.NumLinks;
@@ -64,7 +69,8 @@ module dtau_csr
     5'(Cfg.GridRows),
     2'b0,
     6'(Cfg.NumLinks),
-    5'b0,
+    4'b0,
+    1'b1,  // jets
     1'b1,  // e/gamma
     Cfg.HasPileup,
     Cfg.HasSpy
@@ -92,6 +98,8 @@ module dtau_csr
     SelDropCount,
     SelEgThr,
     SelEgDropCount,
+    SelJetThr,
+    SelJetDropCount,
     SelLinkStatus,
     SelWindow
   } sel_e;
@@ -102,10 +110,11 @@ module dtau_csr
     TargetPileup,
     TargetSpy,
     TargetEgShape,
-    TargetEgHoe
+    TargetEgHoe,
+    TargetJet
   } win_e;
 
-  localparam int unsigned NumTargets = 6;
+  localparam int unsigned NumTargets = 7;
 
   typedef struct packed {
     sel_e        sel;
@@ -140,6 +149,8 @@ module dtau_csr
         RegDropCount[7:0]: result.sel = SelDropCount;
         RegEgThr[7:0]: result.sel = SelEgThr;
         RegEgDropCount[7:0]: result.sel = SelEgDropCount;
+        RegJetThr[7:0]: result.sel = SelJetThr;
+        RegJetDropCount[7:0]: result.sel = SelJetDropCount;
         RegSpyCtrl[7:0]: begin
           if (Cfg.HasSpy) begin
             result.sel  = SelWindow;
@@ -183,6 +194,12 @@ module dtau_csr
       result.active = addr[AddrBits-1:12] == WinEgHoeActive[AddrBits-1:12];
       result.word = {6'b0, addr[11:2]};
       if (32'(addr[11:2]) < EgHoeWords) result.sel = SelWindow;
+    end else if (addr[AddrBits-1:12] == WinJetShadow[AddrBits-1:12] ||
+                 addr[AddrBits-1:12] == WinJetActive[AddrBits-1:12]) begin
+      result.win = TargetJet;
+      result.active = addr[AddrBits-1:12] == WinJetActive[AddrBits-1:12];
+      result.word = {6'b0, addr[11:2]};
+      if (32'(addr[11:2]) < JetWords) result.sel = SelWindow;
     end else if (addr[AddrBits-1] == WinSpy[AddrBits-1]) begin
       result.win  = TargetSpy;
       result.word = {1'b0, addr[16:2]};
@@ -232,7 +249,7 @@ module dtau_csr
           write_error = 1'b1;
         end
       end
-      SelSeedThr, SelNttThr, SelEgThr, SelLinkMask0, SelLinkMask1, SelLutCommit: begin
+      SelSeedThr, SelNttThr, SelEgThr, SelJetThr, SelLinkMask0, SelLinkMask1, SelLutCommit: begin
         if (commit_busy) write_error = 1'b1;
       end
       SelWindow: begin
@@ -410,6 +427,7 @@ module dtau_csr
   assign spy_win_req_o = window_req[TargetSpy];
   assign eg_shape_win_req_o = window_req[TargetEgShape];
   assign eg_hoe_win_req_o = window_req[TargetEgHoe];
+  assign jet_win_req_o = window_req[TargetJet];
 
   assign window_rsp[TargetCal] = cal_win_rsp_i;
   assign window_rsp[TargetIso] = iso_win_rsp_i;
@@ -417,109 +435,57 @@ module dtau_csr
   assign window_rsp[TargetSpy] = spy_win_rsp_i;
   assign window_rsp[TargetEgShape] = eg_shape_win_rsp_i;
   assign window_rsp[TargetEgHoe] = eg_hoe_win_rsp_i;
+  assign window_rsp[TargetJet] = jet_win_rsp_i;
 
   // ---------------------------------------------------------------------------
-  // CONTROL REGISTERS
+  // CONTROL, CONFIGURATION AND STICKY REGISTERS
   // ---------------------------------------------------------------------------
 
-  logic [  OrbitLenBits-1:0]               orbit_len_q;
-  logic [ReleaseLatBits-1:0]               release_lat_q;
-  logic                                    relock_q;
-  logic                                    commit_valid_q;
-  logic [     OrbitBits-1:0]               commit_orbit_q;
-  logic [       ErrBits-1:0]               irq_enable_q;
-  logic [               1:0][ ThrBits-1:0] seed_thr_q;
-  logic [               1:0][ ThrBits-1:0] ntt_thr_q;
-  logic [               1:0][ ThrBits-1:0] eg_thr_q;
-  logic [               1:0][MaxLinks-1:0] link_mask_q;
-  logic                                    shadow;  // bank written and read by software
+  logic               shadow;  // bank written and read by software
+  logic [ErrBits-1:0] irq_enable;
+  logic [ErrBits-1:0] sticky;
 
   assign shadow = !timing_status_i.active_bank;
 
-  // Only called from clocked processes, where the signals it reads are current
-  function automatic logic write_to(sel_e sel);
-    return write_accepted && write_decode_q.sel == sel;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orbit_len_q <= OrbitLenBits'(OrbitLenReset);
-      release_lat_q <= ReleaseLatBits'(ReleaseLatReset);
-      relock_q <= 1'b0;
-      commit_valid_q <= 1'b0;
-      commit_orbit_q <= '0;
-      irq_enable_q <= '0;
-      seed_thr_q <= '0;
-      ntt_thr_q <= '0;
-      eg_thr_q <= '0;
-      link_mask_q <= '0;
-    end else begin
-      relock_q <= write_to(SelCtrl) && write_data_q[0];
-      commit_valid_q <= write_to(SelLutCommit);
-      if (write_to(SelOrbitLen)) orbit_len_q <= write_data_q[OrbitLenBits-1:0];
-      if (write_to(SelReleaseLat)) release_lat_q <= write_data_q[ReleaseLatBits-1:0];
-      if (write_to(SelLutCommit)) commit_orbit_q <= write_data_q;
-      if (write_to(SelIrqEnable)) irq_enable_q <= write_data_q[ErrBits-1:0];
-      if (write_to(SelSeedThr)) seed_thr_q[shadow] <= write_data_q[ThrBits-1:0];
-      if (write_to(SelNttThr)) ntt_thr_q[shadow] <= write_data_q[ThrBits-1:0];
-      if (write_to(SelEgThr)) eg_thr_q[shadow] <= write_data_q[ThrBits-1:0];
-      if (write_to(SelLinkMask0)) link_mask_q[shadow][31:0] <= write_data_q;
-      if (write_to(SelLinkMask1)) begin
-        link_mask_q[shadow][MaxLinks-1:32] <= write_data_q[MaxLinks-33:0];
-      end
-    end
-  end
-
-  assign orbit_len_o = orbit_len_q;
-  assign release_lat_o = release_lat_q;
-  assign relock_o = relock_q;
-  assign commit_valid_o = commit_valid_q;
-  assign commit_orbit_o = commit_orbit_q;
-  assign seed_thr_o = seed_thr_q;
-  assign ntt_thr_o = ntt_thr_q;
-  assign eg_thr_o = eg_thr_q;
-  assign link_mask_o = link_mask_q;
-
-  // ---------------------------------------------------------------------------
-  // STICKY ERRORS AND INTERRUPT
-  // ---------------------------------------------------------------------------
-
-  logic [ErrBits-1:0] sticky_q;
-  logic [ErrBits-1:0] sticky_set;
-  logic [ErrBits-1:0] sticky_clear;
-  logic               irq_q;
-
-  always_comb begin
-    sticky_set = '0;
-    sticky_set[ErrBc0] = timing_status_i.ev_bc0_error;
-    for (int link = 0; link < Cfg.NumLinks; link++) begin
-      if (!lane_status_i[link].masked) begin
-        sticky_set[ErrCrc] |= lane_status_i[link].ev_crc;
-        sticky_set[ErrFraming] |= lane_status_i[link].ev_framing;
-        sticky_set[ErrLinkId] |= lane_status_i[link].ev_id;
-        sticky_set[ErrBx] |= lane_status_i[link].ev_bx;
-        sticky_set[ErrWindow] |= lane_status_i[link].ev_window;
-        sticky_set[ErrLinkDown] |= lane_status_i[link].ev_down;
-      end
-    end
-    sticky_set[ErrLutDed] = lut_status_i.ev_ded;
-    sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0) ||
-        eg_drop_i.valid && eg_drop_i.sort != '0;
-  end
-
-  assign sticky_clear = write_accepted && write_decode_q.sel == SelErrSticky ? write_data_q[ErrBits-1:0] : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sticky_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      sticky_q <= (sticky_q & ~sticky_clear) | sticky_set;
-      irq_q <= |(sticky_q & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
+  dtau_csr_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_data_i       (write_data_q),
+      .ctrl_write_i       (write_accepted && write_decode_q.sel == SelCtrl),
+      .orbit_len_write_i  (write_accepted && write_decode_q.sel == SelOrbitLen),
+      .release_lat_write_i(write_accepted && write_decode_q.sel == SelReleaseLat),
+      .commit_write_i     (write_accepted && write_decode_q.sel == SelLutCommit),
+      .irq_enable_write_i (write_accepted && write_decode_q.sel == SelIrqEnable),
+      .sticky_write_i     (write_accepted && write_decode_q.sel == SelErrSticky),
+      .seed_thr_write_i   (write_accepted && write_decode_q.sel == SelSeedThr),
+      .ntt_thr_write_i    (write_accepted && write_decode_q.sel == SelNttThr),
+      .eg_thr_write_i     (write_accepted && write_decode_q.sel == SelEgThr),
+      .jet_thr_write_i    (write_accepted && write_decode_q.sel == SelJetThr),
+      .link_mask0_write_i (write_accepted && write_decode_q.sel == SelLinkMask0),
+      .link_mask1_write_i (write_accepted && write_decode_q.sel == SelLinkMask1),
+      .shadow_i           (shadow),
+      .timing_status_i    (timing_status_i),
+      .lane_status_i      (lane_status_i),
+      .lut_status_i       (lut_status_i),
+      .drop_i             (drop_i),
+      .eg_drop_i          (eg_drop_i),
+      .jet_drop_i         (jet_drop_i),
+      .orbit_len_o        (orbit_len_o),
+      .release_lat_o      (release_lat_o),
+      .relock_o           (relock_o),
+      .commit_valid_o     (commit_valid_o),
+      .commit_orbit_o     (commit_orbit_o),
+      .irq_enable_o       (irq_enable),
+      .sticky_o           (sticky),
+      .seed_thr_o         (seed_thr_o),
+      .ntt_thr_o          (ntt_thr_o),
+      .eg_thr_o           (eg_thr_o),
+      .jet_thr_o          (jet_thr_o),
+      .link_mask_o        (link_mask_o),
+      .irq_o              (irq_o)
+  );
 
   // ---------------------------------------------------------------------------
   // LUT AND DROP COUNTERS
@@ -529,6 +495,7 @@ module dtau_csr
   logic [WordBits-1:0] lut_err_capture;
   logic [WordBits-1:0] drop_count;
   logic [WordBits-1:0] eg_drop_count;
+  logic [WordBits-1:0] jet_drop_count;
 
   dtau_csr_counters #(
       .Cfg(Cfg)
@@ -538,14 +505,17 @@ module dtau_csr
       .lut_status_i     (lut_status_i),
       .drop_i           (drop_i),
       .eg_drop_i        (eg_drop_i),
+      .jet_drop_i       (jet_drop_i),
       .clear_lut_count_i(write_accepted && write_decode_q.sel == SelLutErrCount),
       .clear_capture_i  (write_accepted && write_decode_q.sel == SelLutErrCapture),
       .clear_drop_i     (write_accepted && write_decode_q.sel == SelDropCount),
       .clear_eg_drop_i  (write_accepted && write_decode_q.sel == SelEgDropCount),
+      .clear_jet_drop_i (write_accepted && write_decode_q.sel == SelJetDropCount),
       .lut_err_count_o  (lut_err_count),
       .lut_err_capture_o(lut_err_capture),
       .drop_count_o     (drop_count),
-      .eg_drop_count_o  (eg_drop_count)
+      .eg_drop_count_o  (eg_drop_count),
+      .jet_drop_count_o (jet_drop_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -576,24 +546,26 @@ module dtau_csr
       SelId: read_value = IdValue;
       SelCaps: read_value = CapsValue;
       SelStatus: read_value = {30'b0, timing_status_i.running, timing_status_i.locked};
-      SelOrbitLen: read_value = 32'(orbit_len_q);
-      SelReleaseLat: read_value = 32'(release_lat_q);
-      SelSeedThr: read_value = 32'(seed_thr_q[shadow]);
-      SelNttThr: read_value = 32'(ntt_thr_q[shadow]);
-      SelEgThr: read_value = 32'(eg_thr_q[shadow]);
-      SelLinkMask0: read_value = link_mask_q[shadow][31:0];
-      SelLinkMask1: read_value = 32'(link_mask_q[shadow][MaxLinks-1:32]);
+      SelOrbitLen: read_value = 32'(orbit_len_o);
+      SelReleaseLat: read_value = 32'(release_lat_o);
+      SelSeedThr: read_value = 32'(seed_thr_o[shadow]);
+      SelNttThr: read_value = 32'(ntt_thr_o[shadow]);
+      SelEgThr: read_value = 32'(eg_thr_o[shadow]);
+      SelJetThr: read_value = 32'(jet_thr_o[shadow]);
+      SelLinkMask0: read_value = link_mask_o[shadow][31:0];
+      SelLinkMask1: read_value = 32'(link_mask_o[shadow][MaxLinks-1:32]);
       SelOrbitCount: read_value = timing_status_i.orbit;
-      SelErrSticky: read_value = 32'(sticky_q);
-      SelIrqEnable: read_value = 32'(irq_enable_q);
+      SelErrSticky: read_value = 32'(sticky);
+      SelIrqEnable: read_value = 32'(irq_enable);
       SelLutStatus: begin
         read_value = {29'b0, timing_status_i.active_bank, commit_busy, lut_status_i.init_done};
       end
-      SelLutCommit: read_value = commit_orbit_q;
+      SelLutCommit: read_value = commit_orbit_o;
       SelLutErrCount: read_value = lut_err_count;
       SelLutErrCapture: read_value = lut_err_capture;
       SelDropCount: read_value = drop_count;
       SelEgDropCount: read_value = eg_drop_count;
+      SelJetDropCount: read_value = jet_drop_count;
       SelLinkStatus: read_value = link_status[read_decode_q.link[$clog2(Cfg.NumLinks)-1:0]];
       default: read_value = '0;
     endcase

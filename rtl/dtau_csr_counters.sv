@@ -1,4 +1,4 @@
-// LUT error counts, error capture and candidate drop sums of the register block.
+// LUT error counts, error capture and drop sums of the register block.
 module dtau_csr_counters
   import dtau_pkg::*;
 #(
@@ -16,17 +16,21 @@ module dtau_csr_counters
     // verilator lint_on UNUSEDSIGNAL
     input  dtau_drop_t                     drop_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The e/gamma pre-sort count is the tau one and is summed once.
+    // The e/gamma pre-sort count is the tau one and is summed once, and jets
+    // have no pre-sort.
     input  dtau_drop_t                     eg_drop_i,
+    input  dtau_drop_t                     jet_drop_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                           clear_lut_count_i,
     input  logic                           clear_capture_i,
     input  logic                           clear_drop_i,
     input  logic                           clear_eg_drop_i,
+    input  logic                           clear_jet_drop_i,
     output logic             [RegBits-1:0] lut_err_count_o,
     output logic             [RegBits-1:0] lut_err_capture_o,
     output logic             [RegBits-1:0] drop_count_o,
-    output logic             [RegBits-1:0] eg_drop_count_o
+    output logic             [RegBits-1:0] eg_drop_count_o,
+    output logic             [RegBits-1:0] jet_drop_count_o
 );
 
   localparam int unsigned SumBits = 16;
@@ -37,6 +41,7 @@ module dtau_csr_counters
   logic [SumBits-1:0] presort_sum_q;
   logic [SumBits-1:0] sort_sum_q;
   logic [SumBits-1:0] eg_sort_sum_q;
+  logic [SumBits-1:0] jet_sort_sum_q;
   logic [RegBits-1:0] capture_q;
 
   // Saturating sum, an addition in the cycle of a clear starts from zero
@@ -57,6 +62,7 @@ module dtau_csr_counters
       presort_sum_q <= '0;
       sort_sum_q <= '0;
       eg_sort_sum_q <= '0;
+      jet_sort_sum_q <= '0;
       capture_q <= '0;
     end else begin
       sec_count_q <= next_sum(sec_count_q, SumBits'(lut_status_i.ev_sec), clear_lut_count_i);
@@ -67,6 +73,9 @@ module dtau_csr_counters
       sort_sum_q <= next_sum(sort_sum_q, drop_i.valid ? SumBits'(drop_i.sort) : '0, clear_drop_i);
       eg_sort_sum_q <= next_sum(
           eg_sort_sum_q, eg_drop_i.valid ? SumBits'(eg_drop_i.sort) : '0, clear_eg_drop_i
+      );
+      jet_sort_sum_q <= next_sum(
+          jet_sort_sum_q, jet_drop_i.valid ? SumBits'(jet_drop_i.sort) : '0, clear_jet_drop_i
       );
 
       // First uncorrectable error only
@@ -90,6 +99,7 @@ module dtau_csr_counters
   assign lut_err_capture_o = capture_q;
   assign drop_count_o = {sort_sum_q, presort_sum_q};
   assign eg_drop_count_o = RegBits'(eg_sort_sum_q);
+  assign jet_drop_count_o = RegBits'(jet_sort_sum_q);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -4,7 +4,7 @@ module dtau_csr_window #(
     // Taken only to keep one parameter list across every unit.
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     // verilator lint_on UNUSEDPARAM
-    parameter int unsigned NumTargets = 6,
+    parameter int unsigned NumTargets = 7,
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t,
     localparam int unsigned TargetBits = $clog2(NumTargets),
