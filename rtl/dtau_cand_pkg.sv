@@ -31,8 +31,10 @@ package dtau_cand_pkg;
     logic                   q_cluster;
   } dtau_eg_cand_t;
 
-  // The e/gamma fields of a kept seed
+  // The e/gamma fields of a kept seed. The tau fields stay with calibration.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic dtau_eg_cand_t eg_cand_of(dtau_cluster_t clus);
+    /* verilator lint_on UNUSEDSIGNAL */
     dtau_eg_cand_t cand;
     cand.valid     = clus.valid;
     cand.et        = clus.eg_et;

@@ -1,4 +1,4 @@
-// Top level of the tau and e/gamma trigger processor.
+// Top level of the tau, e/gamma and jet trigger processor.
 module dtau_top
   import dtau_pkg::*;
 #(
@@ -10,7 +10,7 @@ module dtau_top
     input  logic       rst_ni,
     input  logic       bc0_i,
     input  dtau_link_t link_rx_i [Cfg.NumLinks],
-    output dtau_link_t link_tx_o [           4],
+    output dtau_link_t link_tx_o [  NumTxLinks],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
     output logic       irq_o
@@ -135,6 +135,7 @@ module dtau_top
 
   logic          [             1:0][     ThrBits-1:0]                 seed_thr;
   logic          [             1:0][     ThrBits-1:0]                 eg_thr;
+  logic          [             1:0][     ThrBits-1:0]                 jet_thr;
   logic          [             1:0][     ThrBits-1:0]                 ntt_thr;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] grid_et;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 grid_valid;
@@ -143,6 +144,7 @@ module dtau_top
   logic                                                               grid_xing_valid;
   dtau_xing_t                                                         grid_xing;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] pu_et;
+  logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] pu_raw_et;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 pu_valid;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][   HoeBits-1:0] pu_hoe;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 pu_fg;
@@ -195,6 +197,7 @@ module dtau_top
       .xing_valid_i (grid_xing_valid),
       .xing_i       (grid_xing),
       .et_o         (pu_et),
+      .raw_et_o     (pu_raw_et),
       .valid_o      (pu_valid),
       .hoe_o        (pu_hoe),
       .fg_o         (pu_fg),
@@ -230,19 +233,53 @@ module dtau_top
   );
 
   // ---------------------------------------------------------------------------
+  // JETS
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned JetSlots = jet_slots(Cfg);
+
+  logic                      jet_row_valid;
+  logic       [         2:0] jet_row_index;
+  dtau_jet_t  [JetSlots-1:0] jet_row;
+  dtau_xing_t                jet_xing;
+
+  dtau_jet_finder #(
+      .Cfg(Cfg)
+  ) u_jet_finder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .raw_et_i    (pu_raw_et),
+      .et_i        (pu_et),
+      .valid_i     (pu_valid),
+      .xing_valid_i(pu_xing_valid),
+      .xing_i      (pu_xing),
+      .jet_thr_i   (jet_thr),
+      .row_valid_o (jet_row_valid),
+      .row_index_o (jet_row_index),
+      .jets_o      (jet_row),
+      .xing_o      (jet_xing)
+  );
+
+  // ---------------------------------------------------------------------------
   // CANDIDATE PATH
   // ---------------------------------------------------------------------------
 
-  dtau_win_req_t cal_win_req;
-  dtau_win_rsp_t cal_win_rsp;
-  dtau_win_req_t iso_win_req;
-  dtau_win_rsp_t iso_win_rsp;
-  dtau_win_req_t eg_shape_win_req;
-  dtau_win_rsp_t eg_shape_win_rsp;
-  dtau_win_req_t eg_hoe_win_req;
-  dtau_win_rsp_t eg_hoe_win_rsp;
-  dtau_drop_t    drop;
-  dtau_drop_t    eg_drop;
+  dtau_win_req_t                   cal_win_req;
+  dtau_win_rsp_t                   cal_win_rsp;
+  dtau_win_req_t                   iso_win_req;
+  dtau_win_rsp_t                   iso_win_rsp;
+  dtau_win_req_t                   eg_shape_win_req;
+  dtau_win_rsp_t                   eg_shape_win_rsp;
+  dtau_win_req_t                   eg_hoe_win_req;
+  dtau_win_rsp_t                   eg_hoe_win_rsp;
+  dtau_drop_t                      drop;
+  dtau_drop_t                      eg_drop;
+  dtau_link_t                      cand_tx          [4];
+  dtau_link_t                      jet_tx           [2];
+  dtau_win_req_t                   jet_win_req;
+  dtau_win_rsp_t                   jet_win_rsp;
+  dtau_drop_t                      jet_drop;
+  dtau_cand_pkg::dtau_lut_report_t jet_lut;
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -268,12 +305,37 @@ module dtau_top
       .pu_cap_valid_i    (pu_cap_valid),
       .pu_cap_bank_i     (pu_cap_bank),
       .pu_cap_addr_i     (pu_cap_addr),
-      .link_tx_o         (link_tx_o),
+      .jet_lut_i         (jet_lut),
+      .link_tx_o         (cand_tx),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
       .eg_drop_o         (eg_drop)
   );
 
+  dtau_jet_path #(
+      .Cfg(Cfg)
+  ) u_jet_path (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .active_bank_i(timing_status.active_bank),
+      .row_valid_i  (jet_row_valid),
+      .row_index_i  (jet_row_index),
+      .jets_i       (jet_row),
+      .xing_i       (jet_xing),
+      .win_req_i    (jet_win_req),
+      .win_rsp_o    (jet_win_rsp),
+      .link_tx_o    (jet_tx),
+      .lut_report_o (jet_lut),
+      .drop_o       (jet_drop)
+  );
+
+  // Tau on links 0 and 1, e/gamma on 2 and 3, jets on 4 and 5
+  for (genvar link = 0; link < 4; link++) begin : gen_cand_tx
+    assign link_tx_o[link] = cand_tx[link];
+  end
+
+  assign link_tx_o[4] = jet_tx[0];
+  assign link_tx_o[5] = jet_tx[1];
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -296,6 +358,7 @@ module dtau_top
       .timing_status_i   (timing_status),
       .seed_thr_o        (seed_thr),
       .eg_thr_o          (eg_thr),
+      .jet_thr_o         (jet_thr),
       .ntt_thr_o         (ntt_thr),
       .link_mask_o       (link_mask),
       .lane_status_i     (lane_status),
@@ -307,6 +370,8 @@ module dtau_top
       .eg_shape_win_rsp_i(eg_shape_win_rsp),
       .eg_hoe_win_req_o  (eg_hoe_win_req),
       .eg_hoe_win_rsp_i  (eg_hoe_win_rsp),
+      .jet_win_req_o     (jet_win_req),
+      .jet_win_rsp_i     (jet_win_rsp),
       .pu_win_req_o      (pu_win_req),
       .pu_win_rsp_i      (pu_win_rsp),
       .spy_win_req_o     (spy_win_req),
@@ -314,6 +379,7 @@ module dtau_top
       .lut_status_i      (lut_status),
       .drop_i            (drop),
       .eg_drop_i         (eg_drop),
+      .jet_drop_i        (jet_drop),
       .irq_o             (irq_o)
   );
 
@@ -331,6 +397,11 @@ module dtau_top
       lane_word_index[link] == lane_word_index[0] &&
       lane_col_valid_strobe[link] == lane_col_valid_strobe[0]);
   end
+
+  jet_frames_with_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    link_tx_o[4].valid == link_tx_o[0].valid && link_tx_o[4].sof == link_tx_o[0].sof &&
+    link_tx_o[5].valid == link_tx_o[0].valid && link_tx_o[5].sof == link_tx_o[0].sof);
 
   // verilator lint_on SYNCASYNCNET
 
