@@ -23,6 +23,7 @@ module dtau_pileup #(
     input logic xing_valid_i,
     input dtau_pkg::dtau_xing_t xing_i,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_o,
+    output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] raw_et_o,  // before subtraction
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][dtau_pkg::HoeBits-1:0] hoe_o,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] fg_o,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0] valid_o,
@@ -169,7 +170,8 @@ module dtau_pileup #(
   end
 
   // SUBTRACTION
-  // Invalid towers arrive as 0 and stay 0.
+  // Invalid towers arrive as 0 and stay 0. The towers before subtraction take
+  // a last stage of their own beside et_o, except where nothing is subtracted.
   for (genvar col = 0; col < Cols; col++) begin : gen_col
     localparam int unsigned Bin = ieta_bin(col);
 
@@ -185,6 +187,18 @@ module dtau_pileup #(
         assign et_next[row][col] = et_q[Stages-2][row][col];
       end
     end
+  end
+
+  if (Cfg.HasPileup) begin : gen_raw
+    logic [Rows-1:0][Cols-1:0][EtBits-1:0] raw_out_q;
+
+    always_ff @(posedge clk_i) begin
+      raw_out_q <= et_q[Stages-2];
+    end
+
+    assign raw_et_o = raw_out_q;
+  end else begin : gen_no_raw
+    assign raw_et_o = et_out_q;
   end
 
   assign et_o    = et_out_q;
