@@ -19,6 +19,7 @@ class Config:
     ntt_shift: int
     has_spy: bool
     has_pileup: bool
+    jet_half: int
 
     @property
     def core_rows(self):
@@ -56,15 +57,23 @@ class Config:
     def et_mask(self):
         return (1 << self.et_bits) - 1
 
+    @property
+    def jet_words(self):
+        return 1 << (self.ieta_bin_bits + JET_COMP_BITS - 1)
+
+    @property
+    def jet_slots(self):
+        return (self.core_cols + self.jet_half) // (self.jet_half + 1)
+
     # Shortest possible LUT init pass: one write per address of the deepest one-port RAM.
     @property
     def init_min_cycles(self):
         return max(self.iso_words, self.eg_shape_words)
 
 
-FULL = Config("full", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, True, True)
-MIN = Config("min", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, False, False)
-REDUCED = Config("reduced", 4, 6, 8, 1, 1, 4, 1, 1, 2, 2, 4, 2, 2, True, True)
+FULL = Config("full", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, True, True, 4)
+MIN = Config("min", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, False, False, 4)
+REDUCED = Config("reduced", 4, 6, 8, 1, 1, 4, 1, 1, 2, 2, 4, 2, 2, True, True, 1)
 BUILDS = {"full": FULL, "min": MIN, "reduced": REDUCED}
 
 # FIXED CONSTANTS
@@ -104,6 +113,16 @@ OUTPUT_LINKS = 4
 EG_SHAPE_BITS = 8
 EG_SHAPE_SEL_BITS = 5         # low shape bits pick the decision bit in a shape word
 EG_ET_MAX = 4095
+
+# Jets
+JET_COMP_TABLE = (10, 20, 30, 40, 50, 60, 70, 80, 100, 120, 140, 160, 180, 200, 240, 280,
+                  320, 360, 400, 480, 560, 640, 800, 960, 1120, 1280, 1600, 2000, 2400,
+                  3200, 4000)
+JET_COMP_BITS = 5
+JET_THR_BITS = 9
+JET_CAL_MAX = 8191
+JET_FACTOR_BITS = 10
+JET_DEFAULT = CAL_DEFAULT | CAL_DEFAULT << JET_FACTOR_BITS
 
 # REGISTER MAP
 REG_ID = 0x00000
