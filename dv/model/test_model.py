@@ -768,6 +768,83 @@ def test_spy_cancel_and_reset_go_idle():
     assert kept.mask == 0xFFFFFFFF and lost.mask == 0 and kept_again.mask == 0xFFFFFFFF
 
 
+# JET SCENARIO HELPERS
+
+def test_jet_factor_word_and_window():
+    from dtau_model.scenario import jet_factors
+    assert jet_factors(256, 256) == JET_DEFAULT == 0x40100
+    assert jet_factors(1023, 1) == 0x7FF and jet_factors(1024, 3) == 3 << 10
+    assert Scenario._window(WIN_JET_SHADOW) and Scenario._window(WIN_JET_ACTIVE + 0xFFC)
+    assert not Scenario._window(WIN_JET_ACTIVE + 0x1000)
+    sc = small_scenario()
+    sc.load_lut("jet", {5: 0x12345})
+    op = sc.axi[-1]
+    assert (op.addr, op.data) == (WIN_JET_SHADOW + 20, 0x12345)
+
+
+def test_jet_addresses_by_hand():
+    sc = Scenario("full", 1)
+    sc.deposit(12, 8, 20, 100)
+    sc.deposit(13, 8, 20, 100)
+    sc.deposit(13, 4, 4, 240)
+    sc.deposit(13, 11, 10, 30)
+    # 100 and 240 compress to 9 and 15, odd halves of word 4 in bin 2 and word 7 in bin 13
+    assert sc.jet_addresses([12, 13], jet_thr=30) == {2 << 4 | 4: [1], 13 << 4 | 7: [1]}
+    assert list(sc.jet_addresses([12, 13], jet_thr=30)) == [36, 215]
+    assert sc.jet_addresses([13])[7 << 4 | 1] == [1]
+    assert sc.jet_addresses([13], jet_thr=100) == {215: [1]}
+
+
+def test_strip_towers_shared_by_neighbours():
+    towers = [(0, 10, 7), (6, 20, 60), (8, 21, 62), (11, 30, 9), (16, 5, 3)]
+    ours, theirs = Scenario("full", 1), Scenario("full", 1)
+    ours.deposit_strip(12, towers, 0)
+    theirs.deposit_strip(12, towers, 1)
+    a, b = ours.content[12], theirs.content[12]
+    assert (a[8:, :] == b[:8, :]).all()
+    assert a[4, 10] == 7 and a[10, 20] == 60 and a[12, 21] == 62 and a[15, 30] == 9
+    assert b[2, 20] == 60 and b[4, 21] == 62 and b[12, 5] == 3
+    assert a.sum() == 7 + 60 + 62 + 9 and b.sum() == 60 + 62 + 9 + 3
+
+
+class FakeCrossing:
+    def __init__(self, jets, count=None, flags=0, mask=(1 << 36) - 1, per_link=6):
+        self.frames = [[0] * 10 for _ in range(6)]
+        for link in (4, 5):
+            header = 2 << 22 | (link - 4) << 13 | (mask >> 32) << 14
+            words = [header, mask & 0xFFFFFFFF] + [0] * 8
+            for slot, word in enumerate(jets[per_link * (link - 4):per_link * (link - 3)]):
+                words[2 + slot] = word
+            self.frames[link] = words
+        self.frames[4][8] = len(jets) if count is None else count
+        self.frames[5][8] = flags
+
+
+def test_jet_words_and_summary_decode():
+    from dtau_model.scenario import jet_summary, jet_words
+    word = 1 << 31 | 8191 << 18 | 27 << 13 | 7 << 10 | 1 << 9
+    xing = FakeCrossing([word] * 7, flags=1 | 1 << 5 | 1 << 6 | 3 << 7, mask=(1 << 36) - 1 - 8)
+    found = jet_words(FULL, xing)
+    assert len(found) == 7 and (found[6].cal_et, found[6].eta, found[6].phi) == (8191, 27, 7)
+    assert found[0].q_lut and not found[0].q_window
+    summary = jet_summary(xing)
+    assert (summary["count"], summary["lut_sec"], summary["pileup_ded"], summary["bank"],
+            summary["invalid"]) == (7, 1, 1, 1, 3)
+    assert summary["mask"] == (1 << 36) - 1 - 8
+    for bad in ([0, word], [word | 1]):
+        try:
+            jet_words(FULL, FakeCrossing(bad))
+        except AssertionError:
+            continue
+        raise AssertionError(f"jet words {bad} decoded")
+    assert len(jet_words(REDUCED, FakeCrossing([word] * 3, per_link=2))) == 3
+    try:
+        jet_words(REDUCED, FakeCrossing([word] * 3, per_link=3))
+    except AssertionError:
+        return
+    raise AssertionError("a third jet word on a reduced link decoded")
+
+
 # CASES
 
 def test_cases_generate():

@@ -1,6 +1,8 @@
+from dataclasses import dataclass
+
 import numpy as np
 
-from . import algorithm, generators, lut_errors
+from . import algorithm, generators, jets, lut_errors
 from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
                     Stimulus)
 from .config import *  # noqa: F401,F403
@@ -101,7 +103,7 @@ class Scenario:
     @staticmethod
     def _window(addr):
         addr &= ADDR_MASK
-        return (0x01000 <= addr < 0x09000 or WIN_EG_SHAPE_SHADOW <= addr < 0x10000
+        return (0x01000 <= addr < 0x09000 or WIN_EG_SHAPE_SHADOW <= addr < WIN_JET_ACTIVE + 0x1000
                 or addr >= WIN_SPY)
 
     def write(self, addr, data, resp=None, within=None, note=""):
@@ -133,7 +135,7 @@ class Scenario:
 
     def load_lut(self, kind, entries):
         base = {"cal": WIN_CAL_SHADOW, "iso": WIN_ISO_SHADOW, "pu": WIN_PU_SHADOW,
-                "shape": WIN_EG_SHAPE_SHADOW, "hoe": WIN_EG_HOE_SHADOW}[kind]
+                "shape": WIN_EG_SHAPE_SHADOW, "hoe": WIN_EG_HOE_SHADOW, "jet": WIN_JET_SHADOW}[kind]
         for index, value in sorted(entries.items()):
             self.write(base + 4 * index, value, note=f"{kind} {index}")
 
@@ -307,6 +309,38 @@ class Scenario:
         self.load_lut("shape", shape_words)
         self.load_lut("hoe", hoe_words)
         return shape_words, hoe_words
+
+    def jet_addresses(self, numbers, jet_thr=0):
+        """Jet LUT words that the sent jets of the crossings use, with every link valid and the
+        default LUTs, most used first, each with the factor halves (k[0]) it serves."""
+        cfg = self.cfg
+        valid = np.ones((cfg.grid_rows, cfg.grid_cols), dtype=bool)
+        used = {}
+        for number in numbers:
+            et = self.content[number] & cfg.et_mask
+            sent, _ = jets.sort_jets(cfg, jets.find_jets(cfg, et, et, valid, jet_thr))
+            for jet in sent:
+                halves = used.setdefault(jets.jet_lut_addr(jet), {})
+                halves[jet.comp_et & 1] = halves.get(jet.comp_et & 1, 0) + 1
+        order = sorted(used, key=lambda a: (-sum(used[a].values()), a))
+        return {addr: sorted(used[addr]) for addr in order}
+
+    def random_jet_luts(self, numbers, entries=16, jet_thr=0):
+        """Loads random jet words, two random factors each, at words the crossings will use."""
+        used = self.jet_addresses(numbers, jet_thr)
+        words = {a: int(self.rng.integers(0, 1 << 2 * JET_FACTOR_BITS)) for a in list(used)[:entries]}
+        self.load_lut("jet", words)
+        return words
+
+    def deposit_strip(self, number, towers, region=0):
+        """Places towers given as (phi, column, ET), with phi counted from the first core row
+        of region 0, into the grid of region 0 or of a neighbour shifted by whole cores.
+        Towers outside the grid are left out, so neighbours see one shared set."""
+        cfg = self.cfg
+        for phi, col, et in towers:
+            row = phi - region * cfg.core_rows + cfg.halo_rows
+            if 0 <= row < cfg.grid_rows:
+                self.deposit(number, row, col, et)
 
     # STIMULUS
 
@@ -488,4 +522,55 @@ class Scenario:
         return lines
 
 
-__all__ = ["Scenario", "ScenarioError", "ModelError"]
+# JET LINKS
+
+@dataclass
+class JetWord:
+    cal_et: int
+    eta: int
+    phi: int
+    q_lut: bool
+    q_window: bool
+
+
+def jet_factors(even, odd):
+    """Jet LUT word with the factor of even compressed jet ET low and that of odd ET high."""
+    mask = (1 << JET_FACTOR_BITS) - 1
+    return even & mask | (odd & mask) << JET_FACTOR_BITS
+
+
+def jet_words(cfg, xing):
+    """Jets of links 4 and 5 in rank order, decoded from the output words of a crossing."""
+    per_link = cfg.num_out // 2
+    found = []
+    empty = False
+    for link in (4, 5):
+        for slot, word in enumerate(xing.frames[link][2:8]):
+            if slot >= per_link or not word >> 31:
+                assert word == 0, f"jet link {link} word {slot + 2} is {word:#010x}"
+                empty = empty or slot < per_link
+                continue
+            assert not empty, f"jet link {link} word {slot + 2} follows an empty slot"
+            assert word & 0xFF == 0, f"jet link {link} word {slot + 2} is {word:#010x}"
+            found.append(JetWord(word >> 18 & JET_CAL_MAX, word >> 13 & 0x1F, word >> 10 & 7,
+                                 bool(word >> 9 & 1), bool(word >> 8 & 1)))
+    return found
+
+
+def jet_summary(xing):
+    """Header and summary fields of links 4 and 5 of a crossing."""
+    count_word, flag_word = xing.frames[4][8], xing.frames[5][8]
+    headers = [xing.frames[link][0] for link in (4, 5)]
+    assert [h >> 13 & 1 for h in headers] == [0, 1] and all(h >> 22 & 3 == 2 for h in headers)
+    assert headers[0] ^ headers[1] == 1 << 13, [hex(h) for h in headers]
+    assert count_word & ~(0x7F | 0x1F << 14) == 0 and flag_word >> 13 == 0
+    mask = xing.frames[4][1] | (headers[0] >> 14 & 0xF) << 32
+    return dict(count=count_word & 0x7F, overflow=count_word >> 14 & 0x1F,
+                header_overflow=headers[0] >> 18 & 1, mask=mask,
+                lut_sec=flag_word & 1, lut_ded=flag_word >> 1 & 1, pileup_sec=flag_word >> 4 & 1,
+                pileup_ded=flag_word >> 5 & 1, bank=flag_word >> 6 & 1,
+                invalid=flag_word >> 7 & 0x3F, any_invalid=headers[0] >> 21 & 1)
+
+
+__all__ = ["Scenario", "ScenarioError", "ModelError", "JetWord", "jet_factors", "jet_words",
+           "jet_summary"]
