@@ -28,6 +28,7 @@ module tb_pileup;
   logic                                                 xing_valid_in;
   dtau_xing_t                                           xing_in;
   logic          [     Rows-1:0][Cols-1:0][ EtBits-1:0] et_out;
+  logic          [     Rows-1:0][Cols-1:0][ EtBits-1:0] raw_out;
   logic          [     Rows-1:0][Cols-1:0][HoeBits-1:0] hoe_out;
   logic          [     Rows-1:0][Cols-1:0]              fg_out;
   logic          [     Rows-1:0][Cols-1:0]              valid_out;
@@ -57,6 +58,7 @@ module tb_pileup;
       .xing_valid_i (xing_valid_in),
       .xing_i       (xing_in),
       .et_o         (et_out),
+      .raw_et_o     (raw_out),
       .hoe_o        (hoe_out),
       .fg_o         (fg_out),
       .valid_o      (valid_out),
@@ -383,11 +385,12 @@ module tb_pileup;
             end
             towers_checked++;
             if (int'(et_out[row][col]) != want || valid_out[row][col] !== slot_valid[slot][row][col]
+                || int'(raw_out[row][col]) != slot_et[slot][row][col]
                 || hoe_out[row][col] !== HoeBits'(slot_hoe[slot][row][col])
                 || fg_out[row][col] !== slot_fg[slot][row][col])
             begin
               fail($sformatf(
-                   "tower %0d %0d: in %0d valid %0d, P %0d, out %0d valid %0d, H/E %0d fg %0d, out %0d %0d",
+                   "tower %0d %0d: in %0d valid %0d, P %0d, out %0d raw %0d valid %0d, H/E %0d fg %0d, out %0d %0d",
                    row,
                    col,
                    slot_et[slot][row][col],
@@ -396,6 +399,7 @@ module tb_pileup;
                        col
                    )],
                    et_out[row][col],
+                   raw_out[row][col],
                    valid_out[row][col],
                    slot_hoe[slot][row][col],
                    slot_fg[slot][row][col],

@@ -1,0 +1,1 @@
+dv/unit/jet_finder/tb_jet_finder.sv
