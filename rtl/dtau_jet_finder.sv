@@ -46,10 +46,10 @@ module dtau_jet_finder #(
   localparam int unsigned TripleSumBits = $clog2(3 * Width * EtMax + 1);
   localparam int unsigned WinSumBits = $clog2(Width * Width * EtMax + 1);
 
-  // The window, column and seed stages take three cycles after the window is
-  // loaded, and the slot rows then wait in a delay line, whose last stage is
-  // the output, until JetRowOut.
-  localparam int unsigned DelayStages = JetRowOut - GridPresent - 3;
+  // The load, window, column and seed stages take four cycles from the grid,
+  // and the slot rows then wait in a delay line, whose last stage is the
+  // output, until JetRowOut.
+  localparam int unsigned DelayStages = JetRowOut - GridPresent - 4;
 
   // The summary of the next crossing arrives before row 0 of this one leaves,
   // so it is moved to a second register in the last cycle before that.
@@ -116,9 +116,12 @@ module dtau_jet_finder #(
 
   // The window is loaded whole from the grid and then takes one new bottom
   // row per step, so every grid row is read while the grid still shows it.
+  // The load waits one cycle for a local copy of xing_valid_i, because the
+  // port would otherwise enable every window flop with half a cycle left.
   logic [Width-1:0][WinCols-1:0][EtBits-1:0] win_raw_q;
   logic [Width-1:0][WinCols-1:0][EtBits-1:0] win_et_q;
   logic [Width-1:0][WinCols-1:0] win_valid_q;
+  logic load_q;
   logic stream_q;
   logic [RowIdxBits-1:0] step_q;
   logic last_step;
@@ -127,22 +130,24 @@ module dtau_jet_finder #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_q   <= 1'b0;
       stream_q <= 1'b0;
       step_q   <= '0;
-    end else if (xing_valid_i) begin
-      stream_q <= 1'b1;
-      step_q   <= '0;
-    end else if (stream_q) begin
-      if (last_step) begin
+    end else begin
+      load_q <= xing_valid_i;
+      if (load_q) begin
+        stream_q <= 1'b1;
+        step_q   <= '0;
+      end else if (stream_q && last_step) begin
         stream_q <= 1'b0;
-      end else begin
+      end else if (stream_q) begin
         step_q <= step_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (xing_valid_i) begin
+    if (load_q) begin
       for (int unsigned r = 0; r < Width; r++) begin
         win_raw_q[r]   <= raw_et_i[FirstRow+r][FirstCol+:WinCols];
         win_et_q[r]    <= et_i[FirstRow+r][FirstCol+:WinCols];
@@ -373,13 +378,13 @@ module dtau_jet_finder #(
   initial begin
     assert (Width % 3 == 0 && Half <= Cfg.HaloRows && Half <= Cfg.HaloCols)
     else $fatal(1, "jet window does not fit the halo or the column triples");
-    assert (CoreRows <= 8 && CoreRows <= CyclesPerBx && DelayStages >= 2)
+    assert (CoreRows <= 8 && CoreRows < CyclesPerBx && DelayStages >= 2)
     else $fatal(1, "jet rows do not fit the schedule");
     assert (Slots * GroupCols >= CoreCols && WinSumBits <= JetEtBits)
     else $fatal(1, "jet slots or sum width too small");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xing_valid_i |-> !stream_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_q |-> !stream_q)
   else $error("crossing arrived while the window is still stepping");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

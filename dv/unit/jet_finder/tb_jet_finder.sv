@@ -155,8 +155,10 @@ module tb_jet_finder;
       end
     end
     foreach (grid_raw[row, col]) begin
+      // Saturated towers are kept rare in dense grids, where they would
+      // leave almost no tower the first of its window.
       if ($urandom_range(99) < percent_filled) begin
-        case ($urandom_range(3))
+        case ($urandom_range((percent_filled > 50) ? 15 : 3))
           0: grid_raw[row][col] = EtMax;
           1: grid_raw[row][col] = $urandom_range(3);
           default: grid_raw[row][col] = $urandom_range(EtMax);
