@@ -64,6 +64,16 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 16 to R + 20
      - ``dtau_veto`` finds every maximum of the grid, runs the six
        resolution passes two per cycle and picks the owners
+   * - R + 16
+     - ``dtau_jet_finder`` takes the crossing summary and the JET_THR of
+       its bank
+   * - R + 17
+     - the jet window is loaded with grid rows 0 to 8 (0 to 2 in the
+       reduced build)
+   * - R + 18 + i to R + 20 + i
+     - jet step i: window of core row i, column stage, seed stage and slot
+       select. The window takes its next grid row in the step cycle, the
+       last one at R + 24
    * - R + 21
      - the row pipeline loads the whole grid, the survivor map and the
        owner map into row shift registers
@@ -73,6 +83,8 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
        sum, saturation
    * - R + 28 + i (RowOut)
      - the row pipeline gives core row i, up to four clusters
+   * - R + 32 + i (JetRowOut)
+     - the jet finder gives core row i, one slot per group of core columns
    * - R + 29 + i to R + 32 + i
      - four calibration lookups per row (LUT read latency 2), calibrated
        row into the sorter
@@ -178,14 +190,16 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 ``dtau_pileup``
   Three register stages between the grid and the row pipeline in every
   build, so all builds keep the same latency. Inputs the grid outputs, the
-  active bank and the pile-up window request. Outputs the subtracted grid
+  active bank and the pile-up window request. Outputs the subtracted grid,
+  ``raw_et_o`` (the gated towers before subtraction, for the jet seeds)
   and ``xing_o`` with ``pu_sec`` and ``pu_ded`` at GridPresent, the window
   response, and the LUT init-done flag, event counts and capture, which
   ``dtau_cand_path`` merges into the LUT status. In builds with pile-up it
   contains ``dtau_pileup_lut``. In the min build the stages are plain
   registers and the window answers with an error. H/E code and fine grain
   (``hoe_i``, ``fg_i``) pass through the three stages unchanged in every
-  build.
+  build. ``raw_et_o`` takes a last register of its own beside ``et_o``,
+  except in the min build, where it is ``et_o`` itself.
 
 ``dtau_row_pipe``
   Contains ``dtau_veto`` (maxima, resolution passes and owners over the
@@ -205,6 +219,12 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   ``dtau_clusterer`` already holds for the tau cluster and saturates at
   4095. H/E code and fine grain of the core rows are loaded with the grid and
   shifted with the survivor map, so only the seed's own are kept.
+
+``dtau_jet_finder``
+  Jet seeds, window sums and slot select, one core row per cycle (see Jet
+  finder). Inputs the pile-up stage outputs before and after subtraction,
+  the crossing strobe and summary at GridPresent and ``jet_thr_i[2]``.
+  Outputs the rows of jet slots and ``xing_o`` from R + JetRowOut.
 
 ``dtau_cand_path``
   The tau branch (calibration, sort, isolation decision, output framer) and
@@ -311,6 +331,118 @@ The register block decodes every window to one of six ports.
 
 The active-bank windows set ``active`` in the request. Addresses past the
 build's LUT size answer SLVERR without a request.
+
+Jet finder
+----------
+
+``dtau_jet_finder`` reads the grid only while the pile-up stage shows it
+(R + 16 to R + 25) and keeps no copy of the whole grid. It holds a window of
+2h + 1 grid rows, h being the jet half width, and steps it down one core
+row per cycle. Every stage works on the 36 grid columns that a window of the
+core can reach (8 in the reduced build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``raw_et_i``
+     - in
+     - ``[GridRows][GridCols][EtBits]``
+     - tower ET after validity gating, before subtraction (U)
+   * - ``et_i``
+     - in
+     - ``[GridRows][GridCols][EtBits]``
+     - tower ET after subtraction (E)
+   * - ``valid_i``
+     - in
+     - ``[GridRows][GridCols]``
+     - tower validity
+   * - ``xing_valid_i``, ``xing_i``
+     - in
+     - logic, ``dtau_xing_t``
+     - crossing strobe and summary, at GridPresent
+   * - ``jet_thr_i``
+     - in
+     - ``[2][ThrBits]``
+     - JET_THR of both banks, the tag bank selects
+   * - ``row_valid_o``, ``row_index_o``
+     - out
+     - logic, ``[3]``
+     - core row i at R + JetRowOut + i
+   * - ``jets_o``
+     - out
+     - ``dtau_jet_t [jet_slots(Cfg)]``
+     - slot g holds the seed of core columns g(h + 1) to g(h + 1) + h, or
+       all zero
+   * - ``xing_o``
+     - out
+     - ``dtau_xing_t``
+     - the crossing summary as it came in, from row 0 to the last row
+
+The seed test is a maximum over the window on a key of raw ET above the
+inverted row offset in the window. Within a column the key alone decides,
+and between columns a tie goes to the earlier column, which completes the
+row-major order of the specification. The key of every tower of a window is
+then different, and a tower is a seed when the greatest key of its window
+is its own and its raw ET is above the threshold. We take the maximum
+column first, so the window needs no priming burst:
+
+- Window (R + 17, then one step per cycle). The window is loaded whole one
+  cycle after the crossing strobe, from a registered copy of it, so the
+  strobe port does not enable the window flops with half a cycle left.
+  Each step shifts the rows up and loads the next grid row at the bottom.
+- Column stage. For every grid column, the greatest key of the window rows,
+  taken in groups of three rows with three compares made in parallel, the
+  column sum of E and an invalid flag.
+- Seed stage. Triples of neighbouring columns are compared in the same way.
+  Each triple serves three core columns, and every core column takes the
+  greatest of its three triples (one in the reduced build). The seed bit
+  needs the winner at the centre and the winner's raw ET above the
+  threshold. The window sum of E adds the three triple sums, 16 bits exact,
+  and the window flag ORs their invalid flags.
+- Slot select. A seed's window spans h + 1 core columns of its row, so
+  every group of h + 1 core columns holds one seed at most. The seed bits of
+  a group are the one-hot select of its slot, with no encoder and no
+  sort.
+- Delay line. The slot rows wait 12 stages, the last of which drives the
+  outputs, so row i leaves at R + 32 + i with the tau rows of the
+  calibration. This is the narrowest place in the unit for the wait.
+
+The crossing summary and threshold are taken with the strobe. The next
+crossing arrives at R + 26, before row 0 leaves, so the summary moves to a
+second register at R + 25 and into ``xing_o`` with row 0.
+
+Assertions at the end of the module check that:
+
+- every slot select is one-hot or zero,
+- no two seeds of a crossing lie inside one window, against the seeds of
+  the last h rows and those of the same row,
+- the seeds of every row equal its valid slots, so the seed count of a
+  crossing equals its valid slot entries,
+- row 0 leaves JetRowOut - GridPresent cycles after the strobe, the rows
+  follow one another and stop after the last core row, and every valid slot
+  belongs to its row and its column group with empty slots all zero.
+
+Synthesis of the unit alone in the full build (``make synth-unit-jet_finder``,
+revision c853103) gave these figures at the slow corner with a 2.5 ns clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+   * - 43,469
+     - 9,969
+     - +715
+     - +723
+
+The window holds about 6,200 of the registers and the delay line about
+2,200.
 
 RAMs and wrappers
 -----------------
