@@ -5,9 +5,10 @@ import zlib
 from pathlib import Path
 
 DUMP_NAME = "frames.txt"
+TAU, EG, JET = 0, 1, 2
 
 
-def expected_frames(cfg, crossing, cands, eg_kind):
+def expected_frames(cfg, crossing, cands, kind):
     num_links, num_out = cfg
     (bx, bc0, bank, lut_ready, link_valid, seeds, presort, sort_over, ntt, ntt_comp,
      unmerged, early, late) = crossing
@@ -19,21 +20,25 @@ def expected_frames(cfg, crossing, cands, eg_kind):
     for link in range(2):
         header = (bx & 0xFFF) | (bc0 << 12) | (link << 13)
         header |= ((link_valid >> 32) & 0xF) << 14
-        header |= int(presort != 0 or sort_over != 0) << 18
+        # Jets have no pre-sort, so the pre-sort input never reaches their frames.
+        overflow = sort_over != 0 if kind == JET else presort != 0 or sort_over != 0
+        header |= int(overflow) << 18
         header |= bank << 19
         header |= lut_ready << 20
         header |= int(invalid != 0) << 21
-        header |= int(eg_kind) << 22
+        header |= kind << 22
         words = [header, link_valid & 0xFFFFFFFF]
         for index in range(6):
             words.append(cands[index][link] if index < pairs else 0)
         if link == 0:
-            summary = seeds | (presort << 7) | (sort_over << 14)
-            if not eg_kind:
+            summary = seeds | (sort_over << 14)
+            if kind != JET:
+                summary |= presort << 7
+            if kind == TAU:
                 summary |= (ntt << 19) | (ntt_comp << 27)
         else:
             summary = events | (bank << 6) | (invalid << 7)
-            if not eg_kind:
+            if kind == TAU:
                 summary |= unmerged << 13
         words.append(summary)
         words.append(zlib.crc32(struct.pack("<9I", *words)))
@@ -53,7 +58,7 @@ def main():
 
     cfg = None
     crossings = []
-    seen = [[], [], [], []]
+    seen = [[] for link in range(6)]
     ended = False
     for line in path.read_text().splitlines():
         fields = line.split()
@@ -77,15 +82,16 @@ def main():
         print("check.py: dump incomplete")
         errors += 1
     else:
-        # Links 2 and 3 are the e/gamma framer on the same inputs.
-        for link in range(4):
+        # Links 2 and 3 are the e/gamma framer and links 4 and 5 the jet
+        # framer, all on the same inputs.
+        for link in range(6):
             words = seen[link]
             if len(words) != 10 * len(crossings):
                 print(f"MISMATCH link {link}: {len(words)} words for {len(crossings)} frames")
                 errors += 1
                 continue
             for number, (crossing, cands) in enumerate(crossings):
-                want = expected_frames(cfg, crossing, cands, link >= 2)[link % 2]
+                want = expected_frames(cfg, crossing, cands, link // 2)[link % 2]
                 got = words[10 * number:10 * number + 10]
                 for index, (sof, data) in enumerate(got):
                     if sof != int(index == 0) or data != want[index]:

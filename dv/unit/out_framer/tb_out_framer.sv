@@ -21,6 +21,7 @@ module tb_out_framer;
   logic             [         1:0][31:0] cand_word;
   dtau_link_t                            link_tx       [2];
   dtau_link_t                            eg_link_tx    [2];
+  dtau_link_t                            jet_link_tx   [2];
 
   dtau_out_framer #(
       .Cfg(Cfg)
@@ -38,10 +39,10 @@ module tb_out_framer;
       .link_tx_o      (link_tx)
   );
 
-  // The e/gamma kind on the same inputs
+  // The e/gamma and jet kinds on the same inputs
   dtau_out_framer #(
-      .Cfg    (Cfg),
-      .EgFrame(1'b1)
+      .Cfg (Cfg),
+      .Kind(KindEg)
   ) u_eg_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -54,6 +55,23 @@ module tb_out_framer;
       .cand_index_i   (cand_index),
       .cand_word_i    (cand_word),
       .link_tx_o      (eg_link_tx)
+  );
+
+  dtau_out_framer #(
+      .Cfg (Cfg),
+      .Kind(KindJet)
+  ) u_jet_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .frame_start_i  (frame_start),
+      .xing_i         (xing),
+      .sort_overflow_i(sort_overflow),
+      .start_events_i (start_events),
+      .late_events_i  (late_events),
+      .cand_valid_i   (cand_valid),
+      .cand_index_i   (cand_index),
+      .cand_word_i    (cand_word),
+      .link_tx_o      (jet_link_tx)
   );
 
   // CLOCK, DUMP AND COUNTERS
@@ -151,10 +169,15 @@ module tb_out_framer;
         if (eg_link_tx[link].valid) begin
           $fdisplay(dump, "O %0d %0d %h", link + 2, eg_link_tx[link].sof, eg_link_tx[link].data);
         end
+        if (jet_link_tx[link].valid) begin
+          $fdisplay(dump, "O %0d %0d %h", link + 4, jet_link_tx[link].sof, jet_link_tx[link].data);
+        end
       end
       if (link_tx[0].valid !== link_tx[1].valid || link_tx[0].sof !== link_tx[1].sof ||
           eg_link_tx[0].valid !== link_tx[0].valid || eg_link_tx[0].sof !== link_tx[0].sof ||
-          eg_link_tx[1].valid !== link_tx[0].valid || eg_link_tx[1].sof !== link_tx[0].sof) begin
+          eg_link_tx[1].valid !== link_tx[0].valid || eg_link_tx[1].sof !== link_tx[0].sof ||
+          jet_link_tx[0].valid !== link_tx[0].valid || jet_link_tx[0].sof !== link_tx[0].sof ||
+          jet_link_tx[1].valid !== link_tx[0].valid || jet_link_tx[1].sof !== link_tx[0].sof) begin
         $error("MISMATCH cycle %0d: links out of step", cycle);
         errors++;
       end

@@ -10,6 +10,10 @@ module tb_sorter;
   localparam int unsigned CoreCols = core_cols(Cfg);
   localparam int unsigned NumCand = num_cand(Cfg);
   localparam int unsigned SortLatency = 10;  // row 0 in to sorted out
+  localparam int unsigned JetSlots = jet_slots(Cfg);
+  localparam int unsigned JetCand = CoreRows * JetSlots;
+  // The overflow output has five bits, so no more jets than NumOut + 31
+  localparam int unsigned JetDrawMax = (JetCand < NumOut + 31) ? JetCand : NumOut + 31;
 
   typedef struct {
     dtau_cand_t [NumOut-1:0]    sorted;
@@ -17,6 +21,9 @@ module tb_sorter;
     dtau_eg_cand_t [NumOut-1:0] eg_sorted;
     logic [4:0]                 eg_overflow;
     logic                       eg_side;
+    dtau_jet_t [NumOut-1:0]     jet_sorted;
+    logic [4:0]                 jet_overflow;
+    dtau_xing_t                 jet_xing;
     dtau_xing_t                 xing;
     logic                       cal_sec;
     logic                       cal_ded;
@@ -45,6 +52,13 @@ module tb_sorter;
   logic          [       4:0] eg_overflow;
   dtau_xing_t                 eg_xing;
   logic                       eg_sorted_side;
+  dtau_jet_t     [JetSlots-1:0] jet_cand;
+  dtau_xing_t                   jet_xing;
+  logic                         jet_sorted_valid;
+  dtau_jet_t     [  NumOut-1:0] jet_sorted;
+  logic          [         4:0] jet_overflow;
+  dtau_xing_t                   jet_sorted_xing;
+  logic                         jet_sorted_side;
 
   dtau_sorter #(
       .Cfg   (Cfg),
@@ -85,11 +99,34 @@ module tb_sorter;
       .side_o         (eg_sorted_side)
   );
 
+  // The jet sorter takes rows of jet_slots(Cfg) jets in the same cycles.
+  dtau_sorter #(
+      .Cfg     (Cfg),
+      .cand_t  (dtau_jet_t),
+      .side_t  (logic),
+      .RowSlots(JetSlots)
+  ) u_jet_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .row_valid_i    (row_valid),
+      .row_index_i    (row_index),
+      .cand_i         (jet_cand),
+      .xing_i         (jet_xing),
+      .side_i         (1'b0),
+      .sorted_valid_o (jet_sorted_valid),
+      .sorted_o       (jet_sorted),
+      .sort_overflow_o(jet_overflow),
+      .xing_o         (jet_sorted_xing),
+      .side_o         (jet_sorted_side)
+  );
+
   // CLOCK AND CYCLE COUNT
   int cycle;
   int errors;
   int checked;
   int held_checked;
+  int jets_checked;
+  int jet_overflows;
   expect_t expected[$];
   expect_t held;
   bit listed;
@@ -127,6 +164,29 @@ module tb_sorter;
       result.eg_sorted[rank] = list[rank];
     end
     result.eg_overflow = (list.size() > NumOut) ? 5'(list.size() - NumOut) : 5'd0;
+  endfunction
+
+  function automatic bit jet_outranks(dtau_jet_t a, dtau_jet_t b);
+    if (a.et != b.et) return a.et > b.et;
+    if (a.phi != b.phi) return a.phi < b.phi;
+    return a.eta < b.eta;
+  endfunction
+
+  function automatic void jet_reference(input dtau_jet_t slots[JetCand], inout expect_t result);
+    dtau_jet_t list[$];
+    foreach (slots[slot]) begin
+      if (slots[slot].valid) begin
+        int place;
+        place = 0;
+        while (place < list.size() && jet_outranks(list[place], slots[slot])) place++;
+        list.insert(place, slots[slot]);
+      end
+    end
+    result.jet_sorted = '0;
+    for (int rank = 0; rank < NumOut && rank < list.size(); rank++) begin
+      result.jet_sorted[rank] = list[rank];
+    end
+    result.jet_overflow = (list.size() > NumOut) ? 5'(list.size() - NumOut) : 5'd0;
   endfunction
 
   function automatic void reference(input dtau_cand_t slots[NumCand], output expect_t result);
@@ -189,15 +249,59 @@ module tb_sorter;
     end
   endfunction
 
+  // Jets on distinct core towers. The count and the ET spread vary from
+  // crossing to crossing: ties everywhere, a narrow range, the top of the
+  // 16 bits, or any value.
+  function automatic void random_jets(ref dtau_jet_t slots[JetCand]);
+    bit used[CoreRows][CoreCols];
+    int count;
+    int order[JetCand];
+    int spread;
+    case ($urandom_range(5))
+      0: count = 0;
+      1: count = NumOut - 1 + $urandom_range(2);
+      2: count = jet_max(Cfg);
+      3: count = JetDrawMax;
+      default: count = $urandom_range(JetDrawMax);
+    endcase
+    spread = $urandom_range(3);
+    foreach (slots[slot]) begin
+      int phi;
+      int eta;
+      slots[slot] = dtau_jet_t'({$urandom, $urandom});
+      order[slot] = slot;
+      do begin
+        phi = $urandom_range(CoreRows - 1);
+        eta = $urandom_range(CoreCols - 1);
+      end while (used[phi][eta]);
+      used[phi][eta] = 1'b1;
+      slots[slot].phi = PhiIdxBits'(phi);
+      slots[slot].eta = EtaIdxBits'(eta);
+      case (spread)
+        0: slots[slot].et = 16'd300;
+        1: slots[slot].et = JetEtBits'($urandom_range(15));
+        2: slots[slot].et = ($urandom_range(3) == 0) ? '1 : JetEtBits'($urandom_range(65535, 65500));
+        default: slots[slot].et = JetEtBits'($urandom);
+      endcase
+    end
+    order.shuffle();
+    foreach (order[index]) slots[order[index]].valid = (index < count);
+  endfunction
+
   task automatic drive_crossing(input dtau_cand_t slots[NumCand], input int gap);
     expect_t result;
     int kept;
+    int jets;
     dtau_xing_t info;
+    dtau_xing_t jet_info;
     dtau_eg_cand_t eg_slots[NumCand];
+    dtau_jet_t jet_slots_drawn[JetCand];
 
     foreach (slots[slot]) eg_slots[slot] = eg_of(slots[slot]);
+    random_jets(jet_slots_drawn);
     reference(slots, result);
     eg_reference(eg_slots, result);
+    jet_reference(jet_slots_drawn, result);
     kept = 0;
     foreach (slots[slot]) kept += int'(slots[slot].valid);
     info = '0;
@@ -211,6 +315,13 @@ module tb_sorter;
     info.unmerged = SeedCountBits'($urandom);
     info.link_valid = {$urandom, $urandom};
     result.xing = info;
+    // The jet path gives the sorter its jet count in place of the seed count.
+    jets = 0;
+    foreach (jet_slots_drawn[slot]) jets += int'(jet_slots_drawn[slot].valid);
+    jet_info = info;
+    jet_info.seeds = SeedCountBits'(jets);
+    jet_info.presort_overflow = '0;
+    result.jet_xing = jet_info;
     result.cal_sec = 1'($urandom);
     result.cal_ded = 1'($urandom);
 
@@ -227,10 +338,15 @@ module tb_sorter;
         if (!cand[slot].valid) cand[slot] = random_cand(4095) & ~('1 << ($bits(dtau_cand_t) - 1));
         eg_cand[slot] = eg_slots[row*Keep+slot];
       end
+      for (int slot = 0; slot < JetSlots; slot++) begin
+        jet_cand[slot] = jet_slots_drawn[row*JetSlots+slot];
+      end
       eg_side = 1'($urandom);
       if (row == CoreRows - 1) expected[$].eg_side = eg_side;
       // counts and events are final in the last row only
       xing = (row == CoreRows - 1) ? info : dtau_xing_t'({$urandom, $urandom, $urandom, $urandom});
+      jet_xing = (row == CoreRows - 1) ? jet_info :
+          dtau_xing_t'({$urandom, $urandom, $urandom, $urandom});
       cal_sec = (row == CoreRows - 1) ? result.cal_sec : 1'($urandom);
       cal_ded = (row == CoreRows - 1) ? result.cal_ded : 1'($urandom);
     end
@@ -240,6 +356,7 @@ module tb_sorter;
       row_index = 3'($urandom);
       cand = {Keep{random_cand(4095)}};
       eg_cand = {Keep{eg_of(random_cand(4095))}};
+      jet_cand = {JetSlots{dtau_jet_t'({$urandom, $urandom})}};
     end
   endtask
 
@@ -258,9 +375,9 @@ module tb_sorter;
 
   // CHECK
   always @(posedge clk) begin
-    if (rst_n && eg_sorted_valid !== sorted_valid) begin
-      $error("MISMATCH cycle %0d: e/gamma list valid %0d, tau list valid %0d", cycle,
-             eg_sorted_valid, sorted_valid);
+    if (rst_n && (eg_sorted_valid !== sorted_valid || jet_sorted_valid !== sorted_valid)) begin
+      $error("MISMATCH cycle %0d: e/gamma list valid %0d, jet list valid %0d, tau list valid %0d",
+             cycle, eg_sorted_valid, jet_sorted_valid, sorted_valid);
       errors++;
     end
   end
@@ -315,6 +432,25 @@ module tb_sorter;
                  want.eg_overflow, eg_overflow);
           errors++;
         end
+        if (!jet_sorted_valid || jet_sorted_xing !== want.jet_xing) begin
+          $error("MISMATCH cycle %0d jet list valid %0d, crossing %h", cycle, jet_sorted_valid,
+                 jet_sorted_xing);
+          errors++;
+        end
+        for (int rank = 0; rank < NumOut; rank++) begin
+          if (jet_sorted[rank] !== want.jet_sorted[rank]) begin
+            $error("MISMATCH cycle %0d jet rank %0d: expected %h seen %h", cycle, rank,
+                   want.jet_sorted[rank], jet_sorted[rank]);
+            errors++;
+          end
+        end
+        if (jet_overflow !== want.jet_overflow) begin
+          $error("MISMATCH cycle %0d jet sort overflow: expected %0d seen %0d", cycle,
+                 want.jet_overflow, jet_overflow);
+          errors++;
+        end
+        jets_checked++;
+        if (want.jet_overflow != 0) jet_overflows++;
       end
     end
   end
@@ -328,7 +464,8 @@ module tb_sorter;
       held_checked++;
       if (!listed) begin
         for (int rank = 0; rank < NumOut; rank++) begin
-          if (sorted[rank].valid !== 1'b0 || eg_sorted[rank].valid !== 1'b0) begin
+          if (sorted[rank].valid !== 1'b0 || eg_sorted[rank].valid !== 1'b0 ||
+              jet_sorted[rank].valid !== 1'b0) begin
             $error("MISMATCH cycle %0d rank %0d: valid candidate before the first list", cycle,
                    rank);
             errors++;
@@ -346,6 +483,11 @@ module tb_sorter;
           $error("MISMATCH cycle %0d: e/gamma list not held since the last crossing", cycle);
           errors++;
         end
+        if (jet_sorted !== held.jet_sorted || jet_overflow !== held.jet_overflow ||
+            jet_sorted_xing !== held.jet_xing) begin
+          $error("MISMATCH cycle %0d: jet list not held since the last crossing", cycle);
+          errors++;
+        end
       end
     end
   end
@@ -357,6 +499,8 @@ module tb_sorter;
     errors = 0;
     checked = 0;
     held_checked = 0;
+    jets_checked = 0;
+    jet_overflows = 0;
     listed = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
@@ -368,6 +512,8 @@ module tb_sorter;
     cal_ded = 1'b0;
     eg_cand = '0;
     eg_side = 1'b0;
+    jet_cand = '0;
+    jet_xing = '0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -403,8 +549,11 @@ module tb_sorter;
       $error("MISMATCH cycle %0d: %0d crossings never sorted", cycle, expected.size());
       errors++;
     end
-    $display("sorter: %0d crossings checked, lists held in %0d cycles", checked, held_checked);
-    if (errors == 0 && checked > 300 && held_checked > 1000) begin
+    $display("sorter: %0d crossings checked, %0d jet lists with %0d slots a row, %0d with overflow",
+             checked, jets_checked, JetSlots, jet_overflows);
+    $display("sorter: lists held in %0d cycles", held_checked);
+    if (errors == 0 && checked > 300 && jets_checked == checked && jet_overflows > 10 &&
+        held_checked > 1000) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
