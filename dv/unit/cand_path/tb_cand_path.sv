@@ -85,6 +85,7 @@ module tb_cand_path;
   logic                        pu_cap_valid;
   logic                        pu_cap_bank;
   logic             [    10:0] pu_cap_addr;
+  dtau_cand_pkg::dtau_lut_report_t jet_lut;
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -110,6 +111,7 @@ module tb_cand_path;
       .pu_cap_valid_i    (pu_cap_valid),
       .pu_cap_bank_i     (pu_cap_bank),
       .pu_cap_addr_i     (pu_cap_addr),
+      .jet_lut_i         (jet_lut),
       .link_tx_o         (link_tx),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
@@ -688,6 +690,7 @@ module tb_cand_path;
   // Capture keys of the uncorrectable words in place, and lookup counts
   bit ded_places   [int];
   int pu_captures = 0;
+  int jet_captures = 0;
   int sec_lookups;
   int ded_lookups;
   int ev_sec_count;
@@ -871,22 +874,23 @@ module tb_cand_path;
     ded_places.delete();
   endtask
 
-  // Capture priority: calibration, isolation, pile-up, shape, H/E. The
+  // Capture priority: calibration, isolation, pile-up, shape, H/E, jet. The
   // capture leaves two cycles after the LUTs report it.
-  logic [4:0] captures_q;
-  logic [4:0] captures_q2;
+  logic [5:0] captures_q;
+  logic [5:0] captures_q2;
 
   always @(posedge clk) begin
     if (rst_n && lut_status.cap_valid) begin
       int first;
       first = 0;
-      while (first < 5 && !captures_q2[first]) first++;
-      if (first == 5 || int'(lut_status.cap_lut) != first) begin
+      while (first < 6 && !captures_q2[first]) first++;
+      if (first == 6 || int'(lut_status.cap_lut) != first) begin
         fail($sformatf("capture of LUT %0d, LUT captures %b", lut_status.cap_lut, captures_q2));
       end
     end
     captures_q2 <= captures_q;
     captures_q <= {
+      jet_lut.cap_valid,
       u_dut.hoe_cap_valid,
       u_dut.shape_cap_valid,
       pu_cap_valid,
@@ -899,7 +903,8 @@ module tb_cand_path;
     if (rst_n) begin
       ev_sec_count += int'(lut_status.ev_sec);
       ev_ded_count += int'(lut_status.ev_ded);
-      if (lut_status.cap_valid && lut_status.cap_lut == 2'd2) pu_captures++;
+      if (lut_status.cap_valid && lut_status.cap_lut == 3'd2) pu_captures++;
+      if (lut_status.cap_valid && lut_status.cap_lut == 3'd5) jet_captures++;
       if (lut_status.cap_valid && !ded_places.exists(
               place_key(
                   lut_status.cap_lut,
@@ -1018,6 +1023,7 @@ module tb_cand_path;
     pu_cap_valid = 1'b0;
     pu_cap_bank = 1'b0;
     pu_cap_addr = '0;
+    jet_lut = '0;
     foreach (cal_ref[bank, addr]) cal_ref[bank][addr] = CalDefault;
     foreach (iso_ref[bank, addr]) iso_ref[bank][addr] = 0;
     foreach (shape_ref[bank, addr]) shape_ref[bank][addr] = 0;
@@ -1031,8 +1037,15 @@ module tb_cand_path;
       random_crossings(20, 1'b0);
       win_check(1'b0, 5);
     join
-    // The pile-up LUT finishes last here, so init done waits for it.
+    // The pile-up and jet LUTs finish last here, so init done waits for both.
     repeat (IsoWords + 10) @(negedge clk);
+    if (lut_status.init_done) fail("init done before the pile-up and jet LUTs");
+    pu_init_done = 1'b1;
+    @(negedge clk);
+    if (lut_status.init_done) fail("init done before the jet LUT");
+    pu_init_done = 1'b0;
+    jet_lut.init_done = 1'b1;
+    @(negedge clk);
     if (lut_status.init_done) fail("init done before the pile-up LUT");
     pu_init_done = 1'b1;
     @(negedge clk);
@@ -1138,6 +1151,56 @@ module tb_cand_path;
              ));
       end
       if (pu_captures != 1) fail($sformatf("%0d pile-up captures, expected 1", pu_captures));
+      ded_places.delete();
+    end
+
+    // Jet events join the counts the same way. A jet capture beside a
+    // pile-up capture loses, and one on its own is taken as LUT 5 with its
+    // bank, replica and word address.
+    repeat (RowToWord0 + 20) @(negedge clk);
+    begin
+      int sec_before;
+      int ded_before;
+      int jet_addr;
+      sec_before = ev_sec_count;
+      ded_before = ev_ded_count;
+      jet_addr = (1 << jet_addr_bits(Cfg)) - 1;
+      ded_places[place_key(2, 0, 0, 32*2+1)] = 1'b1;
+      ded_places[place_key(5, 1, 1, jet_addr)] = 1'b1;
+      jet_lut.sec_count = 8'd6;
+      jet_lut.ded_count = 8'd1;
+      jet_lut.cap_valid = 1'b1;
+      jet_lut.cap_bank = 1'b0;
+      jet_lut.cap_replica = 2'd0;
+      jet_lut.cap_addr = 11'd3;
+      pu_ded_count = 5'd1;
+      pu_cap_valid = 1'b1;
+      pu_cap_bank = 1'b0;
+      pu_cap_addr = 11'(32 * 2 + 1);
+      @(negedge clk);
+      pu_ded_count = '0;
+      pu_cap_valid = 1'b0;
+      jet_lut.sec_count = '0;
+      jet_lut.ded_count = 8'd2;
+      jet_lut.cap_bank = 1'b1;
+      jet_lut.cap_replica = 2'd1;
+      jet_lut.cap_addr = 11'(jet_addr);
+      @(negedge clk);
+      jet_lut.ded_count = '0;
+      jet_lut.cap_valid = 1'b0;
+      repeat (20) @(negedge clk);
+      if (ev_sec_count - sec_before != 6 || ev_ded_count - ded_before != 4) begin
+        fail($sformatf(
+             "jet events gave %0d corrected and %0d uncorrectable, expected 6 and 4",
+             ev_sec_count - sec_before,
+             ev_ded_count - ded_before
+             ));
+      end
+      if (pu_captures != 2 || jet_captures != 1) begin
+        fail($sformatf(
+             "%0d pile-up and %0d jet captures, expected 2 and 1", pu_captures, jet_captures
+             ));
+      end
       ded_places.delete();
     end
 
