@@ -38,6 +38,7 @@ module dtau_cand_count #(
       .pu_cap_valid_i    (1'b0),
       .pu_cap_bank_i     (1'b0),
       .pu_cap_addr_i     ('0),
+      .jet_lut_i         ('{init_done: 1'b1, default: '0}),
       .link_tx_o         (link_tx),
       .lut_status_o      (),
       .drop_o            (),

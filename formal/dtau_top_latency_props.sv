@@ -4,7 +4,7 @@ module dtau_top_latency_props #(
     input logic                       clk_i,
     input logic                       rst_n,
     input dtau_pkg::dtau_rel_t        rel,
-    input dtau_pkg::dtau_link_t [3:0] link_tx
+    input dtau_pkg::dtau_link_t [5:0] link_tx
 );
 
   localparam int unsigned Offset = dtau_pkg::OutputOffset;
@@ -27,6 +27,8 @@ module dtau_top_latency_props #(
       link1_word0_at_offset : assert (link_tx[1].sof == start_q[Offset-1]);
       link2_word0_at_offset : assert (link_tx[2].sof == start_q[Offset-1]);
       link3_word0_at_offset : assert (link_tx[3].sof == start_q[Offset-1]);
+      link4_word0_at_offset : assert (link_tx[4].sof == start_q[Offset-1]);
+      link5_word0_at_offset : assert (link_tx[5].sof == start_q[Offset-1]);
     end
   end
 

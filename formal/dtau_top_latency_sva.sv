@@ -4,7 +4,7 @@ module dtau_top_latency_sva #(
     input logic                 clk_i,
     input logic                 rst_n,
     input dtau_pkg::dtau_rel_t  rel,
-    input dtau_pkg::dtau_link_t link_tx_o[4]
+    input dtau_pkg::dtau_link_t link_tx_o[dtau_pkg::NumTxLinks]
 );
 
   localparam int unsigned Offset = dtau_pkg::OutputOffset;
@@ -12,11 +12,12 @@ module dtau_top_latency_sva #(
   word0_after_release :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       rel.start |-> ##Offset link_tx_o[0].sof && link_tx_o[1].sof && link_tx_o[2].sof &&
-      link_tx_o[3].sof);
+      link_tx_o[3].sof && link_tx_o[4].sof && link_tx_o[5].sof);
 
   no_other_word0 :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      link_tx_o[0].sof || link_tx_o[1].sof || link_tx_o[2].sof || link_tx_o[3].sof |->
+      link_tx_o[0].sof || link_tx_o[1].sof || link_tx_o[2].sof || link_tx_o[3].sof ||
+      link_tx_o[4].sof || link_tx_o[5].sof |->
       $past(
       rel.start, Offset
   ));

@@ -21,6 +21,7 @@ cutpoint w:u_cand_path.cal_lookup_data w:u_cand_path.cal_lookup_sec w:u_cand_pat
 cutpoint w:u_cand_path.iso_lookup_data w:u_cand_path.iso_lookup_sec w:u_cand_path.iso_lookup_ded
 cutpoint w:u_cand_path.shape_lookup_data w:u_cand_path.shape_lookup_sec w:u_cand_path.shape_lookup_ded
 cutpoint w:u_cand_path.hoe_lookup_data w:u_cand_path.hoe_lookup_sec w:u_cand_path.hoe_lookup_ded
+cutpoint w:jet_row_valid w:jet_row_index w:jet_row w:jet_xing
 
 [files]
 rtl

@@ -4,7 +4,7 @@ module dtau_cover_eg_links
 (
     input logic       clk_i,
     input logic       rst_ni,
-    input dtau_link_t link_tx_i[4]
+    input dtau_link_t link_tx_i[NumTxLinks]
 );
 
   localparam int unsigned FirstEgLink = 2;

@@ -11,8 +11,8 @@ module dtau_gate_reset_tb;
   logic           clk;
   logic           rst_ni;
   logic           bc0;
-  dtau_link_t     link_rx  [NumLinks];
-  dtau_link_t     link_tx  [       4];
+  dtau_link_t     link_rx  [  NumLinks];
+  dtau_link_t     link_tx  [NumTxLinks];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
@@ -37,12 +37,14 @@ module dtau_gate_reset_tb;
   end
 
   // CONTROL OUTPUTS
-  function automatic logic [9:0] controls();
+  function automatic logic [11:0] controls();
     return {
       link_tx[0].valid,
       link_tx[1].valid,
       link_tx[2].valid,
       link_tx[3].valid,
+      link_tx[4].valid,
+      link_tx[5].valid,
       axil_rsp.awready,
       axil_rsp.wready,
       axil_rsp.bvalid,
@@ -53,7 +55,7 @@ module dtau_gate_reset_tb;
   endfunction
 
   task automatic check(string phase, int cycle, bit in_reset);
-    logic [9:0] value = controls();
+    logic [11:0] value = controls();
     if ($isunknown(value)) begin
       errors++;
       $error("%s cycle %0d: control outputs unknown (%b)", phase, cycle, value);

@@ -10,7 +10,7 @@ module dtau_top
     input  logic       rst_ni,
     input  logic       bc0_i,
     input  dtau_link_t link_rx_i [Cfg.NumLinks],
-    output dtau_link_t link_tx_o [           4],
+    output dtau_link_t link_tx_o [  NumTxLinks],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
     output logic       irq_o
@@ -18,7 +18,7 @@ module dtau_top
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam int unsigned LinkBits = $bits(dtau_link_t);
-  localparam int unsigned OutLinks = 4;
+  localparam int unsigned OutLinks = NumTxLinks;
 
   // PORT MAPPING
   // Synthesis flattens an unpacked array port with element 0 in the top bits.
