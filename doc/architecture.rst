@@ -11,7 +11,9 @@ stalls. Only the AXI4-Lite slave has backpressure.
                     (rx, CRC, elastic      (capture,   (double     (LUT and      (maxima, clusters,
                      buffer, link FSM)      playback)   buffer)     subtraction)  isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
-                        -> dtau_out_framer -> link_tx_o[4]
+                        -> dtau_out_framer -> link_tx_o[0:3]
+   dtau_pileup -> dtau_jet_finder -> dtau_jet_path: dtau_sorter -> jet LUT -> dtau_out_framer
+                                                    -> link_tx_o[4:5]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
    dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
 
@@ -91,16 +93,29 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 29 + i to R + 32 + i
      - the e/gamma fields of row i wait in four register stages, so the
        e/gamma sorter takes the row together with the calibrated row
+   * - R + 32 + i
+     - the jet sorter takes jet row i, and the jet count of the crossing
+       adds the jets of the row
    * - R + 42
-     - sorted tau and e/gamma lists of the crossing and the dropped-candidate
-       counts
+     - sorted tau, e/gamma and jet lists of the crossing and the
+       dropped-candidate counts
+   * - R + 42 + k
+     - jet ranks k and k + 6 are picked, with their compressed jet ET and LUT
+       addresses
    * - R + 43 + k
      - isolation lookups for ranks k and k + 6, thresholds at R + 45 + k,
-       and in the same cycles shower-shape and H/E lookups for e/gamma ranks
-       k and k + 6
+       and in the same cycles shower-shape, H/E and jet lookups for e/gamma
+       and jet ranks k and k + 6
+   * - R + 45 + k
+     - jet words of ranks k and k + 6: factor select and the 16 x 10
+       multiply into a register
+   * - R + 46 + k
+     - jet ET of ranks k and k + 6 shifted and saturated at 8191, complete
+       jet words into the framer
    * - R + 46 (OutputOffset)
-     - word 0 of all four output frames (tau on links 0 and 1, e/gamma on
-       links 2 and 3), words 1 to 9 on the next nine cycles
+     - word 0 of all six output frames (tau on links 0 and 1, e/gamma on
+       links 2 and 3, jets on links 4 and 5), words 1 to 9 on the next nine
+       cycles
 
 The next crossing of the same parity overwrites row pair k of a grid buffer
 from R + 23 + k, after the read side has moved to the other buffer at
@@ -230,18 +245,23 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   The tau branch (calibration, sort, isolation decision, output framer) and
   the e/gamma branch (sort, ``dtau_eg_decision``, output framer), with their
   four LUTs. Inputs the row pipeline outputs, the calibration, isolation,
-  shower-shape and H/E window requests (``dtau_win_req_t``) and the pile-up
-  LUT status. Outputs ``link_tx_o[4]``, the window responses,
+  shower-shape and H/E window requests (``dtau_win_req_t``), the pile-up
+  LUT status and the jet LUT report (``jet_lut_i``). Outputs
+  ``link_tx_o[4]`` (links 0 to 3 of the top), the window responses,
   ``lut_status_o`` (``dtau_lut_status_t``), ``drop_o`` and ``eg_drop_o``
-  (``dtau_drop_t``). The LUT status sums the events of all five LUTs, and its
-  capture takes calibration first, then isolation, pile-up, shower shape and
-  H/E. Both decisions set the LUT quality bit of every candidate of a
+  (``dtau_drop_t``). The LUT status sums the events of all six LUTs, and its
+  capture takes calibration first, then isolation, pile-up, shower shape,
+  H/E and jet. Both decisions set the LUT quality bit of every candidate of a
   crossing with ``pu_ded``, and both framers copy ``pu_sec`` and ``pu_ded``
   into their summary words.
 
-  One ``dtau_sorter`` serves both kinds. Its candidate type is a parameter
-  that must have the fields ``valid``, ``et``, ``phi`` and ``eta``, and it
-  ranks by ``et``, then lower phi and lower eta. The tau instance sorts
+  One ``dtau_sorter`` serves all three kinds. Its candidate type is a
+  parameter that must have the fields ``valid``, ``et``, ``phi`` and
+  ``eta``, and it ranks by ``et``, then lower phi and lower eta, with a key
+  as wide as ``et``. ``RowSlots`` sets the candidates per row, ``RowKeep``
+  for tau and e/gamma and ``jet_slots(Cfg)`` for jets (see Jet path). The
+  schedule does not depend on it, so every instance gives its list ten
+  cycles after row 0. The tau instance sorts
   ``dtau_cand_t`` by calibrated ET and the e/gamma instance sorts
   ``dtau_eg_cand_t`` by cluster ET. The e/gamma fields of the kept seeds are
   delayed by the four cycles of calibration, so both sorters see the same
@@ -263,13 +283,15 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   decision reads its pair, one port per rank in each e/gamma LUT, so the
   last configuration read of a crossing stays at R + 48 and inside the
   commit hold. It tells both LUTs the bank one cycle ahead, as calibration
-  and isolation do. ``dtau_out_framer`` takes a parameter for the frame kind,
-  which sets header bit 22 and leaves nTT and the unmerged count out of the
-  e/gamma summaries. The shape and H/E events take the calibration and
-  isolation places of the summary on link 3.
+  and isolation do. ``dtau_out_framer`` takes the frame kind as a parameter
+  (``Kind``, a ``dtau_out_kind_e``). The kind goes into header bits [23:22].
+  Only the tau kind carries nTT and the unmerged count in its summaries, and
+  the jet kind leaves the pre-sort count out of header bit 18 and summary
+  bits [13:7]. The shape and H/E events take the calibration and isolation
+  places of the summary on link 3.
 
   ``dtau_lut_status`` merges the init flags, event counts and captures of
-  the five LUTs into ``lut_status_o``, each LUT at its capture code.
+  the six LUTs into ``lut_status_o``, each LUT at its capture code.
   Several LUTs can report events in one cycle (up to 12 calibration, 6 for
   each of the other RAM LUTs and 20 pile-up). The counts of one cycle are
   summed in a register stage of their own and then added to a 16-bit backlog
@@ -279,6 +301,15 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   cycle. The capture is delayed by the same stage, so ``cap_valid`` stays
   beside the ``ev_ded`` pulse of its event, two cycles after the LUT reports
   it.
+
+``dtau_jet_path``
+  Jet sort, jet LUT, calibration and the framer of links 4 and 5 (see Jet
+  path). Inputs the jet finder rows and crossing summary, the active bank
+  and the jet window request. Outputs ``link_tx_o[2]``, the window
+  response, ``lut_report_o`` (``dtau_lut_report_t``: init flag, event
+  counts and capture of the jet LUT, for the status merge in
+  ``dtau_cand_path``) and ``drop_o`` (``dtau_drop_t`` with the jet sort
+  overflow and a pre-sort of 0, valid at R + 42 like ``eg_drop_o``).
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
@@ -444,11 +475,100 @@ revision c853103) gave these figures at the slow corner with a 2.5 ns clock:
 The window holds about 6,200 of the registers and the delay line about
 2,200.
 
+Jet path
+--------
+
+``dtau_jet_path`` takes the jet rows at R + 32 + i, in the cycles in which
+the tau sorter takes the calibrated rows, and follows the e/gamma branch
+from there. Word 0 of links 4 and 5 therefore leaves at R + 46 with the
+other four links.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``row_valid_i``, ``row_index_i``
+     - in
+     - logic, ``[3]``
+     - core row i at R + 32 + i
+   * - ``jets_i``
+     - in
+     - ``dtau_jet_t [jet_slots(Cfg)]``
+     - slots of the row, raw jet ET
+   * - ``xing_i``
+     - in
+     - ``dtau_xing_t``
+     - crossing summary, read with the last row
+   * - ``win_req_i``, ``win_rsp_o``
+     - in, out
+     - ``win_req_t``, ``win_rsp_t``
+     - JET_SHADOW and JET_ACTIVE windows
+   * - ``link_tx_o``
+     - out
+     - ``dtau_link_t [2]``
+     - links 4 and 5 of the top
+   * - ``lut_report_o``
+     - out
+     - ``dtau_lut_report_t``
+     - jet LUT init flag, events and capture, to ``dtau_cand_path``
+   * - ``drop_o``
+     - out
+     - ``dtau_drop_t``
+     - jet sort overflow at R + 42
+
+The jet count is the number of valid slots of the crossing, summed row by
+row. The sorter checks seed conservation against the seed count of the
+summary it is given, so the jet path gives it the jet count in that field
+and a pre-sort of 0. The sorted summary then carries the jet count to the
+framer, and the sorter's own assertion becomes jet conservation. The jet
+path checks it a second time on its own list, together with a jet count at
+most ``jet_max(Cfg)``.
+
+The jet sorter is ``dtau_sorter`` with ``RowSlots`` = ``jet_slots(Cfg)`` (6
+in the full and min builds, 3 in the reduced build), so it holds 48 slots
+(12 reduced) and ranks on the 16-bit raw ET. Only 12 jets (6 reduced) can
+occur in a crossing, but any one row can hold a jet in every slot. The sort
+overflow output stays 5 bits wide, which is enough for those counts.
+
+The lookups reuse ``dtau_pair_lookup``, with the jet word positions as
+parameters and ``WordEt`` clear, so it writes valid, eta, phi, the window
+flag and the LUT flag, and leaves bits [30:18] to the calibration. Ranks k
+and k + 6 (k + 2 reduced) read replicas 0 and 1 of ``u_jet_lut`` at
+R + 43 + k, in the slots of the isolation lookups, and the bank goes to the
+LUT one cycle ahead, so the jet LUT scrubs in the cycles of the e/gamma
+LUTs. The address is {|ieta| bin, k[4:1]} for compressed jet ET k, formed
+in the pick cycle. k[0] and the LUT ready bit of the crossing follow the pair
+through three register stages to the cycle its word arrives.
+
+The multiply has a stage of its own, because the LUT word, factor select
+and a 16 x 10 product fill most of a cycle:
+
+- R + 45 + k. The factor is bits [19:10] of the word for odd k and [9:0] for
+  even k, or 256 for a crossing released before init. An uncorrectable
+  word arrives from the LUT as its default, both factors 256, so it needs
+  no select of its own. The 26-bit product is registered.
+- R + 46 + k. Product bits [25:8] are saturated at 8191 and placed in
+  [30:18] of the word from the pair schedule, and the framer registers the
+  word.
+
+The LUT flag (word bit 9) is set by the pair schedule for an uncorrectable
+word, a crossing released before init or ``pu_ded``, and only the first two
+replace the factor. Jet LUT SEC and DED over the crossing take the
+calibration places of the summary on link 5, and ``pu_sec`` and ``pu_ded``
+their own places.
+
+An assertion at the top checks that links 4 and 5 start every frame in the
+cycle of link 0, and the latency proof checks word 0 of all six links at
+R + 46.
+
 RAMs and wrappers
 -----------------
 
-Each calibration, isolation, shower-shape and H/E LUT bank has one replica
-per read port (calibration 4, the others 2), each a ``dtau_ram_1p`` that
+Each calibration, isolation, shower-shape, H/E and jet LUT bank has one
+replica per read port (calibration 4, the others 2), each a ``dtau_ram_1p`` that
 holds SECDED codewords. The port of a replica
 serves, in priority order, the init pass, lookups, a scrub write-back, window
 accesses and scrub reads. Calibration and isolation tell the LUT one cycle
@@ -456,7 +576,8 @@ ahead which bank they will read, so a scrub pair never meets a lookup. A
 testbench reaches a stored word at
 ``u_cal_lut.gen_bank[B].gen_replica[R].u_ram.mem[A]`` (and ``u_iso_lut``,
 ``u_eg_shape_lut`` and ``u_eg_hoe_lut``) below the candidate path, for bank
-B, replica R and address A.
+B, replica R and address A. The jet LUT is ``u_jet_path.u_jet_lut`` below
+the top.
 
 .. list-table::
    :header-rows: 1
@@ -484,6 +605,11 @@ B, replica R and address A.
    * - H/E
      - 256 (64 reduced)
      - 22
+     - 2
+     - ``dtau_ram_1p``
+   * - jet
+     - 256 (64 reduced)
+     - 26
      - 2
      - ``dtau_ram_1p``
    * - pile-up
@@ -549,7 +675,7 @@ bank when the read is issued, so it passes the same word for both banks.
 ``dtau_ram_1p`` is the one-port RAM wrapper. It has a behavioural model for
 simulation and, with ``DTAU_RAM_MACROS`` defined, maps arrays over 4,096
 bits to the PDK's one-port macros. An array of up to 256 words of up to 32
-bits takes one 256 x 32 macro (the H/E replicas of the full and min builds),
+bits takes one 256 x 32 macro (the H/E and jet replicas of the full and min builds),
 and any other array up to 39 bits wide one 2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
 address bits selecting a row of tiles and a registered copy of them choosing
 the read data.
