@@ -60,32 +60,32 @@ module tb_cand_path;
   } drop_t;
 
   // DUT
-  logic                        clk;
-  logic                        rst_n;
-  logic                        active_bank;
-  logic                        row_valid;
-  logic             [     2:0] row_index;
-  dtau_cluster_t    [Keep-1:0] clus;
-  dtau_xing_t                  xing;
-  dtau_win_req_t               cal_req;
-  dtau_win_rsp_t               cal_rsp;
-  dtau_win_req_t               iso_req;
-  dtau_win_rsp_t               iso_rsp;
-  dtau_win_req_t               shape_req;
-  dtau_win_rsp_t               shape_rsp;
-  dtau_win_req_t               hoe_req;
-  dtau_win_rsp_t               hoe_rsp;
-  dtau_link_t                  link_tx      [4];
-  dtau_lut_status_t            lut_status;
-  dtau_drop_t                  drop;
-  dtau_drop_t                  eg_drop;
-  logic                        pu_init_done;
-  logic             [     4:0] pu_sec_count;
-  logic             [     4:0] pu_ded_count;
-  logic                        pu_cap_valid;
-  logic                        pu_cap_bank;
-  logic             [    10:0] pu_cap_addr;
-  dtau_cand_pkg::dtau_lut_report_t jet_lut;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       active_bank;
+  logic                                       row_valid;
+  logic                            [     2:0] row_index;
+  dtau_cluster_t                   [Keep-1:0] clus;
+  dtau_xing_t                                 xing;
+  dtau_win_req_t                              cal_req;
+  dtau_win_rsp_t                              cal_rsp;
+  dtau_win_req_t                              iso_req;
+  dtau_win_rsp_t                              iso_rsp;
+  dtau_win_req_t                              shape_req;
+  dtau_win_rsp_t                              shape_rsp;
+  dtau_win_req_t                              hoe_req;
+  dtau_win_rsp_t                              hoe_rsp;
+  dtau_link_t                                 link_tx      [4];
+  dtau_lut_status_t                           lut_status;
+  dtau_drop_t                                 drop;
+  dtau_drop_t                                 eg_drop;
+  logic                                       pu_init_done;
+  logic                            [     4:0] pu_sec_count;
+  logic                            [     4:0] pu_ded_count;
+  logic                                       pu_cap_valid;
+  logic                                       pu_cap_bank;
+  logic                            [    10:0] pu_cap_addr;
+  dtau_cand_pkg::dtau_lut_report_t            jet_lut;
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -1198,8 +1198,7 @@ module tb_cand_path;
       end
       if (pu_captures != 2 || jet_captures != 1) begin
         fail($sformatf(
-             "%0d pile-up and %0d jet captures, expected 2 and 1", pu_captures, jet_captures
-             ));
+             "%0d pile-up and %0d jet captures, expected 2 and 1", pu_captures, jet_captures));
       end
       ded_places.delete();
     end

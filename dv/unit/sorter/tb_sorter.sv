@@ -31,27 +31,27 @@ module tb_sorter;
   } expect_t;
 
   // DUT
-  logic                       clk;
-  logic                       rst_n;
-  logic                       row_valid;
-  logic          [       2:0] row_index;
-  dtau_cand_t    [  Keep-1:0] cand;
-  dtau_xing_t                 xing;
-  logic                       cal_sec;
-  logic                       cal_ded;
-  logic                       sorted_valid;
-  dtau_cand_t    [NumOut-1:0] sorted;
-  logic          [       4:0] sort_overflow;
-  dtau_xing_t                 sorted_xing;
-  logic                       sorted_sec;
-  logic                       sorted_ded;
-  dtau_eg_cand_t [  Keep-1:0] eg_cand;
-  logic                       eg_side;
-  logic                       eg_sorted_valid;
-  dtau_eg_cand_t [NumOut-1:0] eg_sorted;
-  logic          [       4:0] eg_overflow;
-  dtau_xing_t                 eg_xing;
-  logic                       eg_sorted_side;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         row_valid;
+  logic          [         2:0] row_index;
+  dtau_cand_t    [    Keep-1:0] cand;
+  dtau_xing_t                   xing;
+  logic                         cal_sec;
+  logic                         cal_ded;
+  logic                         sorted_valid;
+  dtau_cand_t    [  NumOut-1:0] sorted;
+  logic          [         4:0] sort_overflow;
+  dtau_xing_t                   sorted_xing;
+  logic                         sorted_sec;
+  logic                         sorted_ded;
+  dtau_eg_cand_t [    Keep-1:0] eg_cand;
+  logic                         eg_side;
+  logic                         eg_sorted_valid;
+  dtau_eg_cand_t [  NumOut-1:0] eg_sorted;
+  logic          [         4:0] eg_overflow;
+  dtau_xing_t                   eg_xing;
+  logic                         eg_sorted_side;
   dtau_jet_t     [JetSlots-1:0] jet_cand;
   dtau_xing_t                   jet_xing;
   logic                         jet_sorted_valid;
@@ -257,7 +257,9 @@ module tb_sorter;
     int count;
     int order[JetCand];
     int spread;
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: count = 0;
       1: count = NumOut - 1 + $urandom_range(2);
       2: count = jet_max(Cfg);
@@ -274,13 +276,14 @@ module tb_sorter;
         phi = $urandom_range(CoreRows - 1);
         eta = $urandom_range(CoreCols - 1);
       end while (used[phi][eta]);
-      used[phi][eta] = 1'b1;
+      used[phi][eta]  = 1'b1;
       slots[slot].phi = PhiIdxBits'(phi);
       slots[slot].eta = EtaIdxBits'(eta);
       case (spread)
         0: slots[slot].et = 16'd300;
         1: slots[slot].et = JetEtBits'($urandom_range(15));
-        2: slots[slot].et = ($urandom_range(3) == 0) ? '1 : JetEtBits'($urandom_range(65535, 65500));
+        2:
+        slots[slot].et = ($urandom_range(3) == 0) ? '1 : JetEtBits'($urandom_range(65535, 65500));
         default: slots[slot].et = JetEtBits'($urandom);
       endcase
     end
