@@ -539,15 +539,15 @@ flag and the LUT flag, and leaves bits [30:18] to the calibration. Ranks k
 and k + 6 (k + 2 reduced) read replicas 0 and 1 of ``u_jet_lut`` at
 R + 43 + k, in the slots of the isolation lookups, and the bank goes to the
 LUT one cycle ahead, so the jet LUT scrubs in the cycles of the e/gamma
-LUTs. The address is {|ieta| bin, k[4:1]} for compressed jet ET k, formed
-in the pick cycle. k[0] and the LUT ready bit of the crossing follow the pair
+LUTs. The address is {|ieta| bin, c[4:1]} for compressed jet ET c, formed
+in the pick cycle. c[0] and the LUT ready bit of the crossing follow the pair
 through three register stages to the cycle its word arrives.
 
 The multiply has a stage of its own, because the LUT word, factor select
 and a 16 x 10 product fill most of a cycle:
 
-- R + 45 + k. The factor is bits [19:10] of the word for odd k and [9:0] for
-  even k, or 256 for a crossing released before init. An uncorrectable
+- R + 45 + k. The factor is bits [19:10] of the word for odd c and [9:0] for
+  even c, or 256 for a crossing released before init. An uncorrectable
   word arrives from the LUT as its default, both factors 256, so it needs
   no select of its own. The 26-bit product is registered.
 - R + 46 + k. Product bits [25:8] are saturated at 8191 and placed in
@@ -563,6 +563,14 @@ their own places.
 An assertion at the top checks that links 4 and 5 start every frame in the
 cycle of link 0, and the latency proof checks word 0 of all six links at
 R + 46.
+
+Synthesis of the unit alone in the reduced build, with the LUT RAMs as
+black boxes, meets every register-to-register path at the slow corner
+with ideal clocks, the product register by 342 ps and the framer CRC by
+283 ps. The jet rows miss the half-cycle input budget of a unit run by up
+to 57 ps at the sorter compare. In the top they come from the output flops
+of the jet finder, so that path has the whole cycle. The full build has
+not been synthesized with the jet path.
 
 RAMs and wrappers
 -----------------
