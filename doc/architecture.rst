@@ -564,13 +564,13 @@ An assertion at the top checks that links 4 and 5 start every frame in the
 cycle of link 0, and the latency proof checks word 0 of all six links at
 R + 46.
 
-Synthesis of the unit alone in the reduced build, with the LUT RAMs as
-black boxes, meets every register-to-register path at the slow corner
-with ideal clocks, the product register by 342 ps and the framer CRC by
-283 ps. The jet rows miss the half-cycle input budget of a unit run by up
-to 57 ps at the sorter compare. In the top they come from the output flops
-of the jet finder, so that path has the whole cycle. The full build has
-not been synthesized with the jet path.
+Synthesis of the unit alone, with the LUT RAMs as black boxes, meets every
+register-to-register path at the slow corner with ideal clocks. The worst
+is the product register, by 240 ps in the full build and 342 ps in the
+reduced build. The jet rows miss the half-cycle input budget of a unit run
+by up to 154 ps (57 ps reduced) at the sorter compare. In the top they come
+from the output flops of the jet finder, so that path has the whole cycle.
+The whole top has not been synthesized with the jets.
 
 RAMs and wrappers
 -----------------
