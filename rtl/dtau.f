@@ -15,6 +15,7 @@ rtl/dtau_clusterer.sv
 rtl/dtau_eg_cluster.sv
 rtl/dtau_isolation.sv
 rtl/dtau_veto.sv
+rtl/dtau_jet_finder.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
@@ -28,10 +29,12 @@ rtl/dtau_pair_lookup.sv
 rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_out_framer.sv
+rtl/dtau_jet_path.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_link_count.sv
 rtl/dtau_csr_counters.sv
+rtl/dtau_csr_regs.sv
 rtl/dtau_csr_window.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv
