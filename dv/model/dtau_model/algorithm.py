@@ -2,9 +2,10 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import jets
 from .config import (CAL_DEFAULT, CAL_MAX, COMP_ET_BITS, COMP_ET_TABLE, COMP_NTT_BITS,
                      EG_ET_MAX, EG_SHAPE_BITS, EG_SHAPE_SEL_BITS, ISO_MAX, MERGE_PASSES,
-                     SHAPE_BITS)
+                     JET_DEFAULT, SHAPE_BITS)
 from .frames import ieta_bin
 
 
@@ -92,6 +93,10 @@ class CrossingResult:
     eg_sent: list = field(default_factory=list)
     eg_sort_overflow: int = 0
     eg_lut_flags: int = 0
+    jets: list = field(default_factory=list)
+    jet_sent: list = field(default_factory=list)
+    jet_sort_overflow: int = 0
+    jet_lut_flags: int = 0
 
 
 def compress_et(value):
@@ -247,7 +252,8 @@ def eg_addresses(cfg, cand):
 # WHOLE CROSSING
 
 def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_ready,
-            hoe=None, fine_grain=None, eg_thr=0, shape_lut=None, hoe_lut=None):
+            hoe=None, fine_grain=None, eg_thr=0, shape_lut=None, hoe_lut=None, jet_thr=0,
+            jet_lut=None):
     """et and valid are the gated grid; the LUT arguments are the bank of the crossing."""
     et = np.where(valid, et, 0).astype(np.int64)
     hoe = np.zeros(et.shape, dtype=np.int64) if hoe is None else np.where(valid, hoe, 0)
@@ -255,6 +261,8 @@ def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_rea
                   else np.where(valid, fine_grain, 0))
     shape_lut = np.zeros(cfg.eg_shape_words, dtype=np.int64) if shape_lut is None else shape_lut
     hoe_lut = np.zeros(cfg.eg_hoe_words, dtype=np.int64) if hoe_lut is None else hoe_lut
+    jet_lut = np.full(cfg.jet_words, JET_DEFAULT, dtype=np.int64) if jet_lut is None else jet_lut
+    raw = et
     ntt, ntt_comp = count_ntt(cfg, et, valid, ntt_thr)
     if cfg.has_pileup:
         pileup_row = pileup[ntt_comp] if lut_ready else [0] * cfg.pileup_bins
@@ -314,8 +322,14 @@ def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_rea
             cand.shape_pass = bool(int(shape_lut[cand.shape_addr]) >> cand.shape_bit & 1)
             cand.hoe_pass = bool(int(hoe_lut[cand.hoe_addr]) >> cand.hoe_bit & 1)
 
+    # jets
+    found = jets.find_jets(cfg, raw, et, valid, jet_thr)
+    jet_sent, jet_sort_overflow = jets.sort_jets(cfg, found)
+    jets.calibrate_jets(jet_sent, jet_lut, lut_ready, CAL_DEFAULT)
+
     return CrossingResult(ntt=ntt, ntt_comp=ntt_comp, seeds=len(seeds),
                           presort_overflow=presort_overflow, sort_overflow=sort_overflow,
                           unmerged=unmerged, kept=kept, sent=sent, maxima=maxima, grid=et,
                           eg_kept=eg_kept, eg_sent=eg_sent,
-                          eg_sort_overflow=len(eg_kept) - len(eg_sent))
+                          eg_sort_overflow=len(eg_kept) - len(eg_sent), jets=found,
+                          jet_sent=jet_sent, jet_sort_overflow=jet_sort_overflow)

@@ -5,7 +5,7 @@ import numpy as np
 
 from . import algorithm
 from .config import *  # noqa: F401,F403
-from .frames import crc32_words, output_frames, payload_slots, tower_position
+from .frames import crc32_words, jet_frames, output_frames, payload_slots, tower_position
 from .lut_errors import KIND_OF, LutErrors
 
 DOWN, ALIGNING, UP = 0, 1, 2
@@ -170,6 +170,7 @@ class Block:
         self.seed_thr = [0, 0]
         self.ntt_thr = [0, 0]
         self.eg_thr = [0, 0]
+        self.jet_thr = [0, 0]
         self.link_mask = [0, 0]
         self.active_bank = 0
         self.commit_request = False
@@ -178,11 +179,13 @@ class Block:
         self.presort_drops = 0
         self.sort_drops = 0
         self.eg_drops = 0
+        self.jet_drops = 0
         self.cal = [np.full(cfg.cal_words, CAL_DEFAULT, dtype=np.int64) for _ in range(2)]
         self.iso = [np.zeros(cfg.iso_words, dtype=np.int64) for _ in range(2)]
         self.pileup = [np.zeros((8, cfg.pileup_bins), dtype=np.int64) for _ in range(2)]
         self.shape = [np.zeros(cfg.eg_shape_words, dtype=np.int64) for _ in range(2)]
         self.hoe = [np.zeros(cfg.eg_hoe_words, dtype=np.int64) for _ in range(2)]
+        self.jet = [np.full(cfg.jet_words, JET_DEFAULT, dtype=np.int64) for _ in range(2)]
         self.init_done = False
         self._spy_reset()
 
@@ -421,23 +424,28 @@ class Block:
         xing.valid = valid_grid
         xing.hoe = hoe
         xing.fine_grain = fine_grain
-        cal, iso, pileup, shape_lut, hoe_lut = self.lut_errors.effective(bank, cycle)
+        cal, iso, pileup, shape_lut, hoe_lut, jet_lut = self.lut_errors.effective(bank, cycle)
         xing.result = algorithm.process(
             cfg, et, valid_grid, self.seed_thr[bank], self.ntt_thr[bank], cal, iso, pileup,
             bool(lut_ready), hoe=hoe, fine_grain=fine_grain, eg_thr=self.eg_thr[bank],
-            shape_lut=shape_lut, hoe_lut=hoe_lut)
+            shape_lut=shape_lut, hoe_lut=hoe_lut, jet_thr=self.jet_thr[bank], jet_lut=jet_lut)
         result = xing.result
         listed = cycle + OUTPUT_OFFSET <= self.stim.end and lut_ready is not None
         self.lut_errors.after_lookup(xing, result, cycle, cycle + OUTPUT_OFFSET if listed else None)
-        if result.presort_overflow or result.sort_overflow or result.eg_sort_overflow:
-            lo, hi = cycle + DROP_EVENT[0], cycle + DROP_EVENT[1]
+        lo, hi = cycle + DROP_EVENT[0], cycle + DROP_EVENT[1]
+        if (result.presort_overflow or result.sort_overflow or result.eg_sort_overflow
+                or result.jet_sort_overflow):
             self.set_sticky(ERR_OVERFLOW, lo, hi, f"overflow in crossing at {cycle}")
+        if result.presort_overflow or result.sort_overflow or result.eg_sort_overflow:
             self.presort_drops = min(self.presort_drops + result.presort_overflow, 0xFFFF)
             self.sort_drops = min(self.sort_drops + result.sort_overflow, 0xFFFF)
             self.touch(REG_DROP_COUNT, 0xFFFFFFFF, 0xFFFFFFFF, lo, hi, f"drops at {cycle}")
         if result.eg_sort_overflow:
             self.eg_drops = min(self.eg_drops + result.eg_sort_overflow, 0xFFFF)
             self.touch(REG_EG_DROP_COUNT, 0xFFFF, 0xFFFF, lo, hi, f"e/gamma drops at {cycle}")
+        if result.jet_sort_overflow:
+            self.jet_drops = min(self.jet_drops + result.jet_sort_overflow, 0xFFFF)
+            self.touch(REG_JET_DROP_COUNT, 0xFFFF, 0xFFFF, lo, hi, f"jet drops at {cycle}")
 
         first_word = cycle + OUTPUT_OFFSET
         if first_word > self.stim.end:
@@ -447,7 +455,7 @@ class Block:
             self.fail(f"crossing released at {cycle} may or may not see LUT init done; "
                       f"its output is listed before END")
             return
-        xing.frames = output_frames(cfg, xing, result)
+        xing.frames = output_frames(cfg, xing, result) + jet_frames(cfg, xing, result)
         for word in range(FRAME_WORDS):
             slot = self.outputs.setdefault(first_word + word, {})
             for link in range(OUTPUT_LINKS):
@@ -460,7 +468,8 @@ class Block:
         self.commit_request = False
         self.commit_clear_at = cycle + COMMIT_HOLD
         self.touch(REG_LUT_STATUS, 4, 4, cycle - 2, cycle + 4, "bank swap")
-        for key in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_LINK_MASK0, REG_LINK_MASK1):
+        for key in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_LINK_MASK0,
+                    REG_LINK_MASK1):
             self.touch(key, 0xFFFFFFFF, 0, cycle - 2, cycle + 4, "bank swap")
 
     def _lane_step(self, lane, release, bx, masked):
@@ -749,7 +758,7 @@ class Block:
 
     def _is_window(self, addr):
         return WIN_CAL_SHADOW <= addr < WIN_SPY + 0x20000 and not (
-            0x09000 <= addr < WIN_EG_SHAPE_SHADOW or 0x10000 <= addr < WIN_SPY)
+            0x09000 <= addr < WIN_EG_SHAPE_SHADOW or WIN_JET_ACTIVE + 0x1000 <= addr < WIN_SPY)
 
     def _window(self, addr):
         """Returns (kind, bank or None, index) for a mapped window address, else None."""
@@ -776,6 +785,9 @@ class Block:
         for base, bank in ((WIN_EG_HOE_SHADOW, shadow), (WIN_EG_HOE_ACTIVE, active)):
             if base <= addr < base + 4 * cfg.eg_hoe_words:
                 return "hoe", bank, (addr - base) // 4, base == WIN_EG_HOE_ACTIVE
+        for base, bank in ((WIN_JET_SHADOW, shadow), (WIN_JET_ACTIVE, active)):
+            if base <= addr < base + 4 * cfg.jet_words:
+                return "jet", bank, (addr - base) // 4, base == WIN_JET_ACTIVE
         if WIN_SPY <= addr < WIN_SPY + 4 * SPY_WORDS * SPY_CROSSINGS:
             index = (addr - WIN_SPY) // 4
             word = index % SPY_WORDS
@@ -809,6 +821,8 @@ class Block:
             REG_LUT_ERR_CAPTURE: 0,
             REG_DROP_COUNT: self.presort_drops | self.sort_drops << 16,
             REG_EG_DROP_COUNT: self.eg_drops,
+            REG_JET_THR: self.jet_thr[shadow],
+            REG_JET_DROP_COUNT: self.jet_drops,
         }
         if addr in simple:
             return simple[addr], OKAY
@@ -830,6 +844,8 @@ class Block:
             return int(self.shape[bank][index]), OKAY
         if kind == "hoe":
             return int(self.hoe[bank][index]), OKAY
+        if kind == "jet":
+            return int(self.jet[bank][index]), OKAY
         if self._spy_busy():
             return 0, SLVERR
         return self.spy.get(index), OKAY
@@ -844,7 +860,7 @@ class Block:
             self.lut_errors.window_reads.append((interval, op.cycle))
         if win is not None and win[0] in KIND_OF:
             self.lut_errors.accesses.append((op, KIND_OF[win[0]], win[1], win[2], False))
-        if win is not None and win[0] in ("cal", "iso", "pu", "shape", "hoe"):
+        if win is not None and win[0] in KIND_OF:
             if not self.lut_errors.window_read(win[0], win[1], win[2], interval[0]):
                 value, resp = 0, SLVERR
         if resp != OKAY:
@@ -892,13 +908,16 @@ class Block:
             regs[addr] = data & 0x3FF
             self.touch(addr, 0, 0x3FF, lo, hi, source)
             return OKAY
-        if addr in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_LINK_MASK0, REG_LINK_MASK1):
+        if addr in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_LINK_MASK0,
+                    REG_LINK_MASK1):
             if self._pending(lo, hi, source):
                 return SLVERR
             if addr == REG_SEED_THR:
                 self.seed_thr[shadow] = data & 0x1FF
             elif addr == REG_EG_THR:
                 self.eg_thr[shadow] = data & 0x1FF
+            elif addr == REG_JET_THR:
+                self.jet_thr[shadow] = data & 0x1FF
             elif addr == REG_NTT_THR:
                 self.ntt_thr[shadow] = data & 0x1FF
             elif addr == REG_LINK_MASK0:
@@ -936,6 +955,10 @@ class Block:
             self.eg_drops = 0
             clear(addr, 0xFFFF)
             return OKAY
+        if addr == REG_JET_DROP_COUNT:
+            self.jet_drops = 0
+            clear(addr, 0xFFFF)
+            return OKAY
         if addr == REG_SPY_CTRL and cfg.has_spy:
             return self._spy_control(data, lo, hi, source)
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
@@ -964,6 +987,8 @@ class Block:
             self.shape[bank][index] = data
         elif kind == "hoe":
             self.hoe[bank][index] = data & 0xFFFF
+        elif kind == "jet":
+            self.jet[bank][index] = data & 0xFFFFF
         else:
             self.pileup[bank][index // 32, index % 32] = data & 0xFF
         self.lut_errors.window_write(op, kind, bank, index)

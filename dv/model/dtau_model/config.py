@@ -107,7 +107,8 @@ RAW_ET_MAX = 4095
 HOE_LSB = 9
 HOE_MASK = 7
 FINE_GRAIN_BIT = 12
-OUTPUT_LINKS = 4
+OUTPUT_LINKS = 6
+KIND_JET = 2                  # frame kind in header bits [23:22]
 
 # E/gamma
 EG_SHAPE_BITS = 8
@@ -146,6 +147,8 @@ REG_DROP_COUNT = 0x00048
 REG_SPY_CTRL = 0x0004C
 REG_EG_THR = 0x00050
 REG_EG_DROP_COUNT = 0x00054
+REG_JET_THR = 0x00058
+REG_JET_DROP_COUNT = 0x0005C
 REG_LINK_STATUS = 0x00100
 WIN_CAL_SHADOW = 0x01000
 WIN_ISO_SHADOW = 0x02000
@@ -157,6 +160,8 @@ WIN_EG_SHAPE_SHADOW = 0x0A000
 WIN_EG_SHAPE_ACTIVE = 0x0C000
 WIN_EG_HOE_SHADOW = 0x0E000
 WIN_EG_HOE_ACTIVE = 0x0F000
+WIN_JET_SHADOW = 0x10000
+WIN_JET_ACTIVE = 0x11000
 WIN_SPY = 0x20000
 ADDR_MASK = 0x3FFFF
 ID_VALUE = 0x44544155
@@ -195,5 +200,5 @@ def spy_valid_addr(crossing, high=False):
 
 
 def caps_value(cfg):
-    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | cfg.num_links << 8
+    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)

@@ -2,7 +2,7 @@ import zlib
 
 import numpy as np
 
-from .config import FRAME_WORDS, TOWER_SLOTS
+from .config import FRAME_WORDS, KIND_JET, TOWER_SLOTS
 
 
 def crc32_words(words):
@@ -82,6 +82,13 @@ def eg_candidate_word(cand):
             | int(cand.fine_grain) << 5)
 
 
+def jet_word(jet):
+    if jet is None:
+        return 0
+    return (1 << 31 | (jet.cal_et & 0x1FFF) << 18 | (jet.eta & 0x1F) << 13 | (jet.phi & 0x7) << 10
+            | int(jet.q_lut) << 9 | int(jet.q_window) << 8)
+
+
 def output_frames(cfg, xing, result):
     """Frames of links 0 and 1 (tau) and 2 and 3 (e/gamma)."""
     mask = xing.link_valid_mask
@@ -132,3 +139,31 @@ def grid_from_slots(cfg, slots_by_link):
             row, col = tower_position(cfg, link, slot)
             grid[row, col] = slots[slot]
     return grid
+
+
+def jet_frames(cfg, xing, result):
+    """Frames of links 4 and 5."""
+    mask = xing.link_valid_mask
+    any_invalid = mask != (1 << cfg.num_links) - 1
+    invalid = cfg.num_links - bin(mask).count("1")
+    overflow = result.jet_sort_overflow > 0
+    sent = result.jet_sent
+    per_link = cfg.num_out // 2
+    frames = []
+    for index in range(2):
+        header = ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | index << 13
+                  | (mask >> 32 & 0xF) << 14 | int(overflow) << 18 | xing.bank << 19
+                  | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | KIND_JET << 22)
+        words = [header, mask & 0xFFFFFFFF]
+        for slot in range(6):
+            rank = per_link * index + slot
+            jet = sent[rank] if slot < per_link and rank < len(sent) else None
+            words.append(jet_word(jet))
+        if index == 0:
+            summary = min(len(result.jets), 127) | min(result.jet_sort_overflow, 31) << 14
+        else:
+            summary = result.jet_lut_flags | xing.bank << 6 | invalid << 7
+        words.append(summary)
+        words.append(crc32_words(words))
+        frames.append(words)
+    return frames

@@ -2,18 +2,18 @@ from dataclasses import dataclass, field
 
 from . import scrub, secded
 from .config import (CAL_DEFAULT, COMMIT_HOLD, CYCLES_PER_BX, ERR_LUT_DED, FRAME_WORDS,
-                     OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
+                     JET_CAL_MAX, JET_DEFAULT, OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
                      REG_LUT_ERR_CAPTURE, REG_LUT_ERR_COUNT)
 
-CAL, ISO, PILEUP, SHAPE, HOE = 0, 1, 2, 3, 4
-KIND_OF = {"cal": CAL, "iso": ISO, "pu": PILEUP, "shape": SHAPE, "hoe": HOE}
-DATA_BITS = {CAL: 10, ISO: 18, PILEUP: 8, SHAPE: 32, HOE: 16}
-REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1, SHAPE: 2, HOE: 2}
-DEFAULT = {CAL: CAL_DEFAULT, ISO: 0, PILEUP: 0, SHAPE: 0, HOE: 0}
-# Summary flags, on link 1 for the tau LUTs and link 3 for the e/gamma LUTs
-SEC_FLAG = {CAL: 1 << 0, ISO: 1 << 2, PILEUP: 1 << 4, SHAPE: 1 << 0, HOE: 1 << 2}
-DED_FLAG = {CAL: 1 << 1, ISO: 1 << 3, PILEUP: 1 << 5, SHAPE: 1 << 1, HOE: 1 << 3}
-SUMMARY_LINKS = {CAL: (1,), ISO: (1,), PILEUP: (1, 3), SHAPE: (3,), HOE: (3,)}
+CAL, ISO, PILEUP, SHAPE, HOE, JET = 0, 1, 2, 3, 4, 5
+KIND_OF = {"cal": CAL, "iso": ISO, "pu": PILEUP, "shape": SHAPE, "hoe": HOE, "jet": JET}
+DATA_BITS = {CAL: 10, ISO: 18, PILEUP: 8, SHAPE: 32, HOE: 16, JET: 20}
+REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1, SHAPE: 2, HOE: 2, JET: 2}
+DEFAULT = {CAL: CAL_DEFAULT, ISO: 0, PILEUP: 0, SHAPE: 0, HOE: 0, JET: JET_DEFAULT}
+# Summary flags, on link 1 for the tau LUTs, link 3 for the e/gamma LUTs and link 5 for jets
+SEC_FLAG = {CAL: 1 << 0, ISO: 1 << 2, PILEUP: 1 << 4, SHAPE: 1 << 0, HOE: 1 << 2, JET: 1 << 0}
+DED_FLAG = {CAL: 1 << 1, ISO: 1 << 3, PILEUP: 1 << 5, SHAPE: 1 << 1, HOE: 1 << 3, JET: 1 << 1}
+SUMMARY_LINKS = {CAL: (1,), ISO: (1,), PILEUP: (1, 3, 5), SHAPE: (3,), HOE: (3,), JET: (5,)}
 
 # Every lookup of a crossing is made between its release and its first output word,
 # and its count, capture and sticky bit are visible a few cycles later.
@@ -65,7 +65,7 @@ class OpenWord:
 
 def lut_words(cfg, lut):
     return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8 * cfg.pileup_bins,
-            SHAPE: cfg.eg_shape_words, HOE: cfg.eg_hoe_words}[lut]
+            SHAPE: cfg.eg_shape_words, HOE: cfg.eg_hoe_words, JET: cfg.jet_words}[lut]
 
 
 def scrub_pass_cycles(cfg, lut):
@@ -118,6 +118,8 @@ class LutErrors:
             return int(block.shape[bank][addr])
         if lut == HOE:
             return int(block.hoe[bank][addr])
+        if lut == JET:
+            return int(block.jet[bank][addr])
         return int(block.pileup[bank][addr // 32, addr % 32])
 
     def clean_code(self, lut, bank, addr):
@@ -400,6 +402,7 @@ class LutErrors:
         pileup = block.pileup[bank].copy()
         shape = block.shape[bank].copy()
         hoe = block.hoe[bank].copy()
+        jet = block.jet[bank].copy()
         for key in [k for k in self.ded_keys if k[1] == bank]:
             if self._uncorrectable(key, release) == "all":
                 lut, _, addr = key
@@ -411,7 +414,9 @@ class LutErrors:
                     shape[addr] = DEFAULT[SHAPE]
                 elif lut == HOE:
                     hoe[addr] = DEFAULT[HOE]
-        return cal, iso, pileup, shape, hoe
+                elif lut == JET:
+                    jet[addr] = DEFAULT[JET]
+        return cal, iso, pileup, shape, hoe, jet
 
     def _uncorrectable(self, key, release, replica=None):
         """"all" when every replica that may serve the lookup surely holds an uncorrectable
@@ -454,11 +459,12 @@ class LutErrors:
         self.releases.append((release, bank, xing.lut_ready,
                               [(c.phi, c.cal_addr) for c in result.kept],
                               [c.iso_addr for c in result.sent], result.ntt_comp,
-                              [(c.shape_addr, c.hoe_addr) for c in result.eg_sent]))
-        flags = {1: 0, 3: 0}
-        open_bits = {1: 0, 3: 0}
-        proof = {1: [], 3: []}
-        proof_ok = {1: True, 3: True}
+                              [(c.shape_addr, c.hoe_addr) for c in result.eg_sent],
+                              [j.lut_addr for j in result.jet_sent]))
+        flags = {1: 0, 3: 0, 5: 0}
+        open_bits = {1: 0, 3: 0, 5: 0}
+        proof = {1: [], 3: [], 5: []}
+        proof_ok = {1: True, 3: True, 5: True}
 
         def lookups(lut, addresses):
             """Yields the (addr, replica) reads that were uncorrectable. The replica is None
@@ -522,7 +528,7 @@ class LutErrors:
             if cfg.has_pileup:
                 row = 32 * result.ntt_comp
                 if list(lookups(PILEUP, [row + i for i in range(cfg.pileup_bins)])):
-                    for cand in result.sent + result.eg_sent:
+                    for cand in result.sent + result.eg_sent + result.jet_sent:
                         cand.q_lut = True
             eg_ports = list(zip(result.eg_sent, ports))
             shape_bad = set(lookups(SHAPE, [(c.shape_addr, p) for c, p in eg_ports]))
@@ -531,12 +537,22 @@ class LutErrors:
                 if (cand.shape_addr, port) in shape_bad or (cand.hoe_addr, port) in hoe_bad:
                     cand.q_lut = True
                     cand.shape_pass = cand.hoe_pass = False
+
+            # an uncorrectable jet word gives both default factors on its port only
+            jet_ports = list(zip(result.jet_sent, ports))
+            jet_bad = set(lookups(JET, [(j.lut_addr, p) for j, p in jet_ports]))
+            for jet, port in jet_ports:
+                if (jet.lut_addr, port) in jet_bad or (jet.lut_addr, None) in jet_bad:
+                    jet.q_lut = True
+                    jet.factor = CAL_DEFAULT
+                    jet.cal_et = min((jet.raw_et * jet.factor) >> 8, JET_CAL_MAX)
         result.lut_flags = flags[1]
         result.eg_lut_flags = flags[3]
+        result.jet_lut_flags = flags[5]
         if first_word is None:
             return
         summary = first_word + FRAME_WORDS - 2
-        for link in (1, 3):
+        for link in (1, 3, 5):
             if open_bits[link]:
                 self.open_words[(summary, link)] = OpenWord(
                     0xFFFFFFFF & ~open_bits[link],

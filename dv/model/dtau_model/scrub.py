@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
-CAL, ISO, PILEUP, SHAPE, HOE = 0, 1, 2, 3, 4
-REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1, SHAPE: 2, HOE: 2}
+CAL, ISO, PILEUP, SHAPE, HOE, JET = 0, 1, 2, 3, 4, 5
+REPLICAS = {CAL: 4, ISO: 2, PILEUP: 1, SHAPE: 2, HOE: 2, JET: 2}
 EGAMMA = (SHAPE, HOE)
 CAPTURE_LUT_HIGH = 25
 
@@ -13,6 +13,7 @@ CAL_LOOKUP = 29
 ISO_LOOKUP = 43
 PILEUP_LOOKUP = 13
 EG_LOOKUP = 43
+JET_LOOKUP = 43
 
 # Counting pipeline
 PASS_DELAY = 3      # events found in cycle t reach the backlog in t + 3
@@ -73,16 +74,18 @@ def scrub_order(cfg, lut):
         return list(range(cfg.eg_shape_words))
     if lut == HOE:
         return list(range(cfg.eg_hoe_words))
+    if lut == JET:
+        return list(range(cfg.jet_words))
     return [32 * b + i for b in range(8) for i in range(cfg.pileup_bins)]
 
 
 def init_words(cfg, lut):
     return {CAL: cfg.cal_words, ISO: cfg.iso_words, PILEUP: 8, SHAPE: cfg.eg_shape_words,
-            HOE: cfg.eg_hoe_words}[lut]
+            HOE: cfg.eg_hoe_words, JET: cfg.jet_words}[lut]
 
 
 def rank_slot(cfg, rank):
-    """Lookup step and port of a sent rank, for isolation and both e/gamma LUTs. Port p
+    """Lookup step and port of a sent rank, for isolation, both e/gamma LUTs and jets. Port p
     reads replica p."""
     half = cfg.num_out // 2
     return rank % half, rank // half
@@ -97,13 +100,13 @@ class Schedule:
         self.cfg = cfg
         self.cycle0 = cycle0
         # (release, bank, lut_ready, [(row, cal addr)], [iso addr by rank], ntt bin,
-        #  [(shape addr, H/E addr) by e/gamma rank])
+        #  [(shape addr, H/E addr) by e/gamma rank], [jet addr by jet rank])
         self.releases = releases
         self.upsets = upsets
         self.accesses = accesses      # (lo, hi, lut, bank, index, write)
         self.stop = stop
         self.results = {}
-        luts = (CAL, ISO, PILEUP, SHAPE, HOE) if cfg.has_pileup else (CAL, ISO, SHAPE, HOE)
+        luts = (CAL, ISO, PILEUP, SHAPE, HOE, JET) if cfg.has_pileup else (CAL, ISO, SHAPE, HOE, JET)
         for lut in luts:
             for bank in (0, 1):
                 self.results[(lut, bank)] = self._bank(lut, bank)
@@ -121,6 +124,8 @@ class Schedule:
                 cycles.update(release + CAL_LOOKUP + i for i in range(self.cfg.core_rows))
             elif lut == ISO:
                 cycles.update(release + ISO_LOOKUP + k for k in range(self.cfg.num_out // 2))
+            elif lut == JET:
+                cycles.update(release + JET_LOOKUP + k for k in range(self.cfg.num_out // 2))
             else:
                 cycles.update(release + EG_LOOKUP + k for k in range(self.cfg.num_out // 2))
         return cycles
@@ -129,7 +134,7 @@ class Schedule:
         """cycle -> [(first cycle, last cycle, addr, replica)] of candidate lookups, keyed by
         their last cycle. The replica is None where every replica may serve the lookup."""
         found = {}
-        for release, xbank, ready, cal, iso, ntt_bin, eg in self.releases:
+        for release, xbank, ready, cal, iso, ntt_bin, eg, jet in self.releases:
             if xbank != bank:
                 continue
             if lut == CAL:
@@ -146,6 +151,11 @@ class Schedule:
                     step, port = rank_slot(self.cfg, rank)
                     at = release + EG_LOOKUP + step
                     addr = shape_addr if lut == SHAPE else hoe_addr
+                    found.setdefault(at, []).append((at, at, addr, port))
+            elif lut == JET:
+                for rank, addr in enumerate(jet):
+                    step, port = rank_slot(self.cfg, rank)
+                    at = release + JET_LOOKUP + step
                     found.setdefault(at, []).append((at, at, addr, port))
             elif ready:
                 at = release + PILEUP_LOOKUP
