@@ -3,7 +3,7 @@ module dtau_tb;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int NumLinks = int'(Cfg.NumLinks);
-  localparam int NumTx = 4;  // tau on links 0 and 1, e/gamma on 2 and 3
+  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5
   localparam int ResetCycles = 10;
   localparam int WatchdogCycles = 1000;
   localparam int MaxMismatches = 20;
@@ -157,7 +157,7 @@ module dtau_tb;
   int           proof_ids  [$];
   bit           crc_word   [longint];
   crossing_t    crossings  [$];
-  frame_start_t frame_starts[$];
+  frame_start_t frame_starts[NumTx][$];
 
   int           errors;
   int           mismatches;
@@ -507,6 +507,7 @@ module dtau_tb;
 `define DTAU_TB_ISO(b, r) dut.u_cand_path.u_iso_lut.gen_bank[b].gen_replica[r].u_ram.mem
 `define DTAU_TB_SHAPE(b, r) dut.u_cand_path.u_eg_shape_lut.gen_bank[b].gen_replica[r].u_ram.mem
 `define DTAU_TB_HOE(b, r) dut.u_cand_path.u_eg_hoe_lut.gen_bank[b].gen_replica[r].u_ram.mem
+`define DTAU_TB_JET(b, r) dut.u_jet_path.u_jet_lut.gen_bank[b].gen_replica[r].u_ram.mem
 `ifndef DTAU_BUILD_MIN
 `define DTAU_TB_PILEUP dut.u_pileup.gen_lut.u_lut.code_q
 `endif
@@ -516,12 +517,14 @@ module dtau_tb;
   localparam int LutPileup = 2;
   localparam int LutShape = 3;
   localparam int LutHoe = 4;
-  localparam int NumLuts = 5;
+  localparam int LutJet = 5;
+  localparam int NumLuts = 6;
   localparam int CalCodeBits = 15;
   localparam int IsoCodeBits = 24;
   localparam int PileupCodeBits = 13;
   localparam int ShapeCodeBits = 39;
   localparam int HoeCodeBits = 22;
+  localparam int JetCodeBits = 26;
   localparam int PileupBins = 8;
   localparam int PileupEntries = int'(Cfg.GridCols) / 2;
   localparam int PileupStride = 32;  // window index of entry i in bin b is 32b + i
@@ -533,6 +536,7 @@ module dtau_tb;
       LutPileup: return 1;
       LutShape:  return 2;
       LutHoe:    return 2;
+      LutJet:    return 2;
       default:   return 0;
     endcase
   endfunction
@@ -546,6 +550,7 @@ module dtau_tb;
       LutIso: return $size(`DTAU_TB_ISO(0, 0));
       LutShape: return $size(`DTAU_TB_SHAPE(0, 0));
       LutHoe: return $size(`DTAU_TB_HOE(0, 0));
+      LutJet: return $size(`DTAU_TB_JET(0, 0));
       default: return 0;
     endcase
   endfunction
@@ -592,6 +597,10 @@ module dtau_tb;
       33: return 64'(`DTAU_TB_HOE(0, 1)[addr]);
       36: return 64'(`DTAU_TB_HOE(1, 0)[addr]);
       37: return 64'(`DTAU_TB_HOE(1, 1)[addr]);
+      40: return 64'(`DTAU_TB_JET(0, 0)[addr]);
+      41: return 64'(`DTAU_TB_JET(0, 1)[addr]);
+      44: return 64'(`DTAU_TB_JET(1, 0)[addr]);
+      45: return 64'(`DTAU_TB_JET(1, 1)[addr]);
       default: return 'x;
     endcase
   endfunction
@@ -622,6 +631,10 @@ module dtau_tb;
       33: `DTAU_TB_HOE(0, 1)[addr] = HoeCodeBits'(code);
       36: `DTAU_TB_HOE(1, 0)[addr] = HoeCodeBits'(code);
       37: `DTAU_TB_HOE(1, 1)[addr] = HoeCodeBits'(code);
+      40: `DTAU_TB_JET(0, 0)[addr] = JetCodeBits'(code);
+      41: `DTAU_TB_JET(0, 1)[addr] = JetCodeBits'(code);
+      44: `DTAU_TB_JET(1, 0)[addr] = JetCodeBits'(code);
+      45: `DTAU_TB_JET(1, 1)[addr] = JetCodeBits'(code);
       default: report_error($sformatf("LUT %0d bank %0d replica %0d out of reach", lut, bank,
                                       replica));
     endcase
@@ -1063,54 +1076,62 @@ module dtau_tb;
                         link_tx[j].sof
                         ));
       end
-    end
-    if (link_tx[0].valid === 1'b1 && link_tx[0].sof === 1'b1) begin
-      frame_starts.push_back('{at, int'(link_tx[0].data[BxBits-1:0])});
+      if (link_tx[j].valid === 1'b1 && link_tx[j].sof === 1'b1) begin
+        frame_starts[j].push_back('{at, int'(link_tx[j].data[BxBits-1:0])});
+      end
     end
   endfunction
 
-  // Word 0 of a crossing is matched by BX number to the nearest frame start, so a
-  // frame that leaves a few cycles early or late still gives a latency figure.
+  // Word 0 of a crossing is matched by BX number to the nearest frame start of each link,
+  // so a frame that leaves a few cycles early or late still gives a latency figure.
   function automatic void measure_latency();
-    int first = 0;
-    int lowest = 0;
-    int highest = 0;
-    int measured = 0;
-    foreach (crossings[i]) begin
-      crossing_t xing = crossings[i];
-      int best = -1;
-      while (first < frame_starts.size() && frame_starts[first].cycle < xing.cycle - MatchWindow)
-        first++;
-      for (int k = first; k < frame_starts.size(); k++) begin
-        if (frame_starts[k].cycle > xing.cycle + MatchWindow) break;
-        if (frame_starts[k].bx != xing.bx) continue;
-        if (best < 0 || abs_diff(frame_starts[k].cycle, xing.cycle) <
-            abs_diff(frame_starts[best].cycle, xing.cycle))
-          best = k;
-      end
-      if (best < 0) begin
-        report_mismatch(xing.cycle, $sformatf(
-                        "latency of BX %0d: expected word 0, seen no frame within %0d cycles",
-                        xing.bx,
-                        MatchWindow
-                        ));
-      end else begin
-        int latency = frame_starts[best].cycle - xing.ref_cycle;
-        if (measured == 0 || latency < lowest) lowest = latency;
-        if (measured == 0 || latency > highest) highest = latency;
-        measured++;
-        if (latency != LatencyTarget || latency > LatencyLimit) begin
-          report_mismatch(frame_starts[best].cycle, $sformatf(
-                          "latency of BX %0d: expected %0d, seen %0d",
+    for (int j = 0; j < NumTx; j++) begin
+      int first = 0;
+      int lowest = 0;
+      int highest = 0;
+      int measured = 0;
+      foreach (crossings[i]) begin
+        crossing_t xing = crossings[i];
+        int best = -1;
+        while (first < frame_starts[j].size() &&
+               frame_starts[j][first].cycle < xing.cycle - MatchWindow)
+          first++;
+        for (int k = first; k < frame_starts[j].size(); k++) begin
+          if (frame_starts[j][k].cycle > xing.cycle + MatchWindow) break;
+          if (frame_starts[j][k].bx != xing.bx) continue;
+          if (best < 0 || abs_diff(frame_starts[j][k].cycle, xing.cycle) <
+              abs_diff(frame_starts[j][best].cycle, xing.cycle))
+            best = k;
+        end
+        if (best < 0) begin
+          report_mismatch(xing.cycle, $sformatf(
+                          "link %0d latency of BX %0d: expected word 0, seen no frame within %0d cycles",
+                          j,
                           xing.bx,
-                          LatencyTarget,
-                          latency
+                          MatchWindow
                           ));
+        end else begin
+          int latency = frame_starts[j][best].cycle - xing.ref_cycle;
+          if (measured == 0 || latency < lowest) lowest = latency;
+          if (measured == 0 || latency > highest) highest = latency;
+          measured++;
+          if (latency != LatencyTarget || latency > LatencyLimit ||
+              frame_starts[j][best].cycle != xing.cycle) begin
+            report_mismatch(frame_starts[j][best].cycle, $sformatf(
+                            "link %0d latency of BX %0d: expected %0d at cycle %0d, seen %0d",
+                            j,
+                            xing.bx,
+                            LatencyTarget,
+                            xing.cycle,
+                            latency
+                            ));
+          end
         end
       end
+      if (measured == 0) $display("latency link %0d: none", j);
+      else $display("latency link %0d: min %0d max %0d over %0d crossings", j, lowest, highest,
+                    measured);
     end
-    if (measured == 0) $display("latency: none");
-    else $display("latency: min %0d max %0d over %0d crossings", lowest, highest, measured);
   endfunction
 
   function automatic void check_irq(int at);

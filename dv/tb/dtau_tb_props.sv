@@ -5,7 +5,7 @@ module dtau_tb_props
   input  logic           rst_ni,
   input  logic           armed_i,      // low until the first edge has set the DUT state
   input  int             cycle_i,
-  input  dtau_link_t     link_tx_i[4],
+  input  dtau_link_t     link_tx_i[NumTxLinks],
   input  dtau_axil_req_t axil_req_i,
   input  dtau_axil_rsp_t axil_rsp_i,
   input  logic           irq_i,
@@ -25,7 +25,8 @@ module dtau_tb_props
   int unsigned writes_open;
   int unsigned reads_open;
   logic relock_seen;
-  logic [3:0] tx_word[4];  // index of the word at the previous edge, NoWord when idle
+  logic tx_idle;
+  logic [3:0] tx_word[NumTxLinks];  // index of the word at the previous edge, NoWord when idle
 
   localparam logic [3:0] NoWord = 4'hF;
   localparam logic [3:0] LastWord = 4'(FrameWords - 1);
@@ -33,8 +34,12 @@ module dtau_tb_props
   initial failures_o = 0;
 
   assign quiet = !axil_rsp_i.awready && !axil_rsp_i.wready && !axil_rsp_i.arready &&
-      !axil_rsp_i.bvalid && !axil_rsp_i.rvalid && !link_tx_i[0].valid && !link_tx_i[1].valid &&
-      !link_tx_i[2].valid && !link_tx_i[3].valid && !irq_i;
+      !axil_rsp_i.bvalid && !axil_rsp_i.rvalid && tx_idle && !irq_i;
+
+  always_comb begin
+    tx_idle = 1'b1;
+    for (int j = 0; j < NumTxLinks; j++) tx_idle &= !link_tx_i[j].valid;
+  end
 
   assign aw_taken = axil_req_i.awvalid && axil_rsp_i.awready;
   assign b_taken = axil_rsp_i.bvalid && axil_req_i.bready;
@@ -56,7 +61,7 @@ module dtau_tb_props
     end
   end
 
-  for (genvar j = 0; j < 4; j++) begin : g_word
+  for (genvar j = 0; j < NumTxLinks; j++) begin : g_word
     always_ff @(posedge clk_i) begin
       if (link_tx_i[j].valid !== 1'b1) tx_word[j] <= NoWord;
       else if (link_tx_i[j].sof) tx_word[j] <= '0;
@@ -161,7 +166,7 @@ module dtau_tb_props
   // OUTPUT FRAMES
   // ---------------------------------------------------------------------------
 
-  for (genvar j = 0; j < 4; j++) begin : g_tx
+  for (genvar j = 0; j < NumTxLinks; j++) begin : g_tx
     a_sof_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
         link_tx_i[j].sof |-> link_tx_i[j].valid)
