@@ -20,7 +20,7 @@ PASS_DELAY = 3      # events found in cycle t reach the backlog in t + 3
 READ_DELAY = 2      # an event passed in c is seen by a read taken in c + 2
 CAPTURE_DELAY = 4   # capture written on the edge that ends t + 4
 
-MAX_WORLDS = 256
+MAX_WORLDS = 1024
 MAX_COMBINATIONS = 4096
 
 
