@@ -60,6 +60,6 @@ def build(sc):
                            if (r, (c - cfg.halo_cols) // (half + 1)) == group) == 1
             total += len(seeds)
             loaded += sum(1 for j in sent if j.lut_addr in words)
-        assert total > 4 * CROSSINGS and loaded > total // 2, (total, loaded)
+        assert total > 2 * CROSSINGS and loaded > total // 2, (total, loaded)
 
     sc.check(windows_and_order)

@@ -70,8 +70,12 @@ def build(sc):
     for link in range(cfg.num_links):
         sc.stop_link(link, QUIET_FROM)
 
+    # Each write waits for the one before, so the scrub phase of the bank stays known to a
+    # few cycles and the counts stay exact.
     sc.wait_lut_init()
-    sc.load_lut("jet", words)
+    for addr, value in sorted(words.items()):
+        sc.load_lut("jet", {addr: value})
+        sc.sync()
     sc.write(REG_IRQ_ENABLE, 1 << ERR_LUT_DED)
     sc.configure(orbit_len=ORBIT)
     sc.commit(0)
