@@ -33,7 +33,7 @@ def compressed(raw):
     return sum(1 for step in COMP_TABLE if step <= raw)
 
 
-def lut_address(cfg, phi, eta, raw):
+def lut_address(cfg, eta, raw):
     col = eta + cfg.halo_cols
     half = cfg.grid_cols // 2
     ieta = col - half if col < half else col - half + 1
@@ -50,7 +50,7 @@ def build(sc):
     words = {}
     for number, found in JETS.items():
         for phi, eta, raw in found:
-            addr = lut_address(cfg, phi, eta, raw)
+            addr = lut_address(cfg, eta, raw)
             words[addr] = jet_factors(200 + 3 * addr, 300 + 2 * addr)
     assert set(words) == set(sc.jet_addresses(TOWERS, JET_THR))
 
@@ -73,7 +73,7 @@ def build(sc):
             assert [(j.phi, j.eta) for j in found] == [(p, e) for p, e, _ in expected], number
             assert [j.raw_et for j in xing.result.jet_sent] == [r for _, _, r in expected]
             for jet, (phi, eta, raw) in zip(found, expected):
-                word = words[lut_address(cfg, phi, eta, raw)]
+                word = words[lut_address(cfg, eta, raw)]
                 factor = word >> 10 * (compressed(raw) & 1) & 0x3FF
                 assert jet.cal_et == min(raw * factor >> 8, 8191), (number, phi, eta)
                 assert not jet.q_lut and not jet.q_window

@@ -1,5 +1,3 @@
-import numpy as np
-
 from dtau_model import *  # noqa: F401,F403
 from dtau_model.scenario import jet_summary, jet_words
 
