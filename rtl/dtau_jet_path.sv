@@ -217,12 +217,16 @@ module dtau_jet_path #(
   end
 
   // FACTOR AND PRODUCT
-  // The factor select of a pair follows its pick by the lookup and the two
-  // wait cycles. An uncorrectable word already reads as the default, so
-  // only a crossing released before init needs the factor forced to 1.0.
-  logic [PickToResult-1:0][            1:0] odd_q;
-  logic [PickToResult-1:0]                  ready_q;
-  logic [             1:0][ProductBits-1:0] product_q;
+  // Both factors of the word are multiplied, and the factor select and the
+  // 1.0 of a crossing released before init are applied to the products. A
+  // select in front of the multipliers left the stage 14 ps short of the
+  // clock. An uncorrectable word already reads as the default.
+  logic [PickToResult-1:0][             1:0]                   odd_q;
+  logic [PickToResult-1:0]                                     ready_q;
+  logic [             1:0][JetFactorsPerWord-1:0][ProductBits-1:0] product_q;
+  logic [             1:0][        JetEtBits-1:0]              raw_q;
+  logic [             1:0]                                     odd_product_q;
+  logic                                                        ready_product_q;
 
   always_ff @(posedge clk_i) begin
     odd_q   <= {odd_q[PickToResult-2:0], {pick_comp[1][0], pick_comp[0][0]}};
@@ -231,12 +235,14 @@ module dtau_jet_path #(
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
-      logic [CalFactorBits-1:0] factor;
-      factor = odd_q[PickToResult-1][link] ? result_data[link][JetWordBits-1-:CalFactorBits] :
-          result_data[link][CalFactorBits-1:0];
-      if (!ready_q[PickToResult-1]) factor = CalFactorBits'(CalDefault);
-      product_q[link] <= ProductBits'(result_pair[link].et) * ProductBits'(factor);
+      for (int half = 0; half < JetFactorsPerWord; half++) begin
+        product_q[link][half] <= ProductBits'(result_pair[link].et)
+            * ProductBits'(result_data[link][half*CalFactorBits+:CalFactorBits]);
+      end
+      raw_q[link] <= result_pair[link].et;
     end
+    odd_product_q   <= odd_q[PickToResult-1];
+    ready_product_q <= ready_q[PickToResult-1];
   end
 
   // JET WORDS
@@ -248,7 +254,8 @@ module dtau_jet_path #(
     for (int link = 0; link < 2; link++) begin
       logic [ProductBits-CalFracBits-1:0] scaled;
       logic [           JetCalEtBits-1:0] cal_et;
-      scaled = product_q[link][ProductBits-1:CalFracBits];
+      scaled = product_q[link][odd_product_q[link]][ProductBits-1:CalFracBits];
+      if (!ready_product_q) scaled = (ProductBits - CalFracBits)'(raw_q[link]);
       cal_et = (|scaled[$high(scaled):JetCalEtBits]) ? '1 : scaled[JetCalEtBits-1:0];
       jet_word[link] = cand_word[link];
       if (cand_word[link][CandValidBit]) jet_word[link][JetWordEtLsb+:JetCalEtBits] = cal_et;
