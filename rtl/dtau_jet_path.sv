@@ -217,16 +217,19 @@ module dtau_jet_path #(
   end
 
   // FACTOR AND PRODUCT
-  // Both factors of the word are multiplied, and the factor select and the
-  // 1.0 of a crossing released before init are applied to the products. A
-  // select in front of the multipliers left the stage 14 ps short of the
-  // clock. An uncorrectable word already reads as the default.
-  logic [PickToResult-1:0][             1:0]                   odd_q;
-  logic [PickToResult-1:0]                                     ready_q;
-  logic [             1:0][JetFactorsPerWord-1:0][ProductBits-1:0] product_q;
-  logic [             1:0][        JetEtBits-1:0]              raw_q;
-  logic [             1:0]                                     odd_product_q;
-  logic                                                        ready_product_q;
+  // The product is formed in two halves of five factor bits, added in the
+  // next cycle, because a whole 16 x 10 multiply behind the LUT word did not
+  // fit the cycle. A crossing released before init takes factor 1.0 there,
+  // and an uncorrectable word already reads as the default.
+  localparam int unsigned HalfBits = CalFactorBits / 2;
+  localparam int unsigned PartBits = JetEtBits + HalfBits;
+
+  logic [PickToResult-1:0][         1:0] odd_q;
+  logic [PickToResult-1:0]               ready_q;
+  logic [             1:0][PartBits-1:0] low_q;
+  logic [             1:0][PartBits-1:0] high_q;
+  logic [             1:0][JetEtBits-1:0] raw_q;
+  logic                                  ready_product_q;
 
   always_ff @(posedge clk_i) begin
     odd_q   <= {odd_q[PickToResult-2:0], {pick_comp[1][0], pick_comp[0][0]}};
@@ -235,13 +238,13 @@ module dtau_jet_path #(
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
-      for (int half = 0; half < JetFactorsPerWord; half++) begin
-        product_q[link][half] <= ProductBits'(result_pair[link].et)
-            * ProductBits'(result_data[link][half*CalFactorBits+:CalFactorBits]);
-      end
-      raw_q[link] <= result_pair[link].et;
+      logic [CalFactorBits-1:0] factor;
+      factor = odd_q[PickToResult-1][link] ? result_data[link][JetWordBits-1-:CalFactorBits] :
+          result_data[link][CalFactorBits-1:0];
+      low_q[link]  <= PartBits'(result_pair[link].et) * PartBits'(factor[HalfBits-1:0]);
+      high_q[link] <= PartBits'(result_pair[link].et) * PartBits'(factor[CalFactorBits-1:HalfBits]);
+      raw_q[link]  <= result_pair[link].et;
     end
-    odd_product_q   <= odd_q[PickToResult-1];
     ready_product_q <= ready_q[PickToResult-1];
   end
 
@@ -252,9 +255,14 @@ module dtau_jet_path #(
 
   always_comb begin
     for (int link = 0; link < 2; link++) begin
+      // The fraction bits of the product are dropped by design.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [ProductBits-1:0] product;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic [ProductBits-CalFracBits-1:0] scaled;
-      logic [           JetCalEtBits-1:0] cal_et;
-      scaled = product_q[link][odd_product_q[link]][ProductBits-1:CalFracBits];
+      logic [JetCalEtBits-1:0] cal_et;
+      product = ProductBits'(low_q[link]) + (ProductBits'(high_q[link]) << HalfBits);
+      scaled  = product[ProductBits-1:CalFracBits];
       if (!ready_product_q) scaled = (ProductBits - CalFracBits)'(raw_q[link]);
       cal_et = (|scaled[$high(scaled):JetCalEtBits]) ? '1 : scaled[JetCalEtBits-1:0];
       jet_word[link] = cand_word[link];
