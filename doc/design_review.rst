@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had the
 requirements and the plan only. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
-marked with a letter. The table keeps each case, the fix now in the design,
-and the test or run that covers it. "Planned" means the test is in the test
-plan but the part it covers is not yet in RTL.
+marked with a letter, and the review of the jets and energy sums added I to
+M (K belongs to the energy sums and joins the table with them). The table
+keeps each case, the fix now in the design, and the test or run that covers
+it. "Planned" means the test is in the test plan but the part it covers is
+not yet in RTL.
 
 .. list-table::
    :header-rows: 1
@@ -174,3 +176,51 @@ plan but the part it covers is not yet in RTL.
      - top case ``eg_lut_capture`` (double-bit upsets in each e/gamma LUT,
        capture read back with LUT code, bank, replica and address), top case
        ``eg_lut_upsets`` (uncorrectable lookups in both LUTs)
+   * - I
+     - Reduced build, 3 x 3 jet window, ET 5 on reduced core columns 0, 2
+       and 4 of one row and 0 elsewhere. All three towers are jet seeds, but
+       two slots over groups of three columns put columns 0 and 2 in one
+       group, and the one-hot select ORs their two keys into a false jet.
+     - high (reduced build)
+     - Groups are half width + 1 columns wide, and the slot count
+       ceil(core columns / (half width + 1)) is derived in the package: six
+       in the full build, three in the reduced build. At most 12 and 6 jets
+       fit a crossing.
+     - jet finder testbench in the reduced build (this row), assertion of
+       one-hot slot selects in the jet finder
+   * - J
+     - Jet seed S = 60 on our core row 10 and H = 62 on halo row 12, which
+       is core row 4 of the neighbour. Our nTT subtracts 4 at the column of
+       H and the neighbour's subtracts 0, so we see 60 > 58 and the
+       neighbour sees 62 > 60, and both regions send a jet.
+     - high
+     - The jet threshold and the maximum test use the tower ET before
+       pile-up subtraction, which every region sees alike. The jet ET still
+       sums subtracted towers. The tau and e/gamma maxima keep the released
+       rule and share the hazard within one tower, which the README lists
+       among the known issues.
+     - top cases ``jet_region_pair_ours`` and ``jet_region_pair_theirs``
+       (the two region grids with their own nTT, no jet in ours and exactly
+       one in the neighbour's), ``pileup_dense`` (96 dense crossings with a
+       random pile-up table, links 4 and 5 against the model)
+   * - L
+     - A double-bit error in a pile-up entry returns 0, so every tower of
+       the crossing stays unsubtracted. Tau and e/gamma candidates get the
+       LUT bit, but the jets carry no flag.
+     - medium
+     - The pile-up rule sets the LUT bit of every jet of the crossing, and
+       the summary word of link 5 carries the pile-up SEC and DED flags. The
+       same flags in the energy sums frame come with that frame.
+     - top case ``jet_pileup_ded`` (LUT bit on every jet of the crossing,
+       pile-up DED on link 5)
+   * - M
+     - The window is primed with rows 0 to 9 at once. A separable maximum
+       that takes the row maxima first needs the 9-column maxima of rows 0
+       to 8 in that cycle, 252 nine-wide maxima against 28 in every later
+       cycle, or eight more cycles of latency.
+     - medium
+     - The jet finder takes the maximum of every grid column over the nine
+       window rows first (36 a cycle), then the 9-column maximum for the 28
+       core columns.
+     - synthesis of the jet finder at 400 MHz (``make synth-unit-jet_finder``),
+       latency measured on all six links in every top case
