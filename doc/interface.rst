@@ -619,7 +619,9 @@ Jet ET and quality
 
 The raw ET of a jet is the exact sum of E over the (2h + 1) x (2h + 1)
 window of its seed, after pile-up subtraction. It is 16 bits and never
-saturates (81 x 511 = 41,391). An invalid tower adds 0.
+saturates (81 x 511 = 41,391). An invalid tower adds 0. Because the towers
+ahead of the seed in its window must be lower than the seed, the largest
+raw ET a jet can have is 41,351, and a grid of equal towers has no jet.
 
 A jet has two quality flags:
 
