@@ -543,16 +543,21 @@ LUTs. The address is {|ieta| bin, c[4:1]} for compressed jet ET c, formed
 in the pick cycle. c[0] and the LUT ready bit of the crossing follow the pair
 through three register stages to the cycle its word arrives.
 
-The multiply has a stage of its own, because the LUT word, factor select
-and a 16 x 10 product fill most of a cycle:
+The multiply is split over the two cycles before the framer. With the LUT
+word, the factor select and a whole 16 x 10 product in one cycle, the full
+top missed the clock with ideal clocks, by 14 ps with the select in front of
+one multiplier and by 234 ps with both factors multiplied and the product
+selected after:
 
 - R + 45 + k. The factor is bits [19:10] of the word for odd c and [9:0] for
-  even c, or 256 for a crossing released before init. An uncorrectable
-  word arrives from the LUT as its default, both factors 256, so it needs
-  no select of its own. The 26-bit product is registered.
-- R + 46 + k. Product bits [25:8] are saturated at 8191 and placed in
-  [30:18] of the word from the pair schedule, and the framer registers the
-  word.
+  even c. An uncorrectable word arrives from the LUT as its default, both
+  factors 256, so it needs no select of its own. The raw ET times the low
+  five and the high five factor bits are registered, 21 bits each, with the
+  raw ET itself.
+- R + 46 + k. The two halves are added, the high one shifted by five.
+  Bits [25:8] of the sum, or the raw ET for a crossing released before
+  init (factor 256), are saturated at 8191 and placed in [30:18] of the word
+  from the pair schedule, and the framer registers the word.
 
 The LUT flag (word bit 9) is set by the pair schedule for an uncorrectable
 word, a crossing released before init or ``pu_ded``, and only the first two
@@ -567,10 +572,12 @@ R + 46.
 Synthesis of the unit alone, with the LUT RAMs as black boxes, meets every
 register-to-register path at the slow corner with ideal clocks. The worst
 is the product register, by 240 ps in the full build and 342 ps in the
-reduced build. The jet rows miss the half-cycle input budget of a unit run
-by up to 154 ps (57 ps reduced) at the sorter compare. In the top they come
-from the output flops of the jet finder, so that path has the whole cycle.
-The whole top has not been synthesized with the jets.
+reduced build. These figures are of the whole multiply in one stage,
+before it was split. The jet rows miss the half-cycle input budget of a
+unit run by up to 154 ps (57 ps reduced) at the sorter compare. In the top
+they come from the output flops of the jet finder, so that path has the
+whole cycle. The synthesis of the whole top with the jets is given in the
+Synthesis and layout notes.
 
 RAMs and wrappers
 -----------------
