@@ -5,7 +5,7 @@ module tb_csr;
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam longint WatchdogCycles = 200_000;
   localparam int unsigned MaxErrors = 20;
-  localparam int unsigned NumWindows = 6;
+  localparam int unsigned NumWindows = 7;
 
   // Window indices of the responders
   localparam int unsigned CalWin = 0;
@@ -14,14 +14,24 @@ module tb_csr;
   localparam int unsigned SpyWin = 3;
   localparam int unsigned EgShapeWin = 4;
   localparam int unsigned EgHoeWin = 5;
+  localparam int unsigned JetWin = 6;
 
-  // E/gamma LUT sizes of the Interface specification
+  // E/gamma and jet LUT sizes and CAPS values of the Interface specification
 `ifdef DTAU_BUILD_REDUCED
   localparam int unsigned EgShapeWords = 512;
   localparam int unsigned EgHoeWords = 64;
+  localparam int unsigned JetWords = 64;
+  localparam logic [31:0] CapsExpected = 32'h0806_040F;
+`elsif DTAU_BUILD_MIN
+  localparam int unsigned EgShapeWords = 2048;
+  localparam int unsigned EgHoeWords = 256;
+  localparam int unsigned JetWords = 256;
+  localparam logic [31:0] CapsExpected = 32'h2410_240C;
 `else
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
+  localparam int unsigned JetWords = 256;
+  localparam logic [31:0] CapsExpected = 32'h2410_240F;
 `endif
 
   logic                                                   clk;
@@ -37,6 +47,7 @@ module tb_csr;
   logic                [               1:0][ ThrBits-1:0] seed_thr;
   logic                [               1:0][ ThrBits-1:0] ntt_thr;
   logic                [               1:0][ ThrBits-1:0] eg_thr;
+  logic                [               1:0][ ThrBits-1:0] jet_thr;
   logic                [               1:0][MaxLinks-1:0] link_mask;
   dtau_lane_status_t   [      NumLinks-1:0]               lane_status;
   dtau_win_req_t                                          win_req       [NumWindows];
@@ -44,6 +55,7 @@ module tb_csr;
   dtau_lut_status_t                                       lut_status;
   dtau_drop_t                                             drop;
   dtau_drop_t                                             eg_drop;
+  dtau_drop_t                                             jet_drop;
   logic                                                   irq;
 
   dtau_csr #(
@@ -62,6 +74,7 @@ module tb_csr;
       .seed_thr_o        (seed_thr),
       .ntt_thr_o         (ntt_thr),
       .eg_thr_o          (eg_thr),
+      .jet_thr_o         (jet_thr),
       .link_mask_o       (link_mask),
       .lane_status_i     (lane_status),
       .cal_win_req_o     (win_req[CalWin]),
@@ -76,9 +89,12 @@ module tb_csr;
       .eg_shape_win_rsp_i(win_rsp[EgShapeWin]),
       .eg_hoe_win_req_o  (win_req[EgHoeWin]),
       .eg_hoe_win_rsp_i  (win_rsp[EgHoeWin]),
+      .jet_win_req_o     (win_req[JetWin]),
+      .jet_win_rsp_i     (win_rsp[JetWin]),
       .lut_status_i      (lut_status),
       .drop_i            (drop),
       .eg_drop_i         (eg_drop),
+      .jet_drop_i        (jet_drop),
       .irq_o             (irq)
   );
 
@@ -113,12 +129,15 @@ module tb_csr;
   // ---------------------------------------------------------------------------
 
   // One memory per window and bank, answered after 0 to max_wait cycles.
-  // Word error_word of every window answers with an error.
-  logic [31:0] shadow_mem            [NumWindows] [int];
-  logic [31:0] active_mem            [NumWindows] [int];
+  // Word error_word of every window answers with an error, and so does word
+  // jet_error_word of the jet window, which is smaller than error_word in the
+  // reduced build.
+  logic [31:0] shadow_mem                [NumWindows] [int];
+  logic [31:0] active_mem                [NumWindows] [int];
   int          max_wait = 4;
   int          error_word = 16'h0077;
-  int          win_count             [NumWindows];
+  int          jet_error_word = 16'h0021;
+  int          win_count                 [NumWindows];
   int          overlap_count = 0;
 
   for (genvar w = 0; w < NumWindows; w++) begin : gen_responder
@@ -135,7 +154,8 @@ module tb_csr;
         if (wait_left == 0) begin
           win_count[w]++;
           win_rsp[w].done <= 1'b1;
-          if (int'(win_req[w].addr) == error_word) begin
+          if (int'(win_req[w].addr) == error_word ||
+              w == JetWin && int'(win_req[w].addr) == jet_error_word) begin
             win_rsp[w].error <= 1'b1;
             win_rsp[w].rdata <= 32'hDEAD_BEEF;
           end else if (win_req[w].write) begin
@@ -270,24 +290,9 @@ module tb_csr;
 
   reg_t regs[$];
 
-  function automatic logic [31:0] caps_value();
-    return {
-      2'b0,
-      6'(Cfg.GridCols),
-      3'b0,
-      5'(Cfg.GridRows),
-      2'b0,
-      6'(Cfg.NumLinks),
-      5'b0,
-      1'b1,  // e/gamma, in every build
-      Cfg.HasPileup,
-      Cfg.HasSpy
-    };
-  endfunction
-
   initial begin
     regs.push_back('{32'h00000, 32'h4454_4155, 32'h0, 1});
-    regs.push_back('{32'h00004, caps_value(), 32'h0, 1});
+    regs.push_back('{32'h00004, CapsExpected, 32'h0, 1});
     regs.push_back('{32'h00008, 32'h0, 32'h0, 0});
     regs.push_back('{32'h0000C, 32'h0, 32'h0, 1});
     regs.push_back('{32'h00010, 32'd3564, 32'h0000_0FFF, 0});
@@ -301,6 +306,7 @@ module tb_csr;
     regs.push_back('{32'h00038, 32'h0, 32'h0, 1});
     regs.push_back('{32'h0003C, 32'h0, 32'hFFFF_FFFF, 0});
     regs.push_back('{32'h00050, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h00058, 32'h0, 32'h0000_01FF, 0});
   end
 
   // ---------------------------------------------------------------------------
@@ -314,6 +320,7 @@ module tb_csr;
     lut_status = '0;
     drop = '0;
     eg_drop = '0;
+    jet_drop = '0;
   endtask
 
   task automatic clear_counts();
@@ -322,6 +329,7 @@ module tb_csr;
     write_expect(32'h00044, 32'h0, AxiOkay);
     write_expect(32'h00048, 32'h0, AxiOkay);
     write_expect(32'h00054, 32'h0, AxiOkay);
+    write_expect(32'h0005C, 32'h0, AxiOkay);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
   endtask
 
@@ -332,8 +340,10 @@ module tb_csr;
     read_expect(32'h00044, 32'h0);
     read_expect(32'h00048, 32'h0);
     read_expect(32'h00054, 32'h0);
+    read_expect(32'h0005C, 32'h0);
     for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
     if (eg_thr !== '0) fail("eg_thr_o after reset");
+    if (jet_thr !== '0) fail("jet_thr_o after reset");
     if (orbit_len !== 12'd3564 || release_lat !== 10'd64) fail("timing outputs after reset");
     if (irq !== 1'b0 || relock !== 1'b0 || commit_valid !== 1'b0) fail("pulses after reset");
   endtask
@@ -404,21 +414,22 @@ module tb_csr;
     write_expect(32'h00044, 32'h0, AxiOkay);
     write_expect(32'h00048, 32'h0, AxiOkay);
     write_expect(32'h00054, 32'h0, AxiOkay);
+    write_expect(32'h0005C, 32'h0, AxiOkay);
     write_expect(32'h00100, 32'h0, AxiOkay);
   endtask
 
   task automatic test_slverr();
     logic [31:0] unmapped[$] = '{
         32'h0000_002C,
-        32'h0000_0058,
-        32'h0000_005C,
+        32'h0000_0060,
         32'h0000_00FC,
         32'h0000_0100 + 4 * NumLinks,
         32'h0000_01FC,
         32'h0000_0200,
         32'h0000_0FFC,
         32'h0000_9000,
-        32'h0001_0000,
+        32'h0001_2000,
+        32'h0001_8000,
         32'h0001_FFFC
     };
     foreach (unmapped[i]) begin
@@ -492,6 +503,26 @@ module tb_csr;
       end
     end
 
+    // Jet windows past the build's LUT size and the gaps behind them
+    begin
+      int jet_before;
+      jet_before = win_count[JetWin];
+      write_expect(32'h0001_0000 + 4 * JetWords, 32'h1, AxiSlvErr);
+      read_expect(32'h0001_0000 + 4 * JetWords, 32'h0, AxiSlvErr);
+      read_expect(32'h0001_0FFC, 32'h0, AxiSlvErr);
+      write_expect(32'h0001_1000 + 4 * JetWords, 32'h1, AxiSlvErr);
+      read_expect(32'h0001_1000 + 4 * JetWords, 32'h0, AxiSlvErr);
+      read_expect(32'h0001_1FFC, 32'h0, AxiSlvErr);
+      if (win_count[JetWin] != jet_before) fail("unmapped jet address forwarded");
+
+      // First and last words are mapped, also above the decoded address bits
+      read_expect(32'h0001_0000, 32'h0);
+      read_expect(32'h0001_0000 + 4 * (JetWords - 1), 32'h0);
+      read_expect(32'h0001_1000 + 4 * (JetWords - 1), 32'h0);
+      read_expect(32'hFFFC_0000 + 32'h0001_1000, 32'h0);
+      if (win_count[JetWin] != jet_before + 4) fail("jet window read not forwarded");
+    end
+
     // Commit pending refuses shadowed writes and LUT_COMMIT
     @(negedge clk);
     timing_status.commit_pending = 1'b1;
@@ -505,19 +536,26 @@ module tb_csr;
     write_expect(32'h00050, 32'h11, AxiSlvErr);
     write_expect(32'h0000_A004, 32'h11, AxiSlvErr);
     write_expect(32'h0000_E004, 32'h11, AxiSlvErr);
+    write_expect(32'h00058, 32'h11, AxiSlvErr);
+    write_expect(32'h0001_0004, 32'h11, AxiSlvErr);
     if (shadow_mem[EgShapeWin].exists(1) || shadow_mem[EgHoeWin].exists(1)) begin
       fail("e/gamma shadow write during a pending commit");
     end
+    if (shadow_mem[JetWin].exists(1)) fail("jet shadow write during a pending commit");
+    if (jet_thr !== '0) fail("jet_thr_o written during a pending commit");
     read_expect(32'h00038, 32'h2);
     read_expect(32'h0000_1004, 32'h0);
     read_expect(32'h0000_A004, 32'h0);
     read_expect(32'h0000_E004, 32'h0);
+    read_expect(32'h0001_0004, 32'h0);
+    read_expect(32'h0001_1004, 32'h0);
     write_expect(32'h00034, 32'h1, AxiOkay);
     write_expect(32'h00034, 32'h0, AxiOkay);
     @(negedge clk);
     timing_status.commit_pending = 1'b0;
     read_expect(32'h00018, 32'h0);
     read_expect(32'h00050, 32'h0);
+    read_expect(32'h00058, 32'h0);
     read_expect(32'h0003C, 32'h1234_5678);
 
     // Pending raised by the timing unit after a commit refuses the next one
@@ -548,6 +586,16 @@ module tb_csr;
       read_expect(32'h0000_F000 + 4 * error_word, 32'h0, AxiSlvErr);
       write_expect(32'h0000_E000 + 4 * error_word, 32'h1, AxiSlvErr);
     end
+
+    // Jet active window is read only, and an uncorrectable word reads 0
+    write_expect(32'h0001_1000, 32'h1, AxiSlvErr);
+    write_expect(32'h0001_1000 + 4 * (JetWords - 1), 32'h1, AxiSlvErr);
+    if (shadow_mem[JetWin].exists(0) || shadow_mem[JetWin].exists(JetWords - 1)) begin
+      fail("jet active window written");
+    end
+    read_expect(32'h0001_0000 + 4 * jet_error_word, 32'h0, AxiSlvErr);
+    read_expect(32'h0001_1000 + 4 * jet_error_word, 32'h0, AxiSlvErr);
+    write_expect(32'h0001_0000 + 4 * jet_error_word, 32'h1, AxiSlvErr);
   endtask
 
   task automatic test_sticky();
@@ -607,6 +655,34 @@ module tb_csr;
     eg_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd1};
     @(negedge clk);
     eg_drop = '0;
+    read_expect(32'h00030, 32'h100);
+    write_expect(32'h00030, 32'h100, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+
+    // So does a jet sort overflow, but not a zero count or a count without valid
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd0};
+    @(negedge clk);
+    jet_drop = '{valid: 1'b0, presort: 7'd0, sort: 5'd4};
+    @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h00030, 32'h0);
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd1};
+    @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h00030, 32'h100);
+
+    // A jet overflow in the cycle of the clear keeps the bit
+    fork
+      write_expect(32'h00030, 32'h100, AxiOkay);
+      begin
+        wait_write_handshake();
+        jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd2};
+        @(negedge clk);
+        jet_drop = '0;
+      end
+    join
     read_expect(32'h00030, 32'h100);
     write_expect(32'h00030, 32'h100, AxiOkay);
     read_expect(32'h00030, 32'h0);
@@ -782,6 +858,111 @@ module tb_csr;
     read_expect(32'h00054, 32'h0);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
 
+    // Jet drop sum, apart from the tau and e/gamma sums
+    read_expect(32'h0005C, 32'h0);
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd9};
+    drop = '{valid: 1'b1, presort: 7'd2, sort: 5'd1};
+    eg_drop = '{valid: 1'b1, presort: 7'd2, sort: 5'd3};
+    @(negedge clk);
+    jet_drop = '{valid: 1'b0, presort: 7'd0, sort: 5'd31};
+    drop = '0;
+    eg_drop = '0;
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd31};
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd0};
+    @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h0005C, 32'd40);
+    read_expect(32'h00048, {16'd1, 16'd2});
+    read_expect(32'h00054, 32'd3);
+    write_expect(32'h00048, 32'h0, AxiOkay);
+    write_expect(32'h00054, 32'h0, AxiOkay);
+    read_expect(32'h0005C, 32'd40);
+
+    // A read taken with the clear returns the old sum, then the sum is 0
+    begin
+      logic [31:0] data;
+      logic [ 1:0] rresp;
+      logic [ 1:0] bresp;
+      fork
+        axi_write(32'h0005C, 32'hFFFF_FFFF, 4'hF, bresp);
+        axi_read(32'h0005C, data, rresp);
+      join
+      checks++;
+      if (data !== 32'd40 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+        fail($sformatf("JET_DROP_COUNT read with its clear %0d", data));
+      end
+    end
+    read_expect(32'h0005C, 32'h0);
+
+    // Clear with a jet increment in the same cycle reads the increment
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd17};
+    @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h0005C, 32'd17);
+    fork
+      write_expect(32'h0005C, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd5};
+        @(negedge clk);
+        jet_drop = '0;
+      end
+    join
+    read_expect(32'h0005C, 32'd5);
+
+    // An increment in the cycle after the clear adds to 0
+    fork
+      write_expect(32'h0005C, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        @(negedge clk);
+        jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd6};
+        @(negedge clk);
+        jet_drop = '0;
+      end
+    join
+    read_expect(32'h0005C, 32'd6);
+    write_expect(32'h0005C, 32'h0, AxiOkay);
+    read_expect(32'h0005C, 32'h0);
+
+    // Saturation of the jet sum at 65,535, with 31 a crossing in every cycle
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd31};
+    repeat (2113) @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h0005C, 32'd65503);
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd31};
+    repeat (2) @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h0005C, 32'h0000_FFFF);
+    @(negedge clk);
+    jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd1};
+    @(negedge clk);
+    jet_drop = '0;
+    read_expect(32'h0005C, 32'h0000_FFFF);
+    read_expect(32'h00048, 32'h0);
+    read_expect(32'h00054, 32'h0);
+
+    // A saturated sum cleared with an increment in the same cycle reads the increment
+    fork
+      write_expect(32'h0005C, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        jet_drop = '{valid: 1'b1, presort: 7'd0, sort: 5'd31};
+        @(negedge clk);
+        jet_drop = '0;
+      end
+    join
+    read_expect(32'h0005C, 32'd31);
+    write_expect(32'h0005C, 32'h0, AxiOkay);
+    read_expect(32'h0005C, 32'h0);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+
     // Capture keeps the first error until cleared
     @(negedge clk);
     lut_status.cap_valid = 1'b1;
@@ -826,6 +1007,32 @@ module tb_csr;
     read_expect(32'h00044, 32'hF800_0001);
     write_expect(32'h00044, 32'h0, AxiOkay);
     read_expect(32'h00044, 32'h0);
+
+    // Jet code 5: low bits 01 at [30:29], high bit at [25]
+    @(negedge clk);
+    lut_status.cap_valid = 1'b1;
+    lut_status.cap_lut = 3'd5;
+    lut_status.cap_bank = 1'b1;
+    lut_status.cap_replica = 2'd0;
+    lut_status.cap_addr = 11'h0FF;
+    @(negedge clk);
+    lut_status.cap_lut  = 3'd0;
+    lut_status.cap_addr = 11'h001;
+    @(negedge clk);
+    lut_status = '0;
+    read_expect(32'h00044, 32'hB200_00FF);
+    write_expect(32'h00044, 32'h0, AxiOkay);
+    @(negedge clk);
+    lut_status.cap_valid = 1'b1;
+    lut_status.cap_lut = 3'd5;
+    lut_status.cap_bank = 1'b0;
+    lut_status.cap_replica = 2'd1;
+    lut_status.cap_addr = 11'h03E;
+    @(negedge clk);
+    lut_status = '0;
+    read_expect(32'h00044, 32'hA600_003E);
+    write_expect(32'h00044, 32'h0, AxiOkay);
+    read_expect(32'h00044, 32'h0);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
   endtask
 
@@ -840,6 +1047,11 @@ module tb_csr;
     if (link_mask[1] !== 36'h9_A5A5_0001 || link_mask[0] !== 36'h0) fail("link_mask_o banks");
     write_expect(32'h00050, 32'h0EF, AxiOkay);
     if (eg_thr[1] !== 9'h0EF || eg_thr[0] !== 9'h0) fail("eg_thr_o banks");
+    write_expect(32'h00058, 32'hFFFF_FF5A, AxiOkay);
+    if (jet_thr[1] !== 9'h15A || jet_thr[0] !== 9'h0) fail("jet_thr_o banks");
+    read_expect(32'h00058, 32'h15A);
+    if (seed_thr[1] !== 9'h0AB || eg_thr[1] !== 9'h0EF)
+      fail("JET_THR write reached another register");
 
     // After the swap the shadow is the retired bank 0
     @(negedge clk);
@@ -851,10 +1063,24 @@ module tb_csr;
     read_expect(32'h00050, 32'h0);
     write_expect(32'h00050, 32'h022, AxiOkay);
     if (eg_thr[0] !== 9'h022 || eg_thr[1] !== 9'h0EF) fail("eg_thr_o after swap");
+    read_expect(32'h00058, 32'h0);
+    write_expect(32'h00058, 32'h033, AxiOkay);
+    if (jet_thr[0] !== 9'h033 || jet_thr[1] !== 9'h15A) fail("jet_thr_o after swap");
+    read_expect(32'h00058, 32'h033);
     @(negedge clk);
     timing_status.active_bank = 1'b0;
     read_expect(32'h00018, 32'h0AB);
     read_expect(32'h00050, 32'h0EF);
+    read_expect(32'h00058, 32'h15A);
+    if (jet_thr[0] !== 9'h033 || jet_thr[1] !== 9'h15A) fail("jet_thr_o after swap back");
+    write_expect(32'h00058, 32'h0, AxiOkay);
+    if (jet_thr[0] !== 9'h033 || jet_thr[1] !== 9'h0) fail("jet_thr_o after clearing bank 1");
+    @(negedge clk);
+    timing_status.active_bank = 1'b1;
+    write_expect(32'h00058, 32'h0, AxiOkay);
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    if (jet_thr !== '0) fail("jet_thr_o after clearing both banks");
     write_expect(32'h00050, 32'h0, AxiOkay);
     write_expect(32'h00018, 32'h0, AxiOkay);
     write_expect(32'h0001C, 32'h0, AxiOkay);
@@ -913,6 +1139,31 @@ module tb_csr;
       fail($sformatf("same-cycle H/E window read %0h", data));
     end
     read_expect(32'h0000_E000 + 4 * 5, 32'h0444);
+
+    // And for a jet window word
+    write_expect(32'h0001_0000 + 4 * 7, 32'h4_0100, AxiOkay);
+    fork
+      axi_write(32'h0001_0000 + 4 * 7, 32'h8_0200, 4'hF, bresp);
+      axi_read(32'h0001_0000 + 4 * 7, data, rresp);
+    join
+    checks++;
+    if (data !== 32'h4_0100 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle jet window read %0h", data));
+    end
+    read_expect(32'h0001_0000 + 4 * 7, 32'h8_0200);
+
+    // And for JET_THR
+    write_expect(32'h00058, 32'h7, AxiOkay);
+    fork
+      axi_write(32'h00058, 32'h8, 4'hF, bresp);
+      axi_read(32'h00058, data, rresp);
+    join
+    checks++;
+    if (data !== 32'h7 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle JET_THR read %0h", data));
+    end
+    read_expect(32'h00058, 32'h8);
+    write_expect(32'h00058, 32'h0, AxiOkay);
   endtask
 
   task automatic test_windows();
@@ -963,6 +1214,21 @@ module tb_csr;
     read_expect(32'h0000_C000 + 4 * (EgShapeWords - 1), 32'hFFFF_FFFE);
     read_expect(32'h0000_F000 + 4 * (EgHoeWords - 1), 32'h0000_BEEF);
 
+    // Jet windows, word address a of byte address 0x10000 + 4a
+    for (int i = 0; i < 12; i++) begin
+      int word;
+      word = i == 0 ? 0 : i == 1 ? JetWords - 1 : $urandom_range(JetWords - 1, 0);
+      if (word == jet_error_word) continue;
+      write_expect(32'h0001_0000 + 4 * word, 32'h0_0100 + 32'h400 * i, AxiOkay);
+      if (shadow_mem[JetWin][word] !== 32'h0_0100 + 32'h400 * i) fail("jet window write");
+      read_expect(32'h0001_0000 + 4 * word, 32'h0_0100 + 32'h400 * i);
+    end
+    active_mem[JetWin][0] = 32'h000F_FC01;
+    active_mem[JetWin][JetWords-1] = 32'h0004_0100;
+    read_expect(32'h0001_1000, 32'h000F_FC01);
+    read_expect(32'h0001_1000 + 4 * (JetWords - 1), 32'h0004_0100);
+    if (shadow_mem[JetWin][0] !== 32'h0_0100) fail("jet active read touched the shadow bank");
+
     // Pile-up and spy when built
     if (Cfg.HasPileup) begin
       write_expect(32'h0000_4000 + 4 * (32 * 7 + 3), 32'h42, AxiOkay);
@@ -988,6 +1254,15 @@ module tb_csr;
       end
     join
     read_expect(32'h0000_1000 + 4 * 1, 32'h3FF);
+
+    // Jet window accesses wait for the RAM port as long as it is busy
+    for (int i = 0; i < 4; i++) begin
+      int count;
+      count = win_count[JetWin];
+      write_expect(32'h0001_0000 + 4 * (3 + i), 32'h000A_BC00 + i, AxiOkay);
+      read_expect(32'h0001_0000 + 4 * (3 + i), 32'h000A_BC00 + i);
+      if (win_count[JetWin] != count + 2) fail("jet window access count");
+    end
     max_wait = 4;
   endtask
 
