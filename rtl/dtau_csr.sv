@@ -266,6 +266,12 @@ module dtau_csr
   logic write_accepted;  // register write without error, in the handshake cycle
   assign write_accepted = write_taken && !write_error && !write_to_window;
 
+  // Counter clears check the strobes only, since the commit check applies to
+  // shadowed registers. This keeps the commit pending input, which arrives
+  // late, off the path to the 36 link counters.
+  logic clear_taken;
+  assign clear_taken = write_taken && write_strobe_ok_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_state_q <= WriteIdle;
@@ -506,11 +512,11 @@ module dtau_csr
       .drop_i           (drop_i),
       .eg_drop_i        (eg_drop_i),
       .jet_drop_i       (jet_drop_i),
-      .clear_lut_count_i(write_accepted && write_decode_q.sel == SelLutErrCount),
-      .clear_capture_i  (write_accepted && write_decode_q.sel == SelLutErrCapture),
-      .clear_drop_i     (write_accepted && write_decode_q.sel == SelDropCount),
-      .clear_eg_drop_i  (write_accepted && write_decode_q.sel == SelEgDropCount),
-      .clear_jet_drop_i (write_accepted && write_decode_q.sel == SelJetDropCount),
+      .clear_lut_count_i(clear_taken && write_decode_q.sel == SelLutErrCount),
+      .clear_capture_i  (clear_taken && write_decode_q.sel == SelLutErrCapture),
+      .clear_drop_i     (clear_taken && write_decode_q.sel == SelDropCount),
+      .clear_eg_drop_i  (clear_taken && write_decode_q.sel == SelEgDropCount),
+      .clear_jet_drop_i (clear_taken && write_decode_q.sel == SelJetDropCount),
       .lut_err_count_o  (lut_err_count),
       .lut_err_capture_o(lut_err_capture),
       .drop_count_o     (drop_count),
@@ -531,7 +537,7 @@ module dtau_csr
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .status_i(lane_status_i[link]),
-        .clear_i (write_accepted && write_decode_q.sel == SelLinkStatus && write_decode_q.link == 6'(link)),
+        .clear_i (clear_taken && write_decode_q.sel == SelLinkStatus && write_decode_q.link == 6'(link)),
         .value_o(link_status[link])
     );
   end
