@@ -23,6 +23,8 @@
 #define DTAU_SPY_CTRL           0x0004Cu
 #define DTAU_EG_THR             0x00050u
 #define DTAU_EG_DROP_COUNT      0x00054u
+#define DTAU_JET_THR            0x00058u
+#define DTAU_JET_DROP_COUNT     0x0005Cu
 #define DTAU_LINK_STATUS(k)     (0x00100u + 4u * (unsigned)(k))
 
 /* Windows, one 32-bit word per entry */
@@ -36,6 +38,8 @@
 #define DTAU_EG_SHAPE_ACTIVE(a) (0x0C000u + 4u * (unsigned)(a))
 #define DTAU_EG_HOE_SHADOW(a)   (0x0E000u + 4u * (unsigned)(a))
 #define DTAU_EG_HOE_ACTIVE(a)   (0x0F000u + 4u * (unsigned)(a))
+#define DTAU_JET_SHADOW(a)      (0x10000u + 4u * (unsigned)(a))
+#define DTAU_JET_ACTIVE(a)      (0x11000u + 4u * (unsigned)(a))
 #define DTAU_SPY(x, k, w)       (0x20000u + 4u * (512u * (unsigned)(x) + 8u * (unsigned)(k) + (unsigned)(w)))
 #define DTAU_SPY_VALID_LO(x)    (0x20000u + 4u * (512u * (unsigned)(x) + 288u))
 #define DTAU_SPY_VALID_HI(x)    (0x20000u + 4u * (512u * (unsigned)(x) + 289u))
@@ -48,6 +52,8 @@
 #define DTAU_EG_HOE_WORDS       256u
 #define DTAU_EG_SHAPE_WORDS_REDUCED 512u
 #define DTAU_EG_HOE_WORDS_REDUCED   64u
+#define DTAU_JET_WORDS          256u
+#define DTAU_JET_WORDS_REDUCED  64u
 #define DTAU_PU_NTT_BINS        8u
 #define DTAU_PU_IETA_BINS       18u
 #define DTAU_SPY_CROSSINGS      64u
@@ -59,6 +65,8 @@
 #define DTAU_CAPS_PILEUP_MASK       0x00000002u
 #define DTAU_CAPS_EG_SHIFT          2
 #define DTAU_CAPS_EG_MASK           0x00000004u
+#define DTAU_CAPS_JET_SHIFT         3
+#define DTAU_CAPS_JET_MASK          0x00000008u
 #define DTAU_CAPS_LINKS_SHIFT       8
 #define DTAU_CAPS_LINKS_MASK        0x00003F00u
 #define DTAU_CAPS_ROWS_SHIFT        16
@@ -86,7 +94,7 @@
 #define DTAU_RELEASE_LAT_MASK       0x000003FFu
 #define DTAU_RELEASE_LAT_RESET      64u
 
-/* SEED_THR, NTT_THR, EG_THR, LINK_MASK1 */
+/* SEED_THR, NTT_THR, EG_THR, JET_THR, LINK_MASK1 */
 #define DTAU_THR_SHIFT              0
 #define DTAU_THR_MASK               0x000001FFu
 #define DTAU_LINK_MASK1_SHIFT       0
@@ -136,6 +144,7 @@
 #define DTAU_CAPTURE_LUT_PILEUP     2u
 #define DTAU_CAPTURE_LUT_SHAPE      3u
 #define DTAU_CAPTURE_LUT_HOE        4u
+#define DTAU_CAPTURE_LUT_JET        5u
 #define DTAU_CAPTURE_LUT(v)         ((((v) & DTAU_CAPTURE_LUT_MASK) >> DTAU_CAPTURE_LUT_SHIFT) | \
                                      (((v) & DTAU_CAPTURE_LUT_HI_MASK) >> (DTAU_CAPTURE_LUT_HI_SHIFT - 2)))
 
@@ -148,6 +157,10 @@
 /* EG_DROP_COUNT */
 #define DTAU_EG_DROP_SORT_SHIFT     0
 #define DTAU_EG_DROP_SORT_MASK      0x0000FFFFu
+
+/* JET_DROP_COUNT */
+#define DTAU_JET_DROP_SORT_SHIFT    0
+#define DTAU_JET_DROP_SORT_MASK     0x0000FFFFu
 
 /* SPY_CTRL */
 #define DTAU_SPY_ARM_SHIFT          0
@@ -186,6 +199,11 @@
 #define DTAU_PU_VALUE_MASK          0x000000FFu
 #define DTAU_EG_SHAPE_MASK          0xFFFFFFFFu
 #define DTAU_EG_HOE_MASK            0x0000FFFFu
+#define DTAU_JET_FACTOR_EVEN_SHIFT  0
+#define DTAU_JET_FACTOR_EVEN_MASK   0x000003FFu
+#define DTAU_JET_FACTOR_ODD_SHIFT   10
+#define DTAU_JET_FACTOR_ODD_MASK    0x000FFC00u
+#define DTAU_JET_DEFAULT            0x00040100u
 
 /* E/gamma LUT word address and decision bit */
 #define DTAU_EG_SHAPE_WORD(bin, et, shape) \
@@ -196,9 +214,10 @@
 
 /* Output frame header */
 #define DTAU_OUT_HDR_KIND_SHIFT     22
-#define DTAU_OUT_HDR_KIND_MASK      0x00400000u
+#define DTAU_OUT_HDR_KIND_MASK      0x00C00000u
 #define DTAU_OUT_HDR_KIND_TAU       0u
 #define DTAU_OUT_HDR_KIND_EG        1u
+#define DTAU_OUT_HDR_KIND_JET       2u
 
 /* E/gamma candidate word, links 2 and 3 */
 #define DTAU_EG_CAND_VALID_SHIFT    31
