@@ -262,12 +262,21 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_csr``
   The AXI4-Lite slave with ``axil_req_t`` and ``axil_rsp_t`` as type
-  parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It holds
-  every register, both banks of the shadowed registers, the per-link counters
-  and the sticky errors, and drives ``irq_o``. The thresholds leave per bank
-  on ``seed_thr_o``, ``ntt_thr_o`` and ``eg_thr_o``, and the link masks on
-  ``link_mask_o``. It contains ``dtau_csr_window``, ``dtau_csr_counters``
-  and one ``dtau_csr_link_count`` per link.
+  parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It
+  decodes the address, runs the write and read channels and the read
+  multiplexer, and drives ``irq_o``. The thresholds leave per bank on
+  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
+  link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
+  ``dtau_csr_window``, ``dtau_csr_counters`` and one
+  ``dtau_csr_link_count`` per link. Counter clears check the write strobes
+  only, since the commit check applies to shadowed registers, so the
+  commit pending input does not reach the link counters.
+
+``dtau_csr_regs``
+  The control registers, both banks of the shadowed configuration group
+  (SEED_THR, NTT_THR, EG_THR, JET_THR and the link masks), the sticky
+  errors and the interrupt flop. The register block passes it one write
+  strobe per register and the bank that software writes.
 
 ``dtau_csr_window``
   Forwards one window access at a time to the unit that owns the window, in
@@ -277,12 +286,13 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   register block needs no width per window.
 
 ``dtau_csr_counters``
-  LUT_ERR_COUNT, LUT_ERR_CAPTURE, DROP_COUNT and EG_DROP_COUNT. The
-  e/gamma path shares the tau seeds and pre-sort, so only the e/gamma sort
-  overflow (``eg_drop_i.sort``) is summed, and the pre-sort count of
-  ``eg_drop_i`` is ignored.
+  LUT_ERR_COUNT, LUT_ERR_CAPTURE, DROP_COUNT, EG_DROP_COUNT and
+  JET_DROP_COUNT. The e/gamma path shares the tau seeds and pre-sort, so
+  only the e/gamma sort overflow (``eg_drop_i.sort``) is summed, and the
+  pre-sort count of ``eg_drop_i`` is ignored. Jets have no pre-sort, and
+  only ``jet_drop_i.sort`` is summed.
 
-The register block decodes every window to one of six ports.
+The register block decodes every window to one of seven ports.
 
 .. list-table::
    :header-rows: 1
@@ -307,6 +317,9 @@ The register block decodes every window to one of six ports.
      - byte address [12:2]
    * - ``eg_hoe_win_req_o``
      - EG_HOE_SHADOW, EG_HOE_ACTIVE
+     - byte address [11:2]
+   * - ``jet_win_req_o``
+     - JET_SHADOW, JET_ACTIVE
      - byte address [11:2]
 
 The active-bank windows set ``active`` in the request. Addresses past the
