@@ -466,6 +466,9 @@ Assertions at the end of the module check that:
   the last h rows and those of the same row,
 - the seeds of every row equal its valid slots, so the seed count of a
   crossing equals its valid slot entries,
+- no seed stage runs in the cycle after a crossing strobe, because the
+  strobe loads the threshold of the next crossing in the cycle of the last
+  seed stage,
 - row 0 leaves JetRowOut - GridPresent cycles after the strobe, the rows
   follow one another and stop after the last core row, and every valid slot
   belongs to its row and its column group with empty slots all zero.

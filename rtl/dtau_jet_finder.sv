@@ -417,9 +417,20 @@ module dtau_jet_finder #(
     else $error("slot %0d holds a jet outside its row or column group", g);
   end
 
+  logic [Slots-1:0] slot_valid;
+
+  for (genvar g = 0; g < Slots; g++) begin : g_slot_valid
+    assign slot_valid[g] = slot_jet[g].valid;
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $countones(seed_q) == $countones(select))
+      $countones(seed_q) == $countones(slot_valid))
   else $error("seed count differs from the valid slots");
+
+  // The threshold of the next crossing is loaded with its strobe, in the
+  // cycle of the last seed stage of this one, which leaves no margin.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xing_valid_i |=> !col_stage_q)
+  else $error("seed stage ran with the threshold of the next crossing");
 
   // Seeds of the last JetHalf rows of the crossing, and the seeds of this row
   // to the right, must all lie outside the window of every seed.

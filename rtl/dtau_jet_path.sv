@@ -311,8 +311,7 @@ module dtau_jet_path #(
   );
 
   // ASSERTIONS
-  // The long delay below is built from flops that lint sees taking the
-  // reset as data.
+  // Lint takes the reset in the disable clauses for a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    row_valid_i && row_index_i == '0 |-> ##RowToWord0
