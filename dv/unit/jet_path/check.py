@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from dtau_model.config import BUILDS, CAL_DEFAULT, FRAME_WORDS, OUTPUT_OFFSET  # noqa: E402
+from dtau_model.frames import jet_frames  # noqa: E402
+from dtau_model.jets import Jet, calibrate_jets, compress_jet_et, sort_jets  # noqa: E402
+
+DUMP_NAME = "jet_path.txt"
+JET_ROW_OUT = 32  # core row 0 of a crossing enters the jet path at R + 32
+MAX_REPORTED = 20
+KINDS = ("empty", "full row", "most", "ties", "steps", "saturation", "random")
+
+
+def read_dump(path):
+    build = None
+    lut = [{}, {}]
+    crossings = []
+    row_cycles = []
+    words = [[], []]
+    drops = []
+    ended = False
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        tag = fields[0]
+        if tag == "CFG":
+            build = fields[1]
+        elif tag == "L":
+            lut[int(fields[1])][int(fields[2])] = int(fields[3], 16)
+        elif tag == "X":
+            kind, bx, bc0, bank, ready = (int(value) for value in fields[1:6])
+            crossings.append(SimpleNamespace(
+                kind=kind, bx=bx, bc0=bc0, bank=bank, lut_ready=bool(ready),
+                link_valid_mask=int(fields[6], 16), pu_sec=int(fields[7]), pu_ded=int(fields[8]),
+                jets=[]))
+        elif tag == "J":
+            et, phi, eta, ieta_bin, window = (int(value) for value in fields[1:6])
+            crossings[-1].jets.append((et, phi, eta, ieta_bin, bool(window)))
+        elif tag == "R":
+            row_cycles.append(int(fields[1]))
+        elif tag == "O":
+            words[int(fields[2])].append((int(fields[1]), int(fields[3]), int(fields[4], 16)))
+        elif tag == "D":
+            drops.append((int(fields[1]), int(fields[2]), int(fields[3])))
+        elif tag == "END":
+            ended = True
+    return build, lut, crossings, row_cycles, words, drops, ended
+
+
+def expected(cfg, lut, crossing):
+    jets = [Jet(row=phi + cfg.halo_rows, col=eta + cfg.halo_cols, phi=phi, eta=eta, raw_et=et,
+                q_window=window, ieta_bin=ieta_bin, comp_et=compress_jet_et(et))
+            for et, phi, eta, ieta_bin, window in crossing.jets]
+    sent, overflow = sort_jets(cfg, jets)
+    calibrate_jets(sent, lut[crossing.bank], crossing.lut_ready, CAL_DEFAULT)
+    for jet in sent:
+        jet.q_lut = jet.q_lut or bool(crossing.pu_ded)
+    result = SimpleNamespace(jets=jets, jet_sent=sent, jet_sort_overflow=overflow,
+                             jet_lut_flags=crossing.pu_sec << 4 | crossing.pu_ded << 5)
+    return jet_frames(cfg, crossing, result), overflow, sent
+
+
+def split_frames(link, stream, errors):
+    """Frames of one link as (cycle of word 0, words)."""
+    frames = []
+    for position, (cycle, sof, data) in enumerate(stream):
+        if sof:
+            frames.append((cycle, [data]))
+        elif not frames:
+            errors.append(f"link {link + 4}: valid word before any sof at cycle {cycle}")
+        else:
+            start, words = frames[-1]
+            if cycle != start + len(words):
+                errors.append(f"link {link + 4}: gap in the frame of cycle {start}")
+            words.append(data)
+    for start, words in frames:
+        if len(words) != FRAME_WORDS:
+            errors.append(f"link {link + 4}: frame of cycle {start} has {len(words)} words")
+    return frames
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check.py RUN_DIR")
+        return 2
+    path = Path(sys.argv[1]) / DUMP_NAME
+    if not path.is_file():
+        print(f"check.py: no dump at {path}")
+        print("TEST FAILED")
+        return 1
+
+    build, lut, crossings, row_cycles, words, drops, ended = read_dump(path)
+    cfg = BUILDS[build]
+    errors = []
+    if not ended:
+        errors.append("dump has no END line")
+    frames = [split_frames(link, words[link], errors) for link in range(2)]
+    for link in range(2):
+        if len(frames[link]) != len(crossings):
+            errors.append(f"link {link + 4}: {len(frames[link])} frames for {len(crossings)} crossings")
+    if len(row_cycles) != len(crossings) or len(drops) != len(crossings):
+        errors.append(f"{len(crossings)} crossings, {len(row_cycles)} row starts, {len(drops)} drop reports")
+
+    names = ["header", "mask"] + [f"jet word {slot}" for slot in range(6)] + ["summary", "CRC"]
+    counts = {"jets": 0, "overflow": 0, "saturated": 0, "zero factor": 0, "no init": 0,
+              "pile-up DED": 0}
+    for index, crossing in enumerate(crossings):
+        want, overflow, sent = expected(cfg, lut, crossing)
+        counts["jets"] += len(sent)
+        counts["overflow"] += overflow > 0
+        counts["saturated"] += sum(1 for jet in sent if jet.cal_et == 8191 and crossing.lut_ready)
+        counts["zero factor"] += sum(1 for jet in sent if jet.factor == 0 and jet.raw_et > 0)
+        counts["no init"] += bool(sent) and not crossing.lut_ready
+        counts["pile-up DED"] += bool(sent) and bool(crossing.pu_ded)
+        name = f"crossing {index} ({KINDS[crossing.kind]}, BX {crossing.bx})"
+
+        for link in range(2):
+            if index >= len(frames[link]):
+                break
+            start, seen = frames[link][index]
+            if index < len(row_cycles) and start - row_cycles[index] != OUTPUT_OFFSET - JET_ROW_OUT:
+                errors.append(f"{name}: link {link + 4} word 0 {start - row_cycles[index]} cycles "
+                              f"after row 0, expected {OUTPUT_OFFSET - JET_ROW_OUT}")
+            for word, (got, exp) in enumerate(zip(seen, want[link])):
+                if got != exp:
+                    errors.append(f"{name}: link {link + 4} {names[word]} {got:08x}, expected {exp:08x}")
+
+        if index < len(drops):
+            _, presort, sort = drops[index]
+            if presort != 0 or sort != min(overflow, 31):
+                errors.append(f"{name}: drop presort {presort} sort {sort}, expected 0 and {overflow}")
+
+    needed = ["jets", "saturated", "zero factor", "no init", "pile-up DED"]
+    if cfg.num_out < 12:
+        needed.append("overflow")
+    for key in needed:
+        if counts[key] == 0:
+            errors.append(f"no crossing exercised {key}")
+
+    for text in errors[:MAX_REPORTED]:
+        print(f"MISMATCH {text}")
+    summary = ", ".join(f"{key} {value}" for key, value in counts.items())
+    print(f"check.py: {len(crossings)} crossings, {summary}, {len(errors)} mismatches")
+    print("TEST PASSED" if not errors else "TEST FAILED")
+    return 0 if not errors else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

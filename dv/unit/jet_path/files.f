@@ -1,0 +1,1 @@
+dv/unit/jet_path/tb_jet_path.sv
