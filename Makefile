@@ -23,7 +23,9 @@ all: lint test elab
 
 # LINT
 
-lint: $(LINT_TARGETS)
+# The six runs are independent, so they share the job slots.
+lint:
+	$(MAKE) -j$(JOBS) $(LINT_TARGETS)
 
 $(filter lint-verilator-%,$(LINT_TARGETS)): lint-verilator-%: $(RTL_LIST)
 	verilator --lint-only -Wall --quiet --top-module $(TOP) \
@@ -55,7 +57,8 @@ coverage:
 
 # ELABORATION IN SYNTHESIS
 
-elab: $(ELAB_TARGETS)
+elab:
+	$(MAKE) -j$(JOBS) $(ELAB_TARGETS)
 
 $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 	$(ELAB_CHECK) $(TOP) $(RTL_LIST) $(BUILD_DIR)/elab/$* $*
