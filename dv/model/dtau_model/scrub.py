@@ -202,11 +202,12 @@ class Schedule:
             # the oldest window access not yet issued may be issued now
             branched = []
             for w in worlds:
-                waiting = [(i, a) for i, a in accesses if i not in w.issued]
-                if not waiting or waiting[0][1][0] > t:
+                # accesses issue in order, so the issued ones are a prefix
+                done = len(w.issued)
+                if done >= len(accesses) or accesses[done][1][0] > t:
                     branched.append(w)
                     continue
-                i, (lo, hi, _, _, index, write) = waiting[0]
+                i, (lo, hi, _, _, index, write) = accesses[done]
                 if t in lookups or w.writeback == t:
                     branched.append(w)
                     continue
