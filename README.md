@@ -4,8 +4,10 @@ Desna-TAU is the tau stage of a level-1 calorimeter trigger. It takes one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
 links, finds tau candidates in every bunch crossing and sends the 12 best on
 two framed output links. From the same seeds it builds e/gamma candidates
-and sends the 12 best of those on two more links. The block runs on one 400 MHz clock, ten cycles per
-bunch crossing, on a fixed schedule that never stalls. Only the AXI4-Lite
+and sends the 12 best of those on two more links, and from seeds of its own
+it finds 9 x 9 jets and sends up to 12 on a third pair of links. The block
+runs on one 400 MHz clock, ten cycles per bunch crossing, on a fixed
+schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
 Release 1.0 of the tau block is tagged `v1.0` (commit f9d253e). It holds every unit of the
@@ -14,10 +16,15 @@ of every unit of the full top. Since then, e/gamma identification has been
 added, the first feature of the requirements' later work, with its own
 proofs, mutants, cover points, synthesis of every build, layouts of the
 units it changed and of the reduced top, and a gate-level run with four
-output links. The measured results name the revision they were taken on.
+output links. The 9 x 9 jet finder followed, the second feature of the
+later work, with unit testbenches of the jet finder and the jet path,
+top-level cases, synthesis of every build and a gate-level run with six
+output links. Its proofs, mutants, cover points and layouts are not done
+yet (see Known issues). The measured results name the revision they were
+taken on.
 
 ```
- link_rx_i[36]                                                                  link_tx_o[4]
+ link_rx_i[36]                                                             link_tx_o[0..3]
       |                                                                               ^
       v                                                                               |
  +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
@@ -28,10 +35,16 @@ output links. The measured results name the revision they were taken on.
  | link FSM       |  |          |  | H/E, FG |  | (option) |  | isolation |  | shape, H/E LUT |
  |                |  |          |  |         |  |          |  | e/gamma   |  | four framers   |
  +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
-         ^                ^            ^            ^              ^                  ^
-         |               release timeline and crossing tag         |                  |
- bc0_i --+------------------------- dtau_timing ------------------+------------------+
+                                                      |       +-----------+  +----------------+
+                                                      +------>|dtau_jet_  |->| dtau_jet_path  |
+                                            raw and subtracted|finder     |  | sort, jet LUT, |
+                                            ET                |9 x 9 seeds|  | two framers    |
+                                                              +-----------+  +----------------+
                                                                                       |
+                                                                                      v
+                                                                              link_tx_o[4..5]
+ bc0_i --> dtau_timing (release timeline and crossing tag to every unit)
+
  axil_req_i/axil_rsp_o <--> dtau_csr (registers, counters, LUT and spy windows) --> irq_o
 ```
 
@@ -80,8 +93,18 @@ the block, and the specification decides any disagreement.
   decisions) and an H/E LUT (256 words of 16), both protected, scrubbed and
   committed like the tau LUTs, and sent on output links 2 and 3 in the same
   cycle as the tau frames.
+- A 9 x 9 jet finder in every build (3 x 3 in the reduced build). A jet
+  seed is a core tower above JET_THR that is the maximum of its window under
+  a row-major asymmetric mask, tested on tower ET before pile-up
+  subtraction so that neighbouring regions agree on it. The raw jet ET is
+  the exact 16-bit sum of the 81 subtracted towers. At most one seed falls
+  in each group of five core columns of a row, so six slots a row and 12
+  jets a crossing hold every jet with no pre-sort. The jets are sorted by
+  raw ET, calibrated from a protected jet LUT of 512 factors (two a word),
+  and sent on output links 4 and 5 with their window and LUT quality bits.
 - Output word 0 leaves exactly 40 cycles after the last input word of the
-  crossing (target at most 48), one crossing every ten cycles with no stall.
+  crossing on all six output links (target at most 48), one crossing every
+  ten cycles with no stall.
 - AXI4-Lite register block with per-link status and counters, sticky errors
   with interrupt enables, LUT windows and the commit. `include/dtau_regs.h`
   gives the addresses and fields.
@@ -152,31 +175,32 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision 6d2ec43 unless the row says otherwise. Rows marked
-`v1.0` were measured on release 1.0, before e/gamma was added.
+main at revision fc41fc4, with the jets, unless the row says otherwise.
+Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included, measured on link 0; links 1 to 3 send every word in the same cycle as link 0, checked word by word | at most 48, identical in every test | `make test` |
+| Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included, measured on each of the six output links | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
-| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 active and 52 shadow | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets"` |
-| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup eg_lut_upsets eg_lut_capture"` |
+| LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 active and 52 shadow, jet 128 active and 52 shadow | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets jet_lut_upsets"` |
+| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup eg_lut_upsets eg_lut_capture jet_lut_upsets jet_lut_capture jet_pileup_ded"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
-| Unit tests and top-level cases, team simulator | 63 passed, 0 failed in the full build, 63 passed, 0 failed in the min build, 13 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator, full build | 63 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.8% (2,082 of 2,086), branches 98.8% (591 of 598), exclusions with reasons in `dv/coverage/exclusions.txt`, 89 of 89 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 40 rows: 30 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36); the four e/gamma rows M37 to M40 are killed | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 18 proof tasks pass on the reduced build, depths in the Verification notes, 239 s with four at a time | | `make formal` |
+| Unit tests and top-level cases, team simulator | 78 passed, 0 failed in the full build, 78 passed, 0 failed in the min build, 15 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator, full build | 78 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.6% (2,277 of 2,286), branches 98.6% (651 of 660), exclusions with reasons in `dv/coverage/exclusions.txt`, 89 of 89 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | 40 rows: 30 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36); the four e/gamma rows M37 to M40 are killed; M39 follows its line, which the two-bit frame kind rewrote | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 18 proof tasks pass on the reduced build, `top_latency` on all six links, depths in the Verification notes, 284 s with four at a time | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision fad470d | full build +97 ps by the layout estimate of synthesis and +9 ps with ideal clocks (534,416 cells, 30 macros); min build +34 ps and +108 ps (460,404 cells, 20 macros); reduced build +99 ps and +35 ps | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
-| Layout of the units changed by e/gamma, full build, WC and BC | grid, pile-up stage, row pipeline, candidate path and register block: every net routed, no router DRC violation, setup at WC from +40 ps (grid) to +671 ps, hold at BC from +2 ps (pile-up stage) to +20 ps, every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 998573c | full build +6 ps by the layout estimate of synthesis and +42 ps with ideal clocks (614,688 cells, 34 macros); min build +93 ps and +127 ps (530,463 cells, 24 macros); reduced build +54 ps and +119 ps | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing of the jet finder alone, full build, revision c853103 | +715 ps by the estimate and +723 ps with ideal clocks (43,469 cells) | no negative slack | `make synth-unit-jet_finder` |
+| Layout of the units changed by e/gamma, full build, WC and BC, before the jets | grid, pile-up stage, row pipeline, candidate path and register block: every net routed, no router DRC violation, setup at WC from +40 ps (grid) to +671 ps, hold at BC from +2 ps (pile-up stage) to +20 ps, every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the other units, full build, `v1.0` | timing unit and lane: met; `dtau_spy` misses setup by 283 ps (best -236 ps); routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision fad470d | every net routed, no router DRC violation, setup +382 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
-| Gate level, synthesized netlists of revision fad470d | full and min builds: `good_crossing` passes with latency 40 and all four output links checked word by word, and every control output is known from reset | pass | `make gate`, `make gate BUILD=min` |
-| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 31 min 44 s (coverage 635 s, formal 239 s) | about 30 minutes | `.ci/run` |
+| Layout of the reduced top at WC and BC, revision fad470d, before the jets | every net routed, no router DRC violation, setup +382 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
+| Gate level, synthesized netlists of revision 998573c | full and min builds: `good_crossing` passes with latency 40 and all six output links checked word by word, and every control output is known from reset; full build: `jet_twelve` and `jet_links_down` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=jet_twelve` |
+| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 33 min 56 s (lint 148 s, tests 433 s full and 402 s min, coverage 659 s, formal 284 s, mutants 100 s) | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -184,6 +208,39 @@ and layout notes (`syn/README.rst`).
 
 ## Known issues
 
+- The tau and e/gamma maxima are found on tower ET after pile-up
+  subtraction, as released. A halo tower is subtracted with our nTT and the
+  same tower in its own region with that region's nTT, so next to a region
+  edge two regions can disagree on a maximum within one tower. For example
+  a maximum of 60 in our core row 10 and a tower of 62 in halo row 12: if
+  our nTT subtracts 4 at the column of the 62 and the neighbour's subtracts
+  0, both regions keep their maximum. The jet seeds are tested on ET before
+  subtraction and do not share this limit.
+- The jets have no proofs, mutant rows or cover points yet, and no unit
+  layout. Their checks are the jet finder and jet path testbenches, the
+  sorter and framer testbenches, the concurrent assertions of the jet
+  finder and the jet path, and the top-level cases against the model. The unit layouts of the
+  pile-up stage, the candidate path and the register block were made before
+  the jets changed those units, and the reduced top has not been laid out
+  again with them.
+- The jet path testbench plants no LUT upset and swaps no bank under
+  traffic. The jet LUT SEC and DED bits and factor 256 on an uncorrectable
+  word are checked by the top-level jet cases only.
+- The jet finder's threshold of a crossing is read in its last seed stage in
+  the cycle that loads the next crossing's threshold, with no margin. An
+  assertion guards it, and a stage added for timing must move the load.
+- Jet sort overflow cannot occur in the full and min builds, and the
+  reduced build has no top-level cases, so JET_DROP_COUNT is checked at the
+  top only as 0 and cleared. The register block testbench checks its sum,
+  saturation and clear.
+- The review case of raw jet ET 41,391 cannot occur: the towers ahead of a
+  seed in its window must be lower, so the largest raw ET is 41,351, which
+  `jet_saturation` checks, together with an all-511 grid that has no jet.
+- The jet LUT address is compressed from the raw ET in the cycle that
+  picks the pair, behind the pair select. It meets the clock with 117 to
+  178 ps to spare with ideal clocks in the full build (the Synthesis and
+  layout notes, Paths to watch). Forming the compressed ET in the jet
+  finder's delay line would take it off that cycle.
 - The calibration lookups leave the replica of their capture open, since
   the specification does not fix which port reads which candidate. No read
   pins the capture delay down to the cycle, and the scrub address of the
