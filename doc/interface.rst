@@ -5,7 +5,7 @@ Desna-TAU is the tau stage of a level-1 calorimeter trigger. It receives one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
 links, finds tau and e/gamma candidates and 9 x 9 jets in every bunch
 crossing, and sends the 12 best of each kind on two framed output links per
-kind. Everything runs
+kind. A seventh link carries the regional energy sums. Everything runs
 on one clock at 400 MHz, ten cycles per bunch crossing (BX), on a fixed
 schedule with no stall. This document defines what is seen at the ports and
 registers, and is the reference for the transaction-level model and the
@@ -72,6 +72,9 @@ in a 9 x 9 window (3 x 3 in the reduced build), and sends up to 12 jets (4
 in the reduced build). Its window half width is 4 (1 in the reduced build),
 equal to the halo, so every window lies inside the grid.
 
+The energy sums are built in every build, with the same output widths in
+all three.
+
 Ports
 -----
 
@@ -98,11 +101,11 @@ Ports
      - in
      - ``dtau_link_t``
      - deserializer output per link: ``data`` (32), ``valid``, ``sof``
-   * - ``link_tx_o[6]``
+   * - ``link_tx_o[7]``
      - out
      - ``dtau_link_t``
      - output links, same fields: links 0 and 1 tau, links 2 and 3 e/gamma,
-       links 4 and 5 jets
+       links 4 and 5 jets, link 6 energy sums
    * - ``axil_req_i``
      - in
      - ``axil_req_t``
@@ -661,20 +664,70 @@ pass had finished, gives f = 256 and sets the LUT flag. An uncorrectable
 pile-up entry sets the LUT flag of every jet of the crossing and leaves f as
 looked up. Calibration never reorders the list, which stays in raw-ET order.
 
+Energy sums
+~~~~~~~~~~~
+
+The sums use one coefficient pair per core row i, SUM_COEF[i] of the
+crossing's bank, a cosine C(i) and a sine S(i). Each is a signed 16-bit
+two's complement number with 14 fraction bits, so the codes 0x4000 and
+0xC000 are +1.0 and -1.0. The most negative code, 0x8000, is -2.0 and is
+used as it stands. The region's phi position is set by software through
+these registers and the block assumes nothing about them.
+
+Tower sums count core towers only, so that neighbouring regions never count
+a tower twice. A core tower enters when its E (after validity gating and
+pile-up subtraction) is greater than SUM_THR of the crossing's bank,
+compared at 9 bits. A tower equal to the threshold stays out, and an invalid
+tower adds 0. For core row i (phi index i):
+
+- the row sum T(i) is the sum of E over the towers of the row that enter,
+  exact (at most 28 x 511 = 14,308, 14 bits),
+- ET is the sum of T(i) over the core rows, exact in 17 bits,
+- Ex is round(sum over i of T(i) x C(i)) and Ey is round(sum over i of
+  T(i) x S(i)).
+
+Jet sums count the sent jets of the crossing (the first 12 of the jet sort,
+4 in the reduced build) whose calibrated ET, J, is greater than HT_THR of
+the crossing's bank, compared at 13 bits. Let p be the jet's seed phi index.
+
+- HT is the sum of J over those jets, exact in 17 bits,
+- MHTx is round(sum of J x C(p)) and MHTy is round(sum of J x S(p)) over
+  the same jets,
+- the jet count is that of the jet summary word, and the HT count is the
+  number of jets that enter HT.
+
+Every product is exact and the products are summed exactly before rounding,
+so each vector sum is rounded once. round(x) of a sum x with 14 fraction
+bits gives the nearest integer, and a tie goes away from zero: it is
+floor((x + 2^13) / 2^14) for x >= 0 and -floor((-x + 2^13) / 2^14) for
+x < 0. So +0.5 rounds to 1, -0.5 to -1 and -0.4999 to 0. Results are in
+units of 0.5 GeV, like the towers. Ex, Ey, MHTx and MHTy are signed and
+lie within -262,144 to 262,143 (19 bits), since their magnitude is at most
+8 x 14,308 x 2 and 12 x 8,191 x 2. No sum saturates.
+
+Every sum is 0 in a crossing with no tower or jet above its threshold. A
+crossing with a link down gives partial tower sums, since invalid towers
+add 0, and its sums frame says so in the header and the summary. A crossing
+with an uncorrectable pile-up entry sums unsubtracted towers, and a jet
+whose factor defaulted to 1.0 enters the jet sums with that factor. Both are
+flagged in the summary.
+
 Output frames
 -------------
 
 Links 0 and 1 carry the tau candidates, links 2 and 3 the e/gamma
-candidates and links 4 and 5 the jets. After lock, each output link sends one frame per crossing, ten
-words on ten consecutive cycles with ``valid`` high and ``sof`` on word 0, so
-``valid`` stays high from the first frame on while the block is locked. Word
-0 of crossing n leaves at cycle R(n) + 46 on all six links.
+candidates, links 4 and 5 the jets and link 6 the energy sums. After lock,
+each output link sends one frame per crossing, ten words on ten consecutive
+cycles with ``valid`` high and ``sof`` on word 0, so ``valid`` stays high
+from the first frame on while the block is locked. Word 0 of crossing n
+leaves at cycle R(n) + 46 on links 0 to 5, and at R(n) + 51 on link 6,
+because the jet sums need the last calibrated jets.
 
 Latency is counted from the last word of the crossing on the latest link to
 word 0 of its output frames, with L set so that this link sits at the near
 edge of the deskew window (A = 3). That word is on the pins at R(n) + 6, so
-the latency is 40 cycles on every output link in every run, error runs
-included.
+the latency is 40 cycles on links 0 to 5 and 45 cycles on link 6, in every
+run, error runs included.
 
 Link j of a kind is link j (tau), link 2 + j (e/gamma) or link 4 + j (jets),
 for j = 0 or 1.
@@ -722,13 +775,13 @@ Header:
    * - [21]
      - at least one link invalid in this crossing
    * - [23:22]
-     - frame kind, 0 tau, 1 e/gamma, 2 jets (3 is kept for energy sums)
+     - frame kind, 0 tau, 1 e/gamma, 2 jets, 3 energy sums
    * - [31:24]
      - zero
 
-The headers of the six links of a crossing differ only in bits [13],
-[18] (jet links only) and [23:22], because the tau and e/gamma sort
-overflows are equal, and the six tower-valid masks are equal.
+The headers of the seven links of a crossing differ only in bits [13],
+[18] (jet and sums links only) and [23:22], because the tau and e/gamma
+sort overflows are equal, and the seven tower-valid masks are equal.
 
 Bit k of the tower-valid mask is set when link k's towers were valid.
 
@@ -846,6 +899,34 @@ SEC [4] and DED [5], configuration bank [6], invalid-link count [12:7], zero
 [31:13]. The SEC and DED bits are set when a lookup of this crossing saw
 that event, as on links 1 and 3.
 
+The sums frame on link 6 has the header, mask, summary and CRC words of the
+other frames, with link index 0 in header bit [13] and the jet sort overflow
+in bit [18]. Words 2 to 7 hold the sums (see Energy sums). A signed sum is
+sign-extended to 32 bits, and an unsigned one has zeros above its field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 2
+     - ET [16:0]
+   * - 3
+     - Ex, signed
+   * - 4
+     - Ey, signed
+   * - 5
+     - HT [16:0]
+   * - 6
+     - MHTx, signed
+   * - 7
+     - MHTy, signed
+
+Summary word on link 6: jet LUT SEC [0] and DED [1], zero [3:2], pile-up SEC
+[4] and DED [5], configuration bank [6], invalid-link count [12:7], jet
+count [19:13], HT count [26:20], zero [31:27]. Bits [12:0] equal those of
+link 5 in the same crossing.
+
 Protected LUTs
 --------------
 
@@ -939,14 +1020,20 @@ jet.
   is given below.
 - Commit. Software writes the shadow bank through the windows, then writes
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
-  NTT_THR, EG_THR, JET_THR and LINK_MASK) swaps banks at the release of the first BX 0
+  NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF and LINK_MASK) swaps
+  banks at the release of the first BX 0
   whose orbit number is that number or later (modulo 2^32, within half the
   range).
   The swap is a bit of the crossing tag, so every lookup and threshold of one
   crossing uses one bank. The commit stays pending for 64 cycles after the
   swapping release, until every crossing of the retiring bank has made its
   last configuration read. After that the shadow bank holds the retired
-  contents.
+  contents. The last configuration read of crossing n is that of HT_THR for
+  its last jet pair, in cycle R(n) + 52 (R(n) + 48 in the reduced build),
+  after the isolation and e/gamma decisions and the jet factors. So when
+  crossing m is the first of the new bank, the retiring bank is read for
+  the last time at R(m) + 42, and the commit is still pending until
+  R(m) + 64.
 
 Scrub schedule
 ~~~~~~~~~~~~~~
@@ -1152,8 +1239,9 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - CAPS
      - RO
      - build
-     - [0] spy built, [1] pile-up built, [2] e/gamma built, [3] jets built
-       (both 1 in every build), [13:8] links, [20:16] grid rows, [29:24] grid columns
+     - [0] spy built, [1] pile-up built, [2] e/gamma built, [3] jets built,
+       [4] energy sums built (2 to 4 are 1 in every build), [13:8] links,
+       [20:16] grid rows, [29:24] grid columns
    * - 0x00008
      - CTRL
      - RW
@@ -1263,6 +1351,22 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO, write clears
      - 0
      - [15:0] jet sort overflow, saturating sum
+   * - 0x00060
+     - SUM_THR
+     - RW, shadowed
+     - 0
+     - [8:0] tower threshold of the tower sums
+   * - 0x00064
+     - HT_THR
+     - RW, shadowed
+     - 0
+     - [12:0] calibrated jet ET threshold of the jet sums
+   * - 0x00080 + 4i
+     - SUM_COEF[i]
+     - RW, shadowed
+     - 0
+     - [15:0] C(i), [31:16] S(i) of core row i, signed with 14 fraction
+       bits (i below 8, 4 in the reduced build)
    * - 0x00100 + 4k
      - LINK_STATUS[k]
      - RO, write clears
@@ -1398,6 +1502,8 @@ Access rules
   The two jet windows follow the same rules. Jet word a is mapped for a
   below 256 (64 in the reduced build), and bits [31:20] read as zero and
   ignore writes.
+- Sum coefficients. SUM_COEF[i] is mapped for i below the number of core
+  rows. Every bit is used, so a read returns the last value written.
 - Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
   for ``bc0_i``. While locked but before the first release it drops the lock
   at once.

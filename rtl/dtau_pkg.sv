@@ -133,6 +133,10 @@ package dtau_pkg;
   localparam int unsigned OutputLatency = 40;  // last input word to word 0
   localparam int unsigned CommitHold = 64;  // swap to commit-done
   localparam int unsigned JetRowOut = 32;  // jet finder gives core row 0
+  localparam int unsigned SumsOffset = 51;  // word 0 on the sums link
+  localparam int unsigned SumsLatency = 45;
+  localparam int unsigned JetWordOut = 46;  // calibrated jet pair 0 to the framer
+  localparam int unsigned LastConfigRead = 52;  // HT_THR of the last jet pair
 
   // Algorithm widths
   localparam int unsigned RawEtBits = 12;
@@ -166,6 +170,34 @@ package dtau_pkg;
   localparam logic [JetWordBits-1:0] JetLutDefault = {
     JetFactorsPerWord{CalFactorBits'(CalDefault)}
   };
+
+  // Energy sums
+  localparam int unsigned MaxCoreRows = 8;  // coefficient registers
+  localparam int unsigned RowSumBits = 14;  // 28 x 511, exact
+  localparam int unsigned SumEtBits = 17;  // ET and HT, exact
+  localparam int unsigned CoefBits = 16;  // signed, 14 fraction bits
+  localparam int unsigned CoefFracBits = 14;
+  localparam int unsigned SumVecBits = 19;  // Ex, Ey, MHTx, MHTy after rounding
+  localparam int unsigned HtThrBits = JetCalEtBits;
+  localparam int unsigned HtCountBits = 7;
+
+  typedef struct packed {
+    logic signed [CoefBits-1:0] sin;  // register bits [31:16]
+    logic signed [CoefBits-1:0] cos;  // register bits [15:0]
+  } dtau_coef_t;
+
+  typedef struct packed {
+    logic [SumEtBits-1:0]         et;
+    logic signed [SumVecBits-1:0] ex;
+    logic signed [SumVecBits-1:0] ey;
+  } dtau_tower_sums_t;
+
+  typedef struct packed {
+    logic [SumEtBits-1:0]         ht;
+    logic signed [SumVecBits-1:0] mhtx;
+    logic signed [SumVecBits-1:0] mhty;
+    logic [HtCountBits-1:0]       ht_count;
+  } dtau_jet_sums_t;
 
   // Compressed jet ET: the number of thresholds at or below the value
   localparam int unsigned JetCompSteps = 31;
@@ -443,6 +475,18 @@ package dtau_pkg;
 
   // Output links
   localparam int unsigned NumTxLinks = 6;  // tau 0-1, e/gamma 2-3, jets 4-5
+  localparam int unsigned SumsLink = 6;
+
+  // Sums frame words 2 to 7 and summary fields; the low summary bits are
+  // those of jet link 1
+  localparam int unsigned SumsWordEt = 2;
+  localparam int unsigned SumsWordEx = 3;
+  localparam int unsigned SumsWordEy = 4;
+  localparam int unsigned SumsWordHt = 5;
+  localparam int unsigned SumsWordMhtx = 6;
+  localparam int unsigned SumsWordMhty = 7;
+  localparam int unsigned SumsJetCountLsb = 13;
+  localparam int unsigned SumsHtCountLsb = 20;
 
   // ---------------------------------------------------------------------------
   // STATUS TO THE REGISTER BLOCK
@@ -567,6 +611,9 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] RegEgDropCount = 18'h00054;
   localparam logic [AddrBits-1:0] RegJetThr = 18'h00058;
   localparam logic [AddrBits-1:0] RegJetDropCount = 18'h0005C;
+  localparam logic [AddrBits-1:0] RegSumThr = 18'h00060;
+  localparam logic [AddrBits-1:0] RegHtThr = 18'h00064;
+  localparam logic [AddrBits-1:0] RegSumCoef = 18'h00080;  // + 4 * core row
   localparam logic [AddrBits-1:0] RegLinkStatus = 18'h00100;  // + 4 * link
   localparam logic [AddrBits-1:0] WinCalShadow = 18'h01000;
   localparam logic [AddrBits-1:0] WinIsoShadow = 18'h02000;
