@@ -133,9 +133,12 @@ package dtau_pkg;
   localparam int unsigned OutputLatency = 40;  // last input word to word 0
   localparam int unsigned CommitHold = 64;  // swap to commit-done
   localparam int unsigned JetRowOut = 32;  // jet finder gives core row 0
+  localparam int unsigned JetWordOut = 46;  // calibrated jet pair 0 to the framer
+  localparam int unsigned TowerSumsOut = 45;  // tower sums shown for ten cycles
+  localparam int unsigned JetSumsOut = 55;  // jet sums shown for ten cycles
+  localparam int unsigned SumsFrameStart = 50;  // sums word 0 formed
   localparam int unsigned SumsOffset = 51;  // word 0 on the sums link
   localparam int unsigned SumsLatency = 45;
-  localparam int unsigned JetWordOut = 46;  // calibrated jet pair 0 to the framer
   localparam int unsigned LastConfigRead = 52;  // HT_THR of the last jet pair
 
   // Algorithm widths
