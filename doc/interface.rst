@@ -976,7 +976,11 @@ Their own figures are these:
      - 5
      - 128 crossings (16 reduced)
 
-Ranks 0 to 5 of the e/gamma sort (0 and 1 in the reduced build) read
+In each core row, calibration port p reads replica p for the kept seed of
+pre-sort rank p of that row, where rank 0 has the greatest seed-tower ET and
+ties go to the lower column (see Row pre-sort). So a calibration capture
+names the replica of the seed's rank in its row. Ranks 0 to 5 of the e/gamma
+sort (0 and 1 in the reduced build) read
 replica 0 of each e/gamma LUT, and the other ranks replica 1. The default
 word is 0, whose codeword is 0, so after init every candidate fails both
 decisions. Ranks 0 to 5 of the jet sort (0 and 1 in the reduced build)
