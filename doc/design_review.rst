@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had the
 requirements and the plan only. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
 marked with a letter, and the review of the jets and energy sums added I to
-M (K belongs to the energy sums and joins the table with them). The table
+M. The table
 keeps each case, the fix now in the design, and the test or run that covers
 it. "Planned" means the test is in the test plan but the part it covers is
 not yet in RTL.
@@ -203,6 +203,24 @@ not yet in RTL.
        (the two region grids with their own nTT, no jet in ours and exactly
        one in the neighbour's), ``pileup_dense`` (96 dense crossings with a
        random pile-up table, links 4 and 5 against the model)
+   * - K
+     - The sums frame leaves a few cycles after the other links, because
+       ranks 5 and 11 are calibrated only for word 7 of the jet links. The
+       MHT coefficient of rank 11 is then read after the pending window,
+       which ended at the isolation decision, has closed, and a shadow
+       write retried after SLVERR lands in the gap, so one crossing mixes
+       banks.
+     - high
+     - SUM_THR, HT_THR and the coefficients are in the commit group. The
+       last configuration read of crossing n is HT_THR for its last jet
+       pair at R(n) + 52, so when crossing m is the first of the new bank
+       the retiring bank is read for the last time at R(m) + 42, and the
+       commit stays pending until R(m) + 64. The window did not need to
+       grow.
+     - top case ``sums_commit_traffic`` (coefficient and HT_THR shadow
+       writes polled right after commit done with jets in flight, every
+       crossing against the model), bank commit proof over the new
+       registers, assertion of the last HT_THR read in the jet sums
    * - L
      - A double-bit error in a pile-up entry returns 0, so every tower of
        the crossing stays unsubtracted. Tau and e/gamma candidates get the
@@ -211,8 +229,9 @@ not yet in RTL.
      - The pile-up rule sets the LUT bit of every jet of the crossing, and
        the summary word of link 5 carries the pile-up SEC and DED flags. The
        same flags in the energy sums frame come with that frame.
-     - top case ``jet_pileup_ded`` (LUT bit on every jet of the crossing,
-       pile-up DED on link 5)
+     - top cases ``jet_pileup_ded`` (LUT bit on every jet of the crossing,
+       pile-up DED on link 5) and ``sums_lut_ded`` (pile-up and jet LUT DED
+       flags in the sums summary, LUT bits on the jets)
    * - M
      - The window is primed with rows 0 to 9 at once. A separable maximum
        that takes the row maxima first needs the 9-column maxima of rows 0
