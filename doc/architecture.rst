@@ -14,6 +14,8 @@ stalls. Only the AXI4-Lite slave has backpressure.
                         -> dtau_out_framer -> link_tx_o[0:3]
    dtau_pileup -> dtau_jet_finder -> dtau_jet_path: dtau_sorter -> jet LUT -> dtau_out_framer
                                                     -> link_tx_o[4:5]
+   dtau_pileup, dtau_jet_path -> dtau_energy_sums: dtau_tower_sums, dtau_jet_sums
+                                 -> dtau_sums_framer -> link_tx_o[6]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
    dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
 
@@ -113,9 +115,22 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
      - jet ET of ranks k and k + 6 shifted and saturated at 8191, complete
        jet words into the framer
    * - R + 46 (OutputOffset)
-     - word 0 of all six output frames (tau on links 0 and 1, e/gamma on
+     - word 0 of six output frames (tau on links 0 and 1, e/gamma on
        links 2 and 3, jets on links 4 and 5), words 1 to 9 on the next nine
        cycles
+   * - R + 45 (TowerSumsOut)
+     - ET, Ex and Ey of the crossing shown to the sums framer for ten
+       cycles
+   * - R + 46 + k to R + 48 + k
+     - jet sums of ranks k and k + 6: coefficient pair of the jet's row,
+       products and HT_THR compare, accumulation. HT_THR of the last pair
+       is read at R + 52 (LastConfigRead)
+   * - R + 55 (JetSumsOut)
+     - HT, MHTx, MHTy and the HT count shown to the sums framer for ten
+       cycles
+   * - R + 51 (SumsOffset)
+     - word 0 of the sums frame on link 6, five cycles after the others,
+       because the last jet pair is calibrated only at R + 51
 
 The next crossing of the same parity overwrites row pair k of a grid buffer
 from R + 23 + k, after the read side has moved to the other buffer at
