@@ -90,6 +90,12 @@ switch $unit {
     # First registers of the calibration stage
     set registered_outputs {row_index_o clus_o}
   }
+  dtau_jet_finder {
+    # Output registers of the pile-up stage, and the threshold registers of the
+    # register block
+    set registered_inputs {raw_et_i et_i valid_i xing_valid_i xing_i jet_thr_i}
+    set registered_outputs {}
+  }
   dtau_cand_path {
     # Output registers of the row pipeline, the bank register, the window
     # request registers and the event and capture registers of the pile-up LUT
@@ -100,11 +106,12 @@ switch $unit {
     set registered_outputs {}
   }
   dtau_csr {
-    # Lane status registers, the response registers of the five LUTs and the
-    # drop registers of both sorters. The timing status, the spy response and
-    # the LUT status are partly combinational.
+    # Lane status registers, the response registers of the six LUTs and the
+    # drop registers of the three sorters. The timing status, the spy response
+    # and the LUT status are partly combinational.
     set registered_inputs {lane_status_i cal_win_rsp_i iso_win_rsp_i
-      pu_win_rsp_i eg_shape_win_rsp_i eg_hoe_win_rsp_i drop_i eg_drop_i}
+      pu_win_rsp_i eg_shape_win_rsp_i eg_hoe_win_rsp_i jet_win_rsp_i drop_i
+      eg_drop_i jet_drop_i}
     set registered_outputs {}
   }
   default {
