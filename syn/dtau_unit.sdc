@@ -98,11 +98,12 @@ switch $unit {
   }
   dtau_cand_path {
     # Output registers of the row pipeline, the bank register, the window
-    # request registers and the event and capture registers of the pile-up LUT
+    # request registers and the event and capture registers of the pile-up
+    # and jet LUTs
     set registered_inputs {active_bank_i row_valid_i row_index_i clus_i xing_i
       cal_win_req_i iso_win_req_i eg_shape_win_req_i eg_hoe_win_req_i
       pu_init_done_i pu_sec_count_i pu_ded_count_i pu_cap_valid_i pu_cap_bank_i
-      pu_cap_addr_i}
+      pu_cap_addr_i jet_lut_i}
     set registered_outputs {}
   }
   dtau_csr {
