@@ -297,6 +297,14 @@ words as data. The BX check looks only at frames without framing, CRC or ID
 error, since a corrupt header says nothing about alignment. A frame of any
 class other than good is a bad frame.
 
+The read pointer moves one entry every cycle in every lane state, also while
+the block is unlocked, and only an alignment loads it (with the anchor).
+Reset puts it at the write pointer, and a relock leaves it where it is. So a
+DOWN lane that has aligned before releases the entries at the pointer it
+loaded then, and a lane that has not aligned since reset releases the entry
+written 32 cycles earlier. Its words reach the grid as invalid towers, and
+the spy stores them as released.
+
 Link state machine
 ~~~~~~~~~~~~~~~~~~
 
@@ -1184,7 +1192,7 @@ before it is rewritten, plus once by the scrub read of the pair that
 rewrites it. A pile-up lookup in the write-back cycle still sees the upset.
 An uncorrectable word is counted by every candidate lookup of it and again by
 every scrub read of it, pass after pass, until a window write replaces it.
-Window reads and lookups of empty slots count nothing.
+Window reads and lookups of empty slots count nothing and capture nothing.
 
 Let S(t) be the number of corrected events found by the reads of cycle t in
 all six LUTs. Each field of LUT_ERR_COUNT is fed by a backlog b, 0 after
