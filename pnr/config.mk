@@ -48,4 +48,10 @@ export PLACE_DENSITY ?= 0.60
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 5
 
+# The candidate path came out of routing 0.7 ps short of hold at WC with the
+# 5 ps repair margin, so its hold repair aims higher.
+ifeq ($(PNR_TOP),dtau_cand_path)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 export NUM_CORES ?= 4
