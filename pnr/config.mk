@@ -48,9 +48,10 @@ export PLACE_DENSITY ?= 0.60
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 5
 
-# The candidate path came out of routing 0.7 ps short of hold at WC with the
-# 5 ps repair margin, so its hold repair aims higher.
-ifeq ($(PNR_TOP),dtau_cand_path)
+# The candidate path and the pile-up stage came out of routing 0.7 ps short
+# of hold at WC with the 5 ps repair margin, so their hold repair aims
+# higher.
+ifneq ($(filter $(PNR_TOP),dtau_cand_path dtau_pileup),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
