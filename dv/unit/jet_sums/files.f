@@ -1,0 +1,1 @@
+dv/unit/jet_sums/tb_jet_sums.sv
