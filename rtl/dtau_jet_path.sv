@@ -3,27 +3,34 @@ module dtau_jet_path #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t,
-    localparam int unsigned JetSlots = dtau_pkg::jet_slots(Cfg)
+    localparam int unsigned JetSlots = dtau_pkg::jet_slots(Cfg),
+    localparam int unsigned PairBits = $clog2(Cfg.NumOut / 2)
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           active_bank_i,
-    input  logic                                           row_valid_i,
-    input  logic                            [         2:0] row_index_i,
-    input  dtau_pkg::dtau_jet_t             [JetSlots-1:0] jets_i,
-    input  dtau_pkg::dtau_xing_t                           xing_i,
-    input  win_req_t                                       win_req_i,
-    output win_rsp_t                                       win_rsp_o,
-    output dtau_pkg::dtau_link_t                           link_tx_o    [2],
-    output dtau_cand_pkg::dtau_lut_report_t                lut_report_o,
-    output dtau_pkg::dtau_drop_t                           drop_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 active_bank_i,
+    input  logic                                                 row_valid_i,
+    input  logic                            [         2:0]       row_index_i,
+    input  dtau_pkg::dtau_jet_t             [JetSlots-1:0]       jets_i,
+    input  dtau_pkg::dtau_xing_t                                 xing_i,
+    input  win_req_t                                             win_req_i,
+    output win_rsp_t                                             win_rsp_o,
+    output dtau_pkg::dtau_link_t                                 link_tx_o      [2],
+    output dtau_cand_pkg::dtau_lut_report_t                      lut_report_o,
+    output dtau_pkg::dtau_drop_t                                 drop_o,
+    output logic                                                 jet_valid_o,
+    output logic                            [PairBits-1:0]       jet_index_o,
+    output logic                            [         1:0][31:0] jet_word_o,
+    output logic                                                 frame_start_o,
+    output dtau_pkg::dtau_xing_t                                 frame_xing_o,
+    output logic                            [         4:0]       sort_overflow_o,
+    output dtau_cand_pkg::dtau_lut_events_t                      jet_events_o
 );
 
   import dtau_pkg::*;
   import dtau_cand_pkg::*;
 
   localparam int unsigned NumOut = Cfg.NumOut;
-  localparam int unsigned PairBits = $clog2(NumOut / 2);
   localparam int unsigned LutAddrBits = jet_addr_bits(Cfg);
   localparam int unsigned CoreRows = core_rows(Cfg);
   localparam int unsigned ProductBits = JetEtBits + CalFactorBits;
@@ -309,6 +316,15 @@ module dtau_jet_path #(
       .cand_word_i    (jet_word),
       .link_tx_o      (link_tx_o)
   );
+
+  // JET WORDS TO THE ENERGY SUMS
+  assign jet_valid_o     = cand_valid;
+  assign jet_index_o     = cand_index;
+  assign jet_word_o      = jet_word;
+  assign frame_start_o   = start_pipe_q[FrameStartDelay-1];
+  assign frame_xing_o    = sorted_xing;
+  assign sort_overflow_o = sort_overflow;
+  assign jet_events_o    = late_events;
 
   // ASSERTIONS
   // Lint takes the reset in the disable clauses for a synchronous use.
