@@ -12,6 +12,8 @@ from dtau_model.jets import Jet, calibrate_jets, compress_jet_et, sort_jets  # n
 
 DUMP_NAME = "jet_path.txt"
 JET_ROW_OUT = 32  # core row 0 of a crossing enters the jet path at R + 32
+JET_WORD_OUT = 46  # calibrated pair k leaves for the energy sums at R + 46 + k
+SUMMARY_WORD = 8
 MAX_REPORTED = 20
 KINDS = ("empty", "full row", "most", "ties", "steps", "saturation", "random")
 
@@ -23,6 +25,9 @@ def read_dump(path):
     row_cycles = []
     words = [[], []]
     drops = []
+    pairs = []
+    starts = []
+    events = [(0, 0, 0)]
     ended = False
     for line in path.read_text().splitlines():
         fields = line.split()
@@ -48,9 +53,65 @@ def read_dump(path):
             words[int(fields[2])].append((int(fields[1]), int(fields[3]), int(fields[4], 16)))
         elif tag == "D":
             drops.append((int(fields[1]), int(fields[2]), int(fields[3])))
+        elif tag == "W":
+            pairs.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16)))
+        elif tag == "F":
+            starts.append(SimpleNamespace(
+                cycle=int(fields[1]), bx=int(fields[2]), bank=int(fields[3]), lut_ready=int(fields[4]),
+                seeds=int(fields[5]), link_valid_mask=int(fields[6], 16), pu_sec=int(fields[7]),
+                pu_ded=int(fields[8]), overflow=int(fields[9])))
+        elif tag == "E":
+            events.append((int(fields[1]), int(fields[2]), int(fields[3])))
         elif tag == "END":
             ended = True
-    return build, lut, crossings, row_cycles, words, drops, ended
+    sums_ports = SimpleNamespace(pairs=pairs, starts=starts, events=events)
+    return build, lut, crossings, row_cycles, words, drops, sums_ports, ended
+
+
+def events_at(events, cycle):
+    """Jet LUT SEC and DED bits shown in a cycle, from the dumped changes."""
+    value = (0, 0)
+    for when, sec, ded in events:
+        if when > cycle:
+            break
+        value = (sec, ded)
+    return value
+
+
+def check_sums_ports(cfg, name, index, row_cycle, frames, ports, overflow, crossing, errors):
+    """The ports to the energy sums carry the words and crossing info of links 4 and 5."""
+    pairs = cfg.num_out // 2
+    start = JET_WORD_OUT - JET_ROW_OUT + row_cycle
+    seen = [pair for pair in ports.pairs if start <= pair[0] < start + pairs]
+    if [pair[0] - start for pair in seen] != list(range(pairs)):
+        errors.append(f"{name}: jet pairs to the sums at {[pair[0] - row_cycle for pair in seen]} "
+                      f"cycles after row 0")
+        return
+    for cycle, pair, word0, word1 in seen:
+        if pair != cycle - start:
+            errors.append(f"{name}: pair index {pair} in the cycle of pair {cycle - start}")
+        for link, word in enumerate((word0, word1)):
+            if index < len(frames[link]) and word != frames[link][index][1][2 + cycle - start]:
+                errors.append(f"{name}: jet word {word:08x} to the sums differs from link {link + 4} "
+                              f"word {2 + cycle - start}")
+
+    frame_start = OUTPUT_OFFSET - 1 - JET_ROW_OUT + row_cycle
+    info = [item for item in ports.starts if item.cycle == frame_start]
+    if len(info) != 1:
+        errors.append(f"{name}: no crossing info to the sums at R + {OUTPUT_OFFSET - 1}")
+        return
+    info = info[0]
+    want = (crossing.bx, crossing.bank, int(crossing.lut_ready), len(crossing.jets),
+            crossing.link_valid_mask, crossing.pu_sec, crossing.pu_ded, min(overflow, 31))
+    got = (info.bx, info.bank, info.lut_ready, info.seeds, info.link_valid_mask, info.pu_sec,
+           info.pu_ded, info.overflow)
+    if got != want:
+        errors.append(f"{name}: crossing info to the sums {got}, expected {want}")
+    if index < len(frames[1]):
+        summary = frames[1][index][1][SUMMARY_WORD]
+        sec, ded = events_at(ports.events, frame_start + SUMMARY_WORD)
+        if (sec, ded) != (summary & 1, summary >> 1 & 1):
+            errors.append(f"{name}: jet LUT events {sec} {ded} to the sums differ from link 5")
 
 
 def expected(cfg, lut, crossing):
@@ -95,7 +156,7 @@ def main():
         print("TEST FAILED")
         return 1
 
-    build, lut, crossings, row_cycles, words, drops, ended = read_dump(path)
+    build, lut, crossings, row_cycles, words, drops, sums_ports, ended = read_dump(path)
     cfg = BUILDS[build]
     errors = []
     if not ended:
@@ -130,6 +191,10 @@ def main():
             for word, (got, exp) in enumerate(zip(seen, want[link])):
                 if got != exp:
                     errors.append(f"{name}: link {link + 4} {names[word]} {got:08x}, expected {exp:08x}")
+
+        if index < len(row_cycles):
+            check_sums_ports(cfg, name, index, row_cycles[index], frames, sums_ports, overflow,
+                             crossing, errors)
 
         if index < len(drops):
             _, presort, sort = drops[index]

@@ -4,6 +4,7 @@ module tb_jet_path;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int NumOut = Cfg.NumOut;
+  localparam int PairBits = $clog2(NumOut / 2);
   localparam int Slots = jet_slots(Cfg);
   localparam int CoreRows = core_rows(Cfg);
   localparam int CoreCols = core_cols(Cfg);
@@ -32,24 +33,38 @@ module tb_jet_path;
   dtau_link_t                                 link_tx       [2];
   dtau_cand_pkg::dtau_lut_report_t            lut_report;
   dtau_drop_t                                 drop;
+  logic                                       jet_valid;
+  logic                      [  PairBits-1:0] jet_index;
+  logic                      [ 1:0][    31:0] jet_word;
+  logic                                       frame_start;
+  dtau_xing_t                                 frame_xing;
+  logic                      [           4:0] frame_overflow;
+  dtau_cand_pkg::dtau_lut_events_t            jet_events;
 
   always #5 clk = ~clk;
 
   dtau_jet_path #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .active_bank_i(active_bank),
-      .row_valid_i  (row_valid),
-      .row_index_i  (row_index),
-      .jets_i       (jets),
-      .xing_i       (xing),
-      .win_req_i    (win_req),
-      .win_rsp_o    (win_rsp),
-      .link_tx_o    (link_tx),
-      .lut_report_o (lut_report),
-      .drop_o       (drop)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .active_bank_i  (active_bank),
+      .row_valid_i    (row_valid),
+      .row_index_i    (row_index),
+      .jets_i         (jets),
+      .xing_i         (xing),
+      .win_req_i      (win_req),
+      .win_rsp_o      (win_rsp),
+      .link_tx_o      (link_tx),
+      .lut_report_o   (lut_report),
+      .drop_o         (drop),
+      .jet_valid_o    (jet_valid),
+      .jet_index_o    (jet_index),
+      .jet_word_o     (jet_word),
+      .frame_start_o  (frame_start),
+      .frame_xing_o   (frame_xing),
+      .sort_overflow_o(frame_overflow),
+      .jet_events_o   (jet_events)
   );
 
   // BOOKKEEPING
@@ -59,6 +74,7 @@ module tb_jet_path;
   int driven = 0;
   int frames_seen[2] = '{0, 0};
   int drops_seen = 0;
+  dtau_cand_pkg::dtau_lut_events_t events_seen = '0;
   logic [JetWordBits-1:0] lut_ref[2][LutWords];
 
   function automatic void fail(string text);
@@ -80,6 +96,21 @@ module tb_jet_path;
           if (link_tx[link].sof) frames_seen[link]++;
         end
       end
+      if (jet_valid) begin
+        if ($isunknown({jet_index, jet_word})) fail("jet words to the sums unknown");
+        $fdisplay(dump, "W %0d %0d %08h %08h", cycle, jet_index, jet_word[0], jet_word[1]);
+      end
+      if (frame_start) begin
+        if ($isunknown({frame_xing, frame_overflow})) fail("crossing info to the sums unknown");
+        $fdisplay(dump, "F %0d %0d %0d %0d %0d %h %0d %0d %0d", cycle, frame_xing.tag.bx,
+                  frame_xing.tag.bank, frame_xing.tag.lut_ready, frame_xing.seeds,
+                  frame_xing.link_valid, frame_xing.pu_sec, frame_xing.pu_ded, frame_overflow);
+      end
+      if ($isunknown(jet_events)) fail("jet LUT events unknown");
+      if (jet_events != events_seen) begin
+        $fdisplay(dump, "E %0d %0d %0d", cycle, jet_events.cal_sec, jet_events.cal_ded);
+      end
+      events_seen <= jet_events;
       if (drop.valid) begin
         $fdisplay(dump, "D %0d %0d %0d", cycle, drop.presort, drop.sort);
         drops_seen++;
