@@ -1,0 +1,1 @@
+dv/unit/tower_sums/tb_tower_sums.sv
