@@ -30,6 +30,7 @@ rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_out_framer.sv
 rtl/dtau_tower_sums.sv
+rtl/dtau_sums_framer.sv
 rtl/dtau_jet_path.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_cand_path.sv

@@ -60,6 +60,26 @@ package dtau_cand_pkg;
     logic cal_sec;
   } dtau_lut_events_t;
 
+  // Header of an output frame, link index 0. The invalid flag is passed in,
+  // since only the caller knows which links its build has.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WordBits-1:0] out_header(
+      dtau_tag_t tag, logic [MaxLinks-1:0] link_valid, logic link_invalid, logic overflow,
+      dtau_out_kind_e kind);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WordBits-1:0] header;
+    header                             = '0;
+    header[HdrBxLsb+:BxBits]           = tag.bx;
+    header[HdrBc0Bit]                  = tag.bc0;
+    header[OutHdrMaskLsb+:4]           = link_valid[35:32];
+    header[OutHdrOverflowBit]          = overflow;
+    header[OutHdrBankBit]              = tag.bank;
+    header[OutHdrInitBit]              = tag.lut_ready;
+    header[OutHdrInvalidBit]           = link_invalid;
+    header[OutHdrKindLsb+:OutKindBits] = kind;
+    return header;
+  endfunction
+
   // Init flag, error events of one cycle and first capture of one LUT
   typedef struct packed {
     logic        init_done;

@@ -35,19 +35,17 @@ module dtau_out_framer #(
   logic [     WordBits-1:0] header_base;
 
   always_comb begin
-    link_valid                     = xing_i.link_valid & LinkMask;
-    invalid_count                  = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
-    presort                        = (Kind == KindJet) ? '0 : xing_i.presort_overflow;
+    link_valid = xing_i.link_valid & LinkMask;
+    invalid_count = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
+    presort = (Kind == KindJet) ? '0 : xing_i.presort_overflow;
 
-    header_base                    = '0;
-    header_base[HdrBxLsb+:BxBits]  = xing_i.tag.bx;
-    header_base[HdrBc0Bit]         = xing_i.tag.bc0;
-    header_base[OutHdrMaskLsb+:4]  = link_valid[35:32];
-    header_base[OutHdrOverflowBit] = (presort != '0) || (sort_overflow_i != '0);
-    header_base[OutHdrBankBit]     = xing_i.tag.bank;
-    header_base[OutHdrInitBit]     = xing_i.tag.lut_ready;
-    header_base[OutHdrInvalidBit]  = (link_valid != LinkMask);
-    header_base[OutHdrKindLsb+:OutKindBits] = Kind;
+    header_base = out_header(
+      xing_i.tag,
+      link_valid,
+      link_valid != LinkMask,
+      (presort != '0) || (sort_overflow_i != '0),
+      Kind
+    );
   end
 
   // Only the tau summaries carry nTT and the unmerged count.

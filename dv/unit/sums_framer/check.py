@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+import struct
+import sys
+import zlib
+from pathlib import Path
+
+DUMP_NAME = "frames.txt"
+KIND_SUMS = 3
+MAX_REPORTED = 20
+
+# Summary places of the jet LUT and pile-up events, from the event flags
+# {pu_ded, pu_sec, iso_ded, iso_sec, cal_ded, cal_sec}
+EVENT_BITS = {0: 0, 1: 1, 4: 4, 5: 5}
+
+
+def signed_word(value):
+    return value & 0xFFFFFFFF
+
+
+def expected_frame(num_links, crossing):
+    (bx, bc0, bank, lut_ready, link_valid, seeds, sort_over, early, late,
+     et, ex, ey, ht, mhtx, mhty, ht_count) = crossing
+    link_valid &= (1 << num_links) - 1
+    invalid = num_links - bin(link_valid).count("1")
+
+    header = bx & 0xFFF
+    header |= bc0 << 12
+    header |= ((link_valid >> 32) & 0xF) << 14
+    header |= int(sort_over != 0) << 18
+    header |= bank << 19
+    header |= lut_ready << 20
+    header |= int(invalid != 0) << 21
+    header |= KIND_SUMS << 22
+
+    events = early | late
+    summary = sum(((events >> flag) & 1) << place for flag, place in EVENT_BITS.items())
+    summary |= bank << 6
+    summary |= invalid << 7
+    summary |= seeds << 13
+    summary |= ht_count << 20
+
+    words = [header, link_valid & 0xFFFFFFFF, et, signed_word(ex), signed_word(ey),
+             ht, signed_word(mhtx), signed_word(mhty), summary]
+    words.append(zlib.crc32(struct.pack("<9I", *words)))
+    return words
+
+
+def read_dump(path):
+    num_links = None
+    crossings = []
+    frames = []
+    current = []
+    ended = False
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "CFG":
+            num_links = int(fields[1])
+        elif fields[0] == "X":
+            values = [int(field, 16) if position in (4, 7, 8) else int(field)
+                      for position, field in enumerate(fields[1:])]
+            if not values[-1]:
+                crossings.append(values[:-1])
+        elif fields[0] == "O":
+            sof, data = int(fields[1]), int(fields[2], 16)
+            if sof and current:
+                frames.append(current)
+                current = []
+            current.append((sof, data))
+        elif fields[0] == "A":
+            current = []
+        elif fields[0] == "END":
+            ended = True
+    if current:
+        frames.append(current)
+    return num_links, crossings, frames, ended
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check.py RUN_DIR")
+        return 2
+    path = Path(sys.argv[1]) / DUMP_NAME
+    if not path.is_file():
+        print(f"check.py: no dump at {path}")
+        print("TEST FAILED")
+        return 1
+
+    num_links, crossings, frames, ended = read_dump(path)
+    errors = 0
+    signs = set()
+    if num_links is None or not ended or not crossings:
+        print("check.py: dump incomplete")
+        errors += 1
+    elif len(frames) != len(crossings):
+        print(f"MISMATCH {len(frames)} whole frames for {len(crossings)} crossings")
+        errors += 1
+    else:
+        for number, (crossing, got) in enumerate(zip(crossings, frames)):
+            want = expected_frame(num_links, crossing)
+            signs.update(value < 0 for value in (crossing[10], crossing[11], crossing[13], crossing[14]))
+            if len(got) != len(want):
+                print(f"MISMATCH frame {number}: {len(got)} words")
+                errors += 1
+                continue
+            for index, (sof, data) in enumerate(got):
+                if sof != int(index == 0) or data != want[index]:
+                    errors += 1
+                    if errors <= MAX_REPORTED:
+                        print(f"MISMATCH frame {number} word {index}: expected {want[index]:08x} "
+                              f"sof {int(index == 0)}, seen {data:08x} sof {sof}")
+        if signs != {False, True}:
+            print("check.py: the sums never took both signs")
+            errors += 1
+    print(f"check.py: {len(crossings)} frames, {errors} mismatches")
+    print("TEST PASSED" if errors == 0 else "TEST FAILED")
+    return 0 if errors == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

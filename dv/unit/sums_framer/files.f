@@ -1,0 +1,1 @@
+dv/unit/sums_framer/tb_sums_framer.sv
