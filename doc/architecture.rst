@@ -316,8 +316,11 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It
   decodes the address, runs the write and read channels and the read
   multiplexer, and drives ``irq_o``. The thresholds leave per bank on
-  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
-  link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
+  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o``, ``jet_thr_o``, ``sum_thr_o``
+  and ``ht_thr_o``, the sum coefficients on ``sum_coef_o`` (one
+  ``dtau_coef_t`` per core row) and the link masks on ``link_mask_o``. The
+  rows of ``sum_coef_o`` at or past the build's core rows are tied to 0,
+  and their addresses decode as unmapped. It contains ``dtau_csr_regs``,
   ``dtau_csr_window``, ``dtau_csr_counters`` and one
   ``dtau_csr_link_count`` per link. Counter clears check the write strobes
   only, since the commit check applies to shadowed registers, so the
@@ -325,9 +328,10 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_csr_regs``
   The control registers, both banks of the shadowed configuration group
-  (SEED_THR, NTT_THR, EG_THR, JET_THR and the link masks), the sticky
-  errors and the interrupt flop. The register block passes it one write
-  strobe per register and the bank that software writes.
+  (SEED_THR, NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF and the
+  link masks), the sticky errors and the interrupt flop. The register block
+  passes it one write strobe per register and the bank that software writes. SUM_COEF has one
+  strobe for all rows, with the row taken from the decoded address.
 
 ``dtau_csr_window``
   Forwards one window access at a time to the unit that owns the window, in

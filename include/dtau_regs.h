@@ -25,6 +25,9 @@
 #define DTAU_EG_DROP_COUNT      0x00054u
 #define DTAU_JET_THR            0x00058u
 #define DTAU_JET_DROP_COUNT     0x0005Cu
+#define DTAU_SUM_THR            0x00060u
+#define DTAU_HT_THR             0x00064u
+#define DTAU_SUM_COEF(i)        (0x00080u + 4u * (unsigned)(i))
 #define DTAU_LINK_STATUS(k)     (0x00100u + 4u * (unsigned)(k))
 
 /* Windows, one 32-bit word per entry */
@@ -57,6 +60,8 @@
 #define DTAU_PU_NTT_BINS        8u
 #define DTAU_PU_IETA_BINS       18u
 #define DTAU_SPY_CROSSINGS      64u
+#define DTAU_SUM_COEF_ROWS      8u
+#define DTAU_SUM_COEF_ROWS_REDUCED 4u
 
 /* CAPS */
 #define DTAU_CAPS_SPY_SHIFT         0
@@ -67,6 +72,8 @@
 #define DTAU_CAPS_EG_MASK           0x00000004u
 #define DTAU_CAPS_JET_SHIFT         3
 #define DTAU_CAPS_JET_MASK          0x00000008u
+#define DTAU_CAPS_SUMS_SHIFT        4
+#define DTAU_CAPS_SUMS_MASK         0x00000010u
 #define DTAU_CAPS_LINKS_SHIFT       8
 #define DTAU_CAPS_LINKS_MASK        0x00003F00u
 #define DTAU_CAPS_ROWS_SHIFT        16
@@ -94,11 +101,23 @@
 #define DTAU_RELEASE_LAT_MASK       0x000003FFu
 #define DTAU_RELEASE_LAT_RESET      64u
 
-/* SEED_THR, NTT_THR, EG_THR, JET_THR, LINK_MASK1 */
+/* SEED_THR, NTT_THR, EG_THR, JET_THR, SUM_THR, LINK_MASK1 */
 #define DTAU_THR_SHIFT              0
 #define DTAU_THR_MASK               0x000001FFu
 #define DTAU_LINK_MASK1_SHIFT       0
 #define DTAU_LINK_MASK1_MASK        0x0000000Fu
+
+/* HT_THR */
+#define DTAU_HT_THR_SHIFT           0
+#define DTAU_HT_THR_MASK            0x00001FFFu
+
+/* SUM_COEF, signed with 14 fraction bits */
+#define DTAU_SUM_COEF_COS_SHIFT     0
+#define DTAU_SUM_COEF_COS_MASK      0x0000FFFFu
+#define DTAU_SUM_COEF_SIN_SHIFT     16
+#define DTAU_SUM_COEF_SIN_MASK      0xFFFF0000u
+#define DTAU_SUM_COEF_FRAC_BITS     14
+#define DTAU_SUM_COEF_ONE           0x4000u
 
 /* ERR_STICKY and IRQ_ENABLE bits */
 #define DTAU_ERR_BC0                (1u << 0)

@@ -8,44 +8,47 @@ module dtau_csr
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Protection bits are ignored.
-    input  axil_req_t                                              axil_req_i,
+    input  axil_req_t                                                 axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output axil_rsp_t                                              axil_rsp_o,
-    output logic                [  OrbitLenBits-1:0]               orbit_len_o,
-    output logic                [ReleaseLatBits-1:0]               release_lat_o,
-    output logic                                                   relock_o,
-    output logic                                                   commit_valid_o,
-    output logic                [     OrbitBits-1:0]               commit_orbit_o,
-    input  dtau_timing_status_t                                    timing_status_i,
-    output logic                [               1:0][ ThrBits-1:0] seed_thr_o,
-    output logic                [               1:0][ ThrBits-1:0] ntt_thr_o,
-    output logic                [               1:0][ ThrBits-1:0] eg_thr_o,
-    output logic                [               1:0][ ThrBits-1:0] jet_thr_o,
-    output logic                [               1:0][MaxLinks-1:0] link_mask_o,
-    input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]               lane_status_i,
-    output win_req_t                                               cal_win_req_o,
-    input  win_rsp_t                                               cal_win_rsp_i,
-    output win_req_t                                               iso_win_req_o,
-    input  win_rsp_t                                               iso_win_rsp_i,
-    output win_req_t                                               pu_win_req_o,
-    input  win_rsp_t                                               pu_win_rsp_i,
-    output win_req_t                                               spy_win_req_o,
-    input  win_rsp_t                                               spy_win_rsp_i,
-    output win_req_t                                               eg_shape_win_req_o,
-    input  win_rsp_t                                               eg_shape_win_rsp_i,
-    output win_req_t                                               eg_hoe_win_req_o,
-    input  win_rsp_t                                               eg_hoe_win_rsp_i,
-    output win_req_t                                               jet_win_req_o,
-    input  win_rsp_t                                               jet_win_rsp_i,
-    input  dtau_lut_status_t                                       lut_status_i,
-    input  dtau_drop_t                                             drop_i,
-    input  dtau_drop_t                                             eg_drop_i,
-    input  dtau_drop_t                                             jet_drop_i,
-    output logic                                                   irq_o
+    output axil_rsp_t                                                 axil_rsp_o,
+    output logic                [  OrbitLenBits-1:0]                  orbit_len_o,
+    output logic                [ReleaseLatBits-1:0]                  release_lat_o,
+    output logic                                                      relock_o,
+    output logic                                                      commit_valid_o,
+    output logic                [     OrbitBits-1:0]                  commit_orbit_o,
+    input  dtau_timing_status_t                                       timing_status_i,
+    output logic                [               1:0][    ThrBits-1:0] seed_thr_o,
+    output logic                [               1:0][    ThrBits-1:0] ntt_thr_o,
+    output logic                [               1:0][    ThrBits-1:0] eg_thr_o,
+    output logic                [               1:0][    ThrBits-1:0] jet_thr_o,
+    output logic                [               1:0][    ThrBits-1:0] sum_thr_o,
+    output logic                [               1:0][  HtThrBits-1:0] ht_thr_o,
+    output dtau_coef_t          [               1:0][MaxCoreRows-1:0] sum_coef_o,
+    output logic                [               1:0][   MaxLinks-1:0] link_mask_o,
+    input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]                  lane_status_i,
+    output win_req_t                                                  cal_win_req_o,
+    input  win_rsp_t                                                  cal_win_rsp_i,
+    output win_req_t                                                  iso_win_req_o,
+    input  win_rsp_t                                                  iso_win_rsp_i,
+    output win_req_t                                                  pu_win_req_o,
+    input  win_rsp_t                                                  pu_win_rsp_i,
+    output win_req_t                                                  spy_win_req_o,
+    input  win_rsp_t                                                  spy_win_rsp_i,
+    output win_req_t                                                  eg_shape_win_req_o,
+    input  win_rsp_t                                                  eg_shape_win_rsp_i,
+    output win_req_t                                                  eg_hoe_win_req_o,
+    input  win_rsp_t                                                  eg_hoe_win_rsp_i,
+    output win_req_t                                                  jet_win_req_o,
+    input  win_rsp_t                                                  jet_win_rsp_i,
+    input  dtau_lut_status_t                                          lut_status_i,
+    input  dtau_drop_t                                                drop_i,
+    input  dtau_drop_t                                                eg_drop_i,
+    input  dtau_drop_t                                                jet_drop_i,
+    output logic                                                      irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -69,7 +72,8 @@ module dtau_csr
     5'(Cfg.GridRows),
     2'b0,
     6'(Cfg.NumLinks),
-    4'b0,
+    3'b0,
+    1'b1,  // energy sums
     1'b1,  // jets
     1'b1,  // e/gamma
     Cfg.HasPileup,
@@ -100,6 +104,9 @@ module dtau_csr
     SelEgDropCount,
     SelJetThr,
     SelJetDropCount,
+    SelSumThr,
+    SelHtThr,
+    SelSumCoef,
     SelLinkStatus,
     SelWindow
   } sel_e;
@@ -118,7 +125,7 @@ module dtau_csr
 
   typedef struct packed {
     sel_e        sel;
-    logic [5:0]  link;
+    logic [5:0]  index;   // link or core row
     win_e        win;
     logic        active;  // active-bank window, read only
     logic [15:0] word;
@@ -126,7 +133,7 @@ module dtau_csr
 
   function automatic decode_t decode(logic [AddrBits-1:0] addr);
     decode_t result;
-    result = '{sel: SelNone, link: addr[7:2], win: TargetCal, active: 1'b0, word: '0};
+    result = '{sel: SelNone, index: addr[7:2], win: TargetCal, active: 1'b0, word: '0};
     if (addr[AddrBits-1:8] == '0) begin
       unique case (addr[7:0])
         RegId[7:0]: result.sel = SelId;
@@ -151,6 +158,8 @@ module dtau_csr
         RegEgDropCount[7:0]: result.sel = SelEgDropCount;
         RegJetThr[7:0]: result.sel = SelJetThr;
         RegJetDropCount[7:0]: result.sel = SelJetDropCount;
+        RegSumThr[7:0]: result.sel = SelSumThr;
+        RegHtThr[7:0]: result.sel = SelHtThr;
         RegSpyCtrl[7:0]: begin
           if (Cfg.HasSpy) begin
             result.sel  = SelWindow;
@@ -158,7 +167,11 @@ module dtau_csr
             result.word = SpyCtrlWord;
           end
         end
-        default: result.sel = SelNone;
+        default: begin
+          if (addr[7:5] == RegSumCoef[7:5] && 32'(addr[4:2]) < core_rows(Cfg)) begin
+            result.sel = SelSumCoef;
+          end
+        end
       endcase
     end else if (addr[AddrBits-1:8] == RegLinkStatus[AddrBits-1:8]) begin
       if (32'(addr[7:2]) < Cfg.NumLinks) result.sel = SelLinkStatus;
@@ -249,7 +262,8 @@ module dtau_csr
           write_error = 1'b1;
         end
       end
-      SelSeedThr, SelNttThr, SelEgThr, SelJetThr, SelLinkMask0, SelLinkMask1, SelLutCommit: begin
+      SelSeedThr, SelNttThr, SelEgThr, SelJetThr, SelSumThr, SelHtThr, SelSumCoef, SelLinkMask0,
+          SelLinkMask1, SelLutCommit: begin
         if (commit_busy) write_error = 1'b1;
       end
       SelWindow: begin
@@ -469,6 +483,10 @@ module dtau_csr
       .ntt_thr_write_i    (write_accepted && write_decode_q.sel == SelNttThr),
       .eg_thr_write_i     (write_accepted && write_decode_q.sel == SelEgThr),
       .jet_thr_write_i    (write_accepted && write_decode_q.sel == SelJetThr),
+      .sum_thr_write_i    (write_accepted && write_decode_q.sel == SelSumThr),
+      .ht_thr_write_i     (write_accepted && write_decode_q.sel == SelHtThr),
+      .sum_coef_write_i   (write_accepted && write_decode_q.sel == SelSumCoef),
+      .sum_coef_row_i     (write_decode_q.index[$clog2(MaxCoreRows)-1:0]),
       .link_mask0_write_i (write_accepted && write_decode_q.sel == SelLinkMask0),
       .link_mask1_write_i (write_accepted && write_decode_q.sel == SelLinkMask1),
       .shadow_i           (shadow),
@@ -489,6 +507,9 @@ module dtau_csr
       .ntt_thr_o          (ntt_thr_o),
       .eg_thr_o           (eg_thr_o),
       .jet_thr_o          (jet_thr_o),
+      .sum_thr_o          (sum_thr_o),
+      .ht_thr_o           (ht_thr_o),
+      .sum_coef_o         (sum_coef_o),
       .link_mask_o        (link_mask_o),
       .irq_o              (irq_o)
   );
@@ -537,7 +558,7 @@ module dtau_csr
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .status_i(lane_status_i[link]),
-        .clear_i (clear_taken && write_decode_q.sel == SelLinkStatus && write_decode_q.link == 6'(link)),
+        .clear_i (clear_taken && write_decode_q.sel == SelLinkStatus && write_decode_q.index == 6'(link)),
         .value_o(link_status[link])
     );
   end
@@ -572,7 +593,10 @@ module dtau_csr
       SelDropCount: read_value = drop_count;
       SelEgDropCount: read_value = eg_drop_count;
       SelJetDropCount: read_value = jet_drop_count;
-      SelLinkStatus: read_value = link_status[read_decode_q.link[$clog2(Cfg.NumLinks)-1:0]];
+      SelSumThr: read_value = 32'(sum_thr_o[shadow]);
+      SelHtThr: read_value = 32'(ht_thr_o[shadow]);
+      SelSumCoef: read_value = sum_coef_o[shadow][read_decode_q.index[$clog2(MaxCoreRows)-1:0]];
+      SelLinkStatus: read_value = link_status[read_decode_q.index[$clog2(Cfg.NumLinks)-1:0]];
       default: read_value = '0;
     endcase
   end

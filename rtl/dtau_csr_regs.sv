@@ -17,6 +17,10 @@ module dtau_csr_regs
     input logic ntt_thr_write_i,
     input logic eg_thr_write_i,
     input logic jet_thr_write_i,
+    input logic sum_thr_write_i,
+    input logic ht_thr_write_i,
+    input logic sum_coef_write_i,
+    input logic [$clog2(MaxCoreRows)-1:0] sum_coef_row_i,
     input logic link_mask0_write_i,
     input logic link_mask1_write_i,
     input logic shadow_i,  // bank software writes
@@ -43,6 +47,9 @@ module dtau_csr_regs
     output logic [1:0][ThrBits-1:0] ntt_thr_o,
     output logic [1:0][ThrBits-1:0] eg_thr_o,
     output logic [1:0][ThrBits-1:0] jet_thr_o,
+    output logic [1:0][ThrBits-1:0] sum_thr_o,
+    output logic [1:0][HtThrBits-1:0] ht_thr_o,
+    output dtau_coef_t [1:0][MaxCoreRows-1:0] sum_coef_o,
     output logic [1:0][MaxLinks-1:0] link_mask_o,
     output logic irq_o
 );
@@ -87,11 +94,13 @@ module dtau_csr_regs
   // SHADOWED CONFIGURATION GROUP
   // ---------------------------------------------------------------------------
 
-  logic [1:0][ ThrBits-1:0] seed_thr_q;
-  logic [1:0][ ThrBits-1:0] ntt_thr_q;
-  logic [1:0][ ThrBits-1:0] eg_thr_q;
-  logic [1:0][ ThrBits-1:0] jet_thr_q;
-  logic [1:0][MaxLinks-1:0] link_mask_q;
+  logic [1:0][  ThrBits-1:0] seed_thr_q;
+  logic [1:0][  ThrBits-1:0] ntt_thr_q;
+  logic [1:0][  ThrBits-1:0] eg_thr_q;
+  logic [1:0][  ThrBits-1:0] jet_thr_q;
+  logic [1:0][ MaxLinks-1:0] link_mask_q;
+  logic [1:0][  ThrBits-1:0] sum_thr_q;
+  logic [1:0][HtThrBits-1:0] ht_thr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +109,8 @@ module dtau_csr_regs
       eg_thr_q <= '0;
       jet_thr_q <= '0;
       link_mask_q <= '0;
+      sum_thr_q <= '0;
+      ht_thr_q <= '0;
     end else begin
       if (seed_thr_write_i) seed_thr_q[shadow_i] <= write_data_i[ThrBits-1:0];
       if (ntt_thr_write_i) ntt_thr_q[shadow_i] <= write_data_i[ThrBits-1:0];
@@ -109,6 +120,32 @@ module dtau_csr_regs
       if (link_mask1_write_i) begin
         link_mask_q[shadow_i][MaxLinks-1:32] <= write_data_i[MaxLinks-33:0];
       end
+      if (sum_thr_write_i) sum_thr_q[shadow_i] <= write_data_i[ThrBits-1:0];
+      if (ht_thr_write_i) ht_thr_q[shadow_i] <= write_data_i[HtThrBits-1:0];
+    end
+  end
+
+  // Sum coefficients of the core rows, the other rows read 0
+  localparam int unsigned CoreRows = core_rows(Cfg);
+
+  dtau_coef_t [1:0][CoreRows-1:0] sum_coef_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_coef_q <= '0;
+    end else begin
+      for (int row = 0; row < CoreRows; row++) begin
+        if (sum_coef_write_i && 32'(sum_coef_row_i) == row) begin
+          sum_coef_q[shadow_i][row] <= write_data_i;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sum_coef_o = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int row = 0; row < CoreRows; row++) sum_coef_o[bank][row] = sum_coef_q[bank][row];
     end
   end
 
@@ -117,6 +154,8 @@ module dtau_csr_regs
   assign eg_thr_o = eg_thr_q;
   assign jet_thr_o = jet_thr_q;
   assign link_mask_o = link_mask_q;
+  assign sum_thr_o = sum_thr_q;
+  assign ht_thr_o = ht_thr_q;
 
   // ---------------------------------------------------------------------------
   // STICKY ERRORS AND INTERRUPT
@@ -160,13 +199,16 @@ module dtau_csr_regs
   assign sticky_o = sticky_q;
   assign irq_o = irq_q;
 
-  logic [4*ThrBits+MaxLinks-1:0] active_config;  // checked only
+  logic [5*ThrBits+HtThrBits+MaxLinks+2*CoefBits*CoreRows-1:0] active_config;  // checked only
 
   assign active_config = {
     seed_thr_q[!shadow_i],
     ntt_thr_q[!shadow_i],
     eg_thr_q[!shadow_i],
     jet_thr_q[!shadow_i],
+    sum_thr_q[!shadow_i],
+    ht_thr_q[!shadow_i],
+    sum_coef_q[!shadow_i],
     link_mask_q[!shadow_i]
   };
 
@@ -190,6 +232,9 @@ module dtau_csr_regs
         ntt_thr_write_i,
         eg_thr_write_i,
         jet_thr_write_i,
+        sum_thr_write_i,
+        ht_thr_write_i,
+        sum_coef_write_i,
         link_mask0_write_i,
         link_mask1_write_i
       }

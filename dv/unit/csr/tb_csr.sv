@@ -16,47 +16,53 @@ module tb_csr;
   localparam int unsigned EgHoeWin = 5;
   localparam int unsigned JetWin = 6;
 
-  // E/gamma and jet LUT sizes and CAPS values of the Interface specification
+  // LUT sizes, coefficient rows and CAPS values of the Interface specification
 `ifdef DTAU_BUILD_REDUCED
   localparam int unsigned EgShapeWords = 512;
   localparam int unsigned EgHoeWords = 64;
   localparam int unsigned JetWords = 64;
-  localparam logic [31:0] CapsExpected = 32'h0806_040F;
+  localparam int unsigned SumCoefRows = 4;
+  localparam logic [31:0] CapsExpected = 32'h0806_041F;
 `elsif DTAU_BUILD_MIN
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
-  localparam logic [31:0] CapsExpected = 32'h2410_240C;
+  localparam int unsigned SumCoefRows = 8;
+  localparam logic [31:0] CapsExpected = 32'h2410_241C;
 `else
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
-  localparam logic [31:0] CapsExpected = 32'h2410_240F;
+  localparam int unsigned SumCoefRows = 8;
+  localparam logic [31:0] CapsExpected = 32'h2410_241F;
 `endif
 
-  logic                                                   clk;
-  logic                                                   rst_n;
-  dtau_axil_req_t                                         axil_req;
-  dtau_axil_rsp_t                                         axil_rsp;
-  logic                [  OrbitLenBits-1:0]               orbit_len;
-  logic                [ReleaseLatBits-1:0]               release_lat;
-  logic                                                   relock;
-  logic                                                   commit_valid;
-  logic                [     OrbitBits-1:0]               commit_orbit;
-  dtau_timing_status_t                                    timing_status;
-  logic                [               1:0][ ThrBits-1:0] seed_thr;
-  logic                [               1:0][ ThrBits-1:0] ntt_thr;
-  logic                [               1:0][ ThrBits-1:0] eg_thr;
-  logic                [               1:0][ ThrBits-1:0] jet_thr;
-  logic                [               1:0][MaxLinks-1:0] link_mask;
-  dtau_lane_status_t   [      NumLinks-1:0]               lane_status;
-  dtau_win_req_t                                          win_req       [NumWindows];
-  dtau_win_rsp_t                                          win_rsp       [NumWindows];
-  dtau_lut_status_t                                       lut_status;
-  dtau_drop_t                                             drop;
-  dtau_drop_t                                             eg_drop;
-  dtau_drop_t                                             jet_drop;
-  logic                                                   irq;
+  logic                                                      clk;
+  logic                                                      rst_n;
+  dtau_axil_req_t                                            axil_req;
+  dtau_axil_rsp_t                                            axil_rsp;
+  logic                [  OrbitLenBits-1:0]                  orbit_len;
+  logic                [ReleaseLatBits-1:0]                  release_lat;
+  logic                                                      relock;
+  logic                                                      commit_valid;
+  logic                [     OrbitBits-1:0]                  commit_orbit;
+  dtau_timing_status_t                                       timing_status;
+  logic                [               1:0][    ThrBits-1:0] seed_thr;
+  logic                [               1:0][    ThrBits-1:0] ntt_thr;
+  logic                [               1:0][    ThrBits-1:0] eg_thr;
+  logic                [               1:0][    ThrBits-1:0] jet_thr;
+  logic                [               1:0][    ThrBits-1:0] sum_thr;
+  logic                [               1:0][  HtThrBits-1:0] ht_thr;
+  dtau_coef_t          [               1:0][MaxCoreRows-1:0] sum_coef;
+  logic                [               1:0][   MaxLinks-1:0] link_mask;
+  dtau_lane_status_t   [      NumLinks-1:0]                  lane_status;
+  dtau_win_req_t                                             win_req       [NumWindows];
+  dtau_win_rsp_t                                             win_rsp       [NumWindows];
+  dtau_lut_status_t                                          lut_status;
+  dtau_drop_t                                                drop;
+  dtau_drop_t                                                eg_drop;
+  dtau_drop_t                                                jet_drop;
+  logic                                                      irq;
 
   dtau_csr #(
       .Cfg(Cfg)
@@ -75,6 +81,9 @@ module tb_csr;
       .ntt_thr_o         (ntt_thr),
       .eg_thr_o          (eg_thr),
       .jet_thr_o         (jet_thr),
+      .sum_thr_o         (sum_thr),
+      .ht_thr_o          (ht_thr),
+      .sum_coef_o        (sum_coef),
       .link_mask_o       (link_mask),
       .lane_status_i     (lane_status),
       .cal_win_req_o     (win_req[CalWin]),
@@ -307,6 +316,11 @@ module tb_csr;
     regs.push_back('{32'h0003C, 32'h0, 32'hFFFF_FFFF, 0});
     regs.push_back('{32'h00050, 32'h0, 32'h0000_01FF, 0});
     regs.push_back('{32'h00058, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h00060, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h00064, 32'h0, 32'h0000_1FFF, 0});
+    for (int row = 0; row < SumCoefRows; row++) begin
+      regs.push_back('{32'h00080 + 4 * row, 32'h0, 32'hFFFF_FFFF, 0});
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -344,6 +358,7 @@ module tb_csr;
     for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
     if (eg_thr !== '0) fail("eg_thr_o after reset");
     if (jet_thr !== '0) fail("jet_thr_o after reset");
+    if (sum_thr !== '0 || ht_thr !== '0 || sum_coef !== '0) fail("sums outputs after reset");
     if (orbit_len !== 12'd3564 || release_lat !== 10'd64) fail("timing outputs after reset");
     if (irq !== 1'b0 || relock !== 1'b0 || commit_valid !== 1'b0) fail("pulses after reset");
   endtask
@@ -421,7 +436,9 @@ module tb_csr;
   task automatic test_slverr();
     logic [31:0] unmapped[$] = '{
         32'h0000_002C,
-        32'h0000_0060,
+        32'h0000_0068,
+        32'h0000_007C,
+        32'h0000_00A0,
         32'h0000_00FC,
         32'h0000_0100 + 4 * NumLinks,
         32'h0000_01FC,
@@ -1099,6 +1116,150 @@ module tb_csr;
     clear_inputs();
   endtask
 
+  task automatic check_sums_bank(int bank, logic [8:0] thr, logic [12:0] ht,
+                                 logic [31:0] coef[MaxCoreRows], string what);
+    checks++;
+    if (sum_thr[bank] !== thr) fail($sformatf("sum_thr_o[%0d] %s", bank, what));
+    if (ht_thr[bank] !== ht) fail($sformatf("ht_thr_o[%0d] %s", bank, what));
+    for (int row = 0; row < MaxCoreRows; row++) begin
+      logic [31:0] expected;
+      expected = row < SumCoefRows ? coef[row] : 32'h0;
+      if (sum_coef[bank][row] !== expected) begin
+        fail($sformatf(
+             "sum_coef_o[%0d][%0d] %s: expected %08h seen %08h",
+             bank,
+             row,
+             what,
+             expected,
+             sum_coef[bank][row]
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_energy_sums();
+    logic [31:0] zero_coef [MaxCoreRows];
+    logic [31:0] bank1_coef[MaxCoreRows];
+    logic [31:0] bank0_coef[MaxCoreRows];
+    logic [31:0] data;
+    logic [ 1:0] rresp;
+    logic [ 1:0] bresp;
+
+    foreach (zero_coef[row]) begin
+      zero_coef[row]  = 32'h0;
+      bank1_coef[row] = {16'hC000 + 16'(row), 16'h4000 - 16'(row)};
+      bank0_coef[row] = {16'h8000 | 16'(row << 8), 16'h7FFF - 16'(row)};
+    end
+    bank1_coef[0] = 32'h8000_8000;
+    check_sums_bank(0, 9'h0, 13'h0, zero_coef, "after reset");
+    check_sums_bank(1, 9'h0, 13'h0, zero_coef, "after reset");
+
+    // Bank 0 active: writes fill bank 1, and unused bits read as zero
+    write_expect(32'h00060, 32'hFFFF_FE5A, AxiOkay);
+    write_expect(32'h00064, 32'hFFFF_F123, AxiOkay);
+    for (int row = 0; row < SumCoefRows; row++) begin
+      write_expect(32'h00080 + 4 * row, bank1_coef[row], AxiOkay);
+    end
+    read_expect(32'h00060, 32'h05A);
+    read_expect(32'h00064, 32'h1123);
+    for (int row = 0; row < SumCoefRows; row++) read_expect(32'h00080 + 4 * row, bank1_coef[row]);
+    check_sums_bank(1, 9'h05A, 13'h1123, bank1_coef, "written");
+    check_sums_bank(0, 9'h0, 13'h0, zero_coef, "not written");
+    if (jet_thr[1] !== '0 || eg_thr[1] !== '0 || seed_thr[1] !== '0 || ntt_thr[1] !== '0) begin
+      fail("sums write reached another threshold");
+    end
+
+    // Rows past the build's core rows and the gaps around the coefficients
+    for (int row = SumCoefRows; row < MaxCoreRows; row++) begin
+      write_expect(32'h00080 + 4 * row, 32'h1234_5678, AxiSlvErr);
+      read_expect(32'h00080 + 4 * row, 32'h0, AxiSlvErr);
+    end
+    check_sums_bank(1, 9'h05A, 13'h1123, bank1_coef, "after unmapped rows");
+
+    // Strobes other than 0xF change nothing
+    write_expect(32'h00080, 32'h0, AxiSlvErr, 4'h3);
+    write_expect(32'h00064, 32'h0, AxiSlvErr, 4'hE);
+    read_expect(32'h00080, bank1_coef[0]);
+    read_expect(32'h00064, 32'h1123);
+
+    // A pending commit refuses all three and leaves both banks
+    @(negedge clk);
+    timing_status.commit_pending = 1'b1;
+    write_expect(32'h00060, 32'h1, AxiSlvErr);
+    write_expect(32'h00064, 32'h1, AxiSlvErr);
+    write_expect(32'h00080, 32'h1, AxiSlvErr);
+    write_expect(32'h00080 + 4 * (SumCoefRows - 1), 32'h1, AxiSlvErr);
+    read_expect(32'h00060, 32'h05A);
+    read_expect(32'h00064, 32'h1123);
+    read_expect(32'h00080 + 4 * (SumCoefRows - 1), bank1_coef[SumCoefRows-1]);
+    check_sums_bank(1, 9'h05A, 13'h1123, bank1_coef, "during a pending commit");
+    check_sums_bank(0, 9'h0, 13'h0, zero_coef, "during a pending commit");
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+
+    // And once more right after a commit write
+    write_expect(32'h0003C, 32'h40, AxiOkay);
+    fork
+      write_expect(32'h00080 + 4, 32'h1, AxiSlvErr);
+      begin
+        @(negedge clk);
+        timing_status.commit_pending = 1'b1;
+      end
+    join
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+    read_expect(32'h00080 + 4, bank1_coef[1]);
+
+    // After the swap the shadow is bank 0, and the active bank 1 stays on its outputs
+    @(negedge clk);
+    timing_status.active_bank = 1'b1;
+    read_expect(32'h00060, 32'h0);
+    read_expect(32'h00064, 32'h0);
+    for (int row = 0; row < SumCoefRows; row++) read_expect(32'h00080 + 4 * row, 32'h0);
+    write_expect(32'h00060, 32'h1FF, AxiOkay);
+    write_expect(32'h00064, 32'h0001, AxiOkay);
+    for (int row = 0; row < SumCoefRows; row++) begin
+      write_expect(32'h00080 + 4 * row, bank0_coef[row], AxiOkay);
+    end
+    check_sums_bank(0, 9'h1FF, 13'h0001, bank0_coef, "after swap");
+    check_sums_bank(1, 9'h05A, 13'h1123, bank1_coef, "active after swap");
+    read_expect(32'h00080 + 4 * (SumCoefRows - 1), bank0_coef[SumCoefRows-1]);
+
+    // A read taken with a write returns the old value
+    fork
+      axi_write(32'h00080 + 4 * (SumCoefRows - 2), 32'h0BAD_F00D, 4'hF, bresp);
+      axi_read(32'h00080 + 4 * (SumCoefRows - 2), data, rresp);
+    join
+    checks++;
+    if (data !== bank0_coef[SumCoefRows-2] || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle SUM_COEF read %08h", data));
+    end
+    bank0_coef[SumCoefRows-2] = 32'h0BAD_F00D;
+    read_expect(32'h00080 + 4 * (SumCoefRows - 2), 32'h0BAD_F00D);
+    check_sums_bank(0, 9'h1FF, 13'h0001, bank0_coef, "after same-cycle write");
+
+    // Swap back: software sees bank 1 again
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    read_expect(32'h00060, 32'h05A);
+    read_expect(32'h00064, 32'h1123);
+    for (int row = 0; row < SumCoefRows; row++) read_expect(32'h00080 + 4 * row, bank1_coef[row]);
+    check_sums_bank(0, 9'h1FF, 13'h0001, bank0_coef, "after swap back");
+
+    // Clear both banks
+    for (int bank = 0; bank < 2; bank++) begin
+      @(negedge clk);
+      timing_status.active_bank = bank == 0 ? 1'b0 : 1'b1;
+      write_expect(32'h00060, 32'h0, AxiOkay);
+      write_expect(32'h00064, 32'h0, AxiOkay);
+      for (int row = 0; row < SumCoefRows; row++) write_expect(32'h00080 + 4 * row, 32'h0, AxiOkay);
+    end
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    check_sums_bank(0, 9'h0, 13'h0, zero_coef, "cleared");
+    check_sums_bank(1, 9'h0, 13'h0, zero_coef, "cleared");
+  endtask
+
   task automatic test_same_cycle();
     logic [31:0] data;
     logic [ 1:0] rresp;
@@ -1218,7 +1379,7 @@ module tb_csr;
     for (int i = 0; i < 12; i++) begin
       int word;
       word = i == 0 ? 0 : i == 1 ? JetWords - 1 : $urandom_range(JetWords - 1, 0);
-      if (word == jet_error_word) continue;
+      if (word == jet_error_word || word == error_word) continue;
       write_expect(32'h0001_0000 + 4 * word, 32'h0_0100 + 32'h400 * i, AxiOkay);
       if (shadow_mem[JetWin][word] !== 32'h0_0100 + 32'h400 * i) fail("jet window write");
       read_expect(32'h0001_0000 + 4 * word, 32'h0_0100 + 32'h400 * i);
@@ -1328,6 +1489,7 @@ module tb_csr;
     test_sticky();
     test_counters();
     test_shadow_banks();
+    test_energy_sums();
     test_same_cycle();
     test_windows();
     test_reset_mid_transaction();
