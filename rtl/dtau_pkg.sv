@@ -477,7 +477,7 @@ package dtau_pkg;
   localparam int unsigned JetQWindowBit = 8;
 
   // Output links
-  localparam int unsigned NumTxLinks = 6;  // tau 0-1, e/gamma 2-3, jets 4-5
+  localparam int unsigned NumTxLinks = 7;  // tau 0-1, e/gamma 2-3, jets 4-5, sums 6
   localparam int unsigned SumsLink = 6;
 
   // Sums frame words 2 to 7 and summary fields; the low summary bits are

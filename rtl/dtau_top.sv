@@ -1,4 +1,4 @@
-// Top level of the tau, e/gamma and jet trigger processor.
+// Top level of the tau, e/gamma, jet and energy sums trigger processor.
 module dtau_top
   import dtau_pkg::*;
 #(
@@ -137,6 +137,9 @@ module dtau_top
   logic          [             1:0][     ThrBits-1:0]                 eg_thr;
   logic          [             1:0][     ThrBits-1:0]                 jet_thr;
   logic          [             1:0][     ThrBits-1:0]                 ntt_thr;
+  logic          [             1:0][     ThrBits-1:0]                 sum_thr;
+  logic          [             1:0][   HtThrBits-1:0]                 ht_thr;
+  dtau_coef_t    [             1:0][ MaxCoreRows-1:0]                 sum_coef;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] grid_et;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0]                 grid_valid;
   logic          [Cfg.GridRows-1:0][Cfg.GridCols-1:0][   HoeBits-1:0] grid_hoe;
@@ -237,6 +240,7 @@ module dtau_top
   // ---------------------------------------------------------------------------
 
   localparam int unsigned JetSlots = jet_slots(Cfg);
+  localparam int unsigned JetPairBits = $clog2(Cfg.NumOut / 2);
 
   logic                      jet_row_valid;
   logic       [         2:0] jet_row_index;
@@ -264,22 +268,29 @@ module dtau_top
   // CANDIDATE PATH
   // ---------------------------------------------------------------------------
 
-  dtau_win_req_t                   cal_win_req;
-  dtau_win_rsp_t                   cal_win_rsp;
-  dtau_win_req_t                   iso_win_req;
-  dtau_win_rsp_t                   iso_win_rsp;
-  dtau_win_req_t                   eg_shape_win_req;
-  dtau_win_rsp_t                   eg_shape_win_rsp;
-  dtau_win_req_t                   eg_hoe_win_req;
-  dtau_win_rsp_t                   eg_hoe_win_rsp;
-  dtau_drop_t                      drop;
-  dtau_drop_t                      eg_drop;
-  dtau_link_t                      cand_tx          [4];
-  dtau_link_t                      jet_tx           [2];
-  dtau_win_req_t                   jet_win_req;
-  dtau_win_rsp_t                   jet_win_rsp;
-  dtau_drop_t                      jet_drop;
-  dtau_cand_pkg::dtau_lut_report_t jet_lut;
+  dtau_win_req_t                                           cal_win_req;
+  dtau_win_rsp_t                                           cal_win_rsp;
+  dtau_win_req_t                                           iso_win_req;
+  dtau_win_rsp_t                                           iso_win_rsp;
+  dtau_win_req_t                                           eg_shape_win_req;
+  dtau_win_rsp_t                                           eg_shape_win_rsp;
+  dtau_win_req_t                                           eg_hoe_win_req;
+  dtau_win_rsp_t                                           eg_hoe_win_rsp;
+  dtau_drop_t                                              drop;
+  dtau_drop_t                                              eg_drop;
+  dtau_link_t                                              cand_tx          [4];
+  dtau_link_t                                              jet_tx           [2];
+  dtau_win_req_t                                           jet_win_req;
+  dtau_win_rsp_t                                           jet_win_rsp;
+  dtau_drop_t                                              jet_drop;
+  dtau_cand_pkg::dtau_lut_report_t                         jet_lut;
+  logic                                                    jet_valid;
+  logic                            [JetPairBits-1:0]       jet_index;
+  logic                            [            1:0][31:0] jet_word;
+  logic                                                    jet_start;
+  dtau_xing_t                                              jet_start_xing;
+  logic                            [            4:0]       jet_overflow;
+  dtau_cand_pkg::dtau_lut_events_t                         jet_events;
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -315,18 +326,25 @@ module dtau_top
   dtau_jet_path #(
       .Cfg(Cfg)
   ) u_jet_path (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .active_bank_i(timing_status.active_bank),
-      .row_valid_i  (jet_row_valid),
-      .row_index_i  (jet_row_index),
-      .jets_i       (jet_row),
-      .xing_i       (jet_xing),
-      .win_req_i    (jet_win_req),
-      .win_rsp_o    (jet_win_rsp),
-      .link_tx_o    (jet_tx),
-      .lut_report_o (jet_lut),
-      .drop_o       (jet_drop)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .active_bank_i  (timing_status.active_bank),
+      .row_valid_i    (jet_row_valid),
+      .row_index_i    (jet_row_index),
+      .jets_i         (jet_row),
+      .xing_i         (jet_xing),
+      .win_req_i      (jet_win_req),
+      .win_rsp_o      (jet_win_rsp),
+      .link_tx_o      (jet_tx),
+      .lut_report_o   (jet_lut),
+      .drop_o         (jet_drop),
+      .jet_valid_o    (jet_valid),
+      .jet_index_o    (jet_index),
+      .jet_word_o     (jet_word),
+      .frame_start_o  (jet_start),
+      .frame_xing_o   (jet_start_xing),
+      .sort_overflow_o(jet_overflow),
+      .jet_events_o   (jet_events)
   );
 
   // Tau on links 0 and 1, e/gamma on 2 and 3, jets on 4 and 5
@@ -336,6 +354,31 @@ module dtau_top
 
   assign link_tx_o[4] = jet_tx[0];
   assign link_tx_o[5] = jet_tx[1];
+
+  // ---------------------------------------------------------------------------
+  // ENERGY SUMS
+  // ---------------------------------------------------------------------------
+
+  dtau_energy_sums #(
+      .Cfg(Cfg)
+  ) u_energy_sums (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .et_i          (pu_et),
+      .xing_valid_i  (pu_xing_valid),
+      .xing_i        (pu_xing),
+      .sum_thr_i     (sum_thr),
+      .ht_thr_i      (ht_thr),
+      .coef_i        (sum_coef),
+      .jet_valid_i   (jet_valid),
+      .jet_index_i   (jet_index),
+      .jet_word_i    (jet_word),
+      .jet_start_i   (jet_start),
+      .jet_xing_i    (jet_start_xing),
+      .jet_overflow_i(jet_overflow),
+      .jet_events_i  (jet_events),
+      .link_tx_o     (link_tx_o[SumsLink])
+  );
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -360,6 +403,9 @@ module dtau_top
       .eg_thr_o          (eg_thr),
       .jet_thr_o         (jet_thr),
       .ntt_thr_o         (ntt_thr),
+      .sum_thr_o         (sum_thr),
+      .ht_thr_o          (ht_thr),
+      .sum_coef_o        (sum_coef),
       .link_mask_o       (link_mask),
       .lane_status_i     (lane_status),
       .cal_win_req_o     (cal_win_req),
@@ -402,6 +448,20 @@ module dtau_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
     link_tx_o[4].valid == link_tx_o[0].valid && link_tx_o[4].sof == link_tx_o[0].sof &&
     link_tx_o[5].valid == link_tx_o[0].valid && link_tx_o[5].sof == link_tx_o[0].sof);
+
+  logic tau_sof;
+  logic sums_sof;
+
+  assign tau_sof  = link_tx_o[0].sof;
+  assign sums_sof = link_tx_o[SumsLink].sof;
+
+  sums_frame_after_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    tau_sof |-> ##(SumsOffset - OutputOffset) sums_sof);
+
+  sums_frame_only_after_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    sums_sof |-> $past(tau_sof, SumsOffset - OutputOffset));
 
   // verilator lint_on SYNCASYNCNET
 
