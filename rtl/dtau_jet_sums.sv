@@ -66,19 +66,37 @@ module dtau_jet_sums #(
   end
 
   // PRODUCTS AND THRESHOLD
+  // The products of a jet at or below HT_THR are cleared as they are
+  // registered. The compare runs beside the multiply, and gating in the next
+  // stage put a select with a fan-out of 60 in front of its three-input add.
+  logic        [            1:0]                   enter;
+  logic        [            1:0][JetCalEtBits-1:0] enter_et;
   logic        [            1:0]                   enter_q;
   logic        [            1:0][JetCalEtBits-1:0] enter_et_q;
+  logic signed [ProductBits-1:0]                   cos_product[2];
+  logic signed [ProductBits-1:0]                   sin_product[2];
   logic signed [ProductBits-1:0]                   cos_q      [2];
   logic signed [ProductBits-1:0]                   sin_q      [2];
   logic        [            1:0]                   sent_q;
+  logic        [            1:0][JetCalEtBits-1:0] sent_et_q;
+
+  always_comb begin
+    for (int link = 0; link < 2; link++) begin
+      cos_product[link] = $signed({1'b0, et_q[link]}) * cos_coef_q[link];
+      sin_product[link] = $signed({1'b0, et_q[link]}) * sin_coef_q[link];
+      enter[link]       = jet_q[link] && et_q[link] > ht_thr_i[bank_q];
+      enter_et[link]    = enter[link] ? et_q[link] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
-      cos_q[link]      <= $signed({1'b0, et_q[link]}) * cos_coef_q[link];
-      sin_q[link]      <= $signed({1'b0, et_q[link]}) * sin_coef_q[link];
-      enter_q[link]    <= jet_q[link] && et_q[link] > ht_thr_i[bank_q];
-      enter_et_q[link] <= et_q[link];
+      cos_q[link]      <= enter[link] ? cos_product[link] : '0;
+      sin_q[link]      <= enter[link] ? sin_product[link] : '0;
+      enter_q[link]    <= enter[link];
+      enter_et_q[link] <= enter_et[link];
       sent_q[link]     <= jet_q[link];
+      sent_et_q[link]  <= et_q[link];
     end
   end
 
@@ -91,28 +109,10 @@ module dtau_jet_sums #(
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      logic        [  SumEtBits-1:0] ht;
-      logic signed [    AccBits-1:0] mhtx;
-      logic signed [    AccBits-1:0] mhty;
-      logic        [HtCountBits-1:0] count;
-      ht    = first_q[1] ? '0 : ht_q;
-      mhtx  = first_q[1] ? '0 : mhtx_q;
-      mhty  = first_q[1] ? '0 : mhty_q;
-      count = first_q[1] ? '0 : count_q;
-      for (int link = 0; link < 2; link++) begin
-        logic signed [ProductBits-1:0] cos_part;
-        logic signed [ProductBits-1:0] sin_part;
-        cos_part = enter_q[link] ? cos_q[link] : '0;
-        sin_part = enter_q[link] ? sin_q[link] : '0;
-        ht       = ht + SumEtBits'(enter_q[link] ? enter_et_q[link] : '0);
-        mhtx     = mhtx + AccBits'(cos_part);
-        mhty     = mhty + AccBits'(sin_part);
-        count    = count + HtCountBits'(enter_q[link]);
-      end
-      ht_q    <= ht;
-      mhtx_q  <= mhtx;
-      mhty_q  <= mhty;
-      count_q <= count;
+      ht_q <= (first_q[1] ? '0 : ht_q) + SumEtBits'(enter_et_q[0]) + SumEtBits'(enter_et_q[1]);
+      mhtx_q <= (first_q[1] ? '0 : mhtx_q) + AccBits'(cos_q[0]) + AccBits'(cos_q[1]);
+      mhty_q <= (first_q[1] ? '0 : mhty_q) + AccBits'(sin_q[0]) + AccBits'(sin_q[1]);
+      count_q <= (first_q[1] ? '0 : count_q) + HtCountBits'(enter_q[0]) + HtCountBits'(enter_q[1]);
     end
   end
 
@@ -160,7 +160,7 @@ module dtau_jet_sums #(
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       et_total_q <= (first_q[1] ? '0 : et_total_q)
-          + SumEtBits'(sent_q[0] ? enter_et_q[0] : '0) + SumEtBits'(sent_q[1] ? enter_et_q[1] : '0);
+          + SumEtBits'(sent_q[0] ? sent_et_q[0] : '0) + SumEtBits'(sent_q[1] ? sent_et_q[1] : '0);
       sent_total_q <= (first_q[1] ? '0 : sent_total_q) + CountBits'(sent_q[0]) + CountBits'(sent_q[1]);
     end
   end
