@@ -8,6 +8,8 @@ module dtau_top_latency_sva #(
 );
 
   localparam int unsigned Offset = dtau_pkg::OutputOffset;
+  localparam int unsigned SumsOffset = dtau_pkg::SumsOffset;
+  localparam int unsigned SumsLink = dtau_pkg::SumsLink;
 
   word0_after_release :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -20,6 +22,16 @@ module dtau_top_latency_sva #(
       link_tx_o[4].sof || link_tx_o[5].sof |->
       $past(
       rel.start, Offset
+  ));
+
+  sums_word0_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      rel.start |-> ##SumsOffset link_tx_o[SumsLink].sof);
+
+  no_other_sums_word0 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      link_tx_o[SumsLink].sof |-> $past(
+      rel.start, SumsOffset
   ));
 
 endmodule
