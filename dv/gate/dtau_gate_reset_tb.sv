@@ -37,7 +37,7 @@ module dtau_gate_reset_tb;
   end
 
   // CONTROL OUTPUTS
-  function automatic logic [11:0] controls();
+  function automatic logic [12:0] controls();
     return {
       link_tx[0].valid,
       link_tx[1].valid,
@@ -45,6 +45,7 @@ module dtau_gate_reset_tb;
       link_tx[3].valid,
       link_tx[4].valid,
       link_tx[5].valid,
+      link_tx[6].valid,
       axil_rsp.awready,
       axil_rsp.wready,
       axil_rsp.bvalid,
@@ -55,7 +56,7 @@ module dtau_gate_reset_tb;
   endfunction
 
   task automatic check(string phase, int cycle, bit in_reset);
-    logic [11:0] value = controls();
+    logic [12:0] value = controls();
     if ($isunknown(value)) begin
       errors++;
       $error("%s cycle %0d: control outputs unknown (%b)", phase, cycle, value);
