@@ -538,6 +538,21 @@ other four links.
      - out
      - ``dtau_drop_t``
      - jet sort overflow at R + 42
+   * - ``jet_valid_o``, ``jet_index_o``, ``jet_word_o``
+     - out
+     - logic, ``[PairBits]``, ``[2][32]``
+     - pair k of calibrated jet words at R + 46 + k, the words the framer
+       takes, to the energy sums
+   * - ``frame_start_o``, ``frame_xing_o``, ``sort_overflow_o``
+     - out
+     - logic, ``dtau_xing_t``, ``[5]``
+     - frame start of links 4 and 5 at R + 45, with the crossing summary and
+       jet sort overflow the framer samples
+   * - ``jet_events_o``
+     - out
+     - ``dtau_lut_events_t``
+     - jet LUT SEC and DED of the crossing in the calibration places, as the
+       framer samples them with the summary word at R + 53
 
 The jet count is the number of valid slots of the crossing, summed row by
 row. The sorter checks seed conservation against the seed count of the
@@ -598,6 +613,180 @@ unit run by up to 154 ps (57 ps reduced) at the sorter compare. In the top
 they come from the output flops of the jet finder, so that path has the
 whole cycle. The synthesis of the whole top with the jets is given in the
 Synthesis and layout notes.
+
+Jet sums
+--------
+
+``dtau_energy_sums`` is placed at the top as ``u_energy_sums`` and drives
+link 6. It contains ``u_tower_sums`` (``dtau_tower_sums``), ``u_jet_sums``
+(``dtau_jet_sums``) and ``u_sums_framer`` (``dtau_sums_framer``). The tower
+part reads the pile-up stage output beside the jet finder, and the jet part
+takes the calibrated jet words in the cycles in which the jet framer takes
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``et_i``
+     - in
+     - ``[GridRows][GridCols][EtBits]``
+     - tower ET after validity gating and subtraction, R + 16 to R + 25
+   * - ``xing_valid_i``, ``xing_i``
+     - in
+     - logic, ``dtau_xing_t``
+     - crossing strobe and summary of the pile-up stage, at GridPresent
+   * - ``sum_thr_i``, ``ht_thr_i``
+     - in
+     - ``[2][ThrBits]``, ``[2][HtThrBits]``
+     - SUM_THR and HT_THR of both banks
+   * - ``coef_i``
+     - in
+     - ``dtau_coef_t [2][MaxCoreRows]``
+     - SUM_COEF rows of both banks
+   * - ``jet_valid_i``, ``jet_index_i``, ``jet_word_i``
+     - in
+     - logic, ``[PairBits]``, ``[2][32]``
+     - calibrated jet words of pair k at R + 46 + k (JetWordOut)
+   * - ``jet_start_i``, ``jet_xing_i``, ``jet_overflow_i``
+     - in
+     - logic, ``dtau_xing_t``, ``[5]``
+     - jet frame start at R + 45 with its crossing summary and jet sort
+       overflow
+   * - ``jet_events_i``
+     - in
+     - ``dtau_lut_events_t``
+     - jet LUT SEC and DED of the crossing, final at R + 53
+   * - ``link_tx_o``
+     - out
+     - ``dtau_link_t``
+     - link 6 of the top
+
+The wrapper moves the jet crossing info to the sums frame:
+
+- The summary and overflow of the jet frame are loaded into one register at
+  R + 45 and held until the sums frame starts at R + 50 (SumsFrameStart).
+  The next jet frame starts at R + 55, so no second copy is needed. The bank
+  of this register also selects HT_THR and the coefficients of the jet
+  sums.
+- The jet LUT events pass a delay line of five stages, from the jet summary
+  word at R + 53 to the sums summary word at R + 58. A hold register would
+  not do, because the jet path starts the next crossing's events at R + 56.
+- The pile-up SEC and DED bits come from the held summary.
+
+``dtau_jet_sums`` reads only the valid bit, the calibrated ET [30:18] and the
+phi index [12:10] of each jet word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``jet_valid_i``, ``jet_index_i``
+     - in
+     - logic, ``[PairBits]``
+     - pair k at R + 46 + k
+   * - ``jet_word_i``
+     - in
+     - ``[2][32]``
+     - jet words of ranks k and k + 6 (k + 2 reduced)
+   * - ``bank_i``
+     - in
+     - logic
+     - bank of the crossing, sampled with every pair
+   * - ``ht_thr_i``
+     - in
+     - ``[2][HtThrBits]``
+     - HT_THR of both banks
+   * - ``coef_i``
+     - in
+     - ``dtau_coef_t [2][MaxCoreRows]``
+     - SUM_COEF rows of both banks
+   * - ``sums_valid_o``
+     - out
+     - logic
+     - strobe at R + 55 (JetSumsOut) in every build
+   * - ``sums_o``
+     - out
+     - ``dtau_jet_sums_t``
+     - HT, MHTx, MHTy and HT count, held from the strobe for ten cycles
+
+Each stage holds one multiply or one add:
+
+- R + 46 + k. The two jet words are registered with the coefficient pair of
+  each jet's phi row. The ET field leaves the saturating add of the jet path
+  in this cycle, so it enters the register with no logic in front. The phi
+  field comes from a register of the pair schedule and drives the row
+  select.
+- R + 47 + k. Each ET is compared with HT_THR of the bank, and the four
+  products of a 13-bit ET and a signed 16-bit coefficient are registered,
+  29 bits exact. A jet that is not valid or not above HT_THR registers
+  products and ET of 0. The compare is the last configuration read of the
+  crossing, at R + 52 for the last pair (R + 48 in the reduced build).
+- R + 48 + k. The registered products, ETs and enter bits are added to the
+  accumulators, 33 bits for each vector sum, 17 for HT and 7 for the
+  count. Pair 0 loads the accumulators instead of adding, so nothing is
+  cleared between crossings.
+- R + 54. Each vector sum is rounded and the output register is loaded. We
+  add 2^13 to a positive sum and 2^13 - 1 to a negative one, then shift
+  right by 14 with the sign, which is the rounding of the specification.
+
+The reduced build finishes its sums at R + 49 and waits for the same load,
+so the framer sees one schedule in every build.
+
+Assertions at the end of ``dtau_jet_sums`` check that:
+
+- the pairs of a crossing arrive in order from pair 0, with known words and
+  bank,
+- the strobe comes exactly JetSumsOut - JetWordOut cycles after pair 0, and
+  never without it,
+- HT_THR is read for the last time at R + 46 + NumOut / 2, and an
+  elaboration check keeps that at or before LastConfigRead,
+- the HT count is at most the number of jets sent, and HT at most the sum
+  of their ETs.
+
+We first cleared the products of a jet below HT_THR in the accumulator
+stage. Synthesis then put the enter bit, with a fan-out of 72, in
+front of the three-input add, which missed the clock with ideal clocks by
+90 ps. The clear now sits at the product register, beside the multiply.
+
+``dtau_energy_sums`` checks that jet frames come at least one crossing
+apart, that pair 0 follows the jet frame start, and that the tower sums
+and the jet sums are shown 5 cycles before and 5 cycles after the sums frame
+start. The top checks that word 0 of link 6 leaves exactly
+SumsOffset - OutputOffset cycles after word 0 of link 0, and the latency
+proof checks it at R + 51.
+
+Synthesis of ``dtau_energy_sums`` alone in the full build (``make
+synth-unit-energy_sums``) gave these figures at the slow corner with a
+2.5 ns clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+   * - 8,753
+     - 1,326
+     - +7
+     - -66
+
+The worst path by the estimate is the Ex accumulator of the tower sums, and
+the jet sums follow with +10 ps at the MHTx accumulator and +15 ps at the
+product registers. With ideal clocks the product registers of the jet sums
+miss by 66 ps and the MHTx accumulator by 40 ps. Synthesis builds these
+adders and multipliers as ripple chains, because it trades every spare
+picosecond for area against its estimate. Built for speed, the same unit
+reaches a period of 919 ps by the estimate, and the jet sums paths keep
+more than 660 ps with ideal clocks. The whole top has not been synthesized
+with the sums yet.
 
 RAMs and wrappers
 -----------------

@@ -26,8 +26,8 @@ module dtau_jet_sums #(
   localparam int unsigned CountBits = $clog2(NumOut + 1);
 
   // PAIR SCHEDULE
-  // Bit s of the shift registers follows pair 0 and the valid pairs into
-  // stage s + 2, and the last bit of first_q loads the outputs.
+  // Bit 0 of each shift register marks the product stage and bit 1 the
+  // accumulator stage. The last bit of first_q loads the outputs at R + 54.
   logic                 first_in;
   logic [ShowDelay-1:0] first_q;
   logic [          1:0] valid_q;
@@ -68,7 +68,7 @@ module dtau_jet_sums #(
   // PRODUCTS AND THRESHOLD
   // The products of a jet at or below HT_THR are cleared as they are
   // registered. The compare runs beside the multiply, and gating in the next
-  // stage put a select with a fan-out of 60 in front of its three-input add.
+  // stage put a select with a fan-out of 72 in front of its three-input add.
   logic        [            1:0]                   enter;
   logic        [            1:0][JetCalEtBits-1:0] enter_et;
   logic        [            1:0]                   enter_q;
