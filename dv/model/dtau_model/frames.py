@@ -2,7 +2,7 @@ import zlib
 
 import numpy as np
 
-from .config import FRAME_WORDS, KIND_JET, TOWER_SLOTS
+from .config import FRAME_WORDS, KIND_EG, KIND_JET, KIND_TAU, TOWER_SLOTS
 
 
 def crc32_words(words):
@@ -64,6 +64,15 @@ def ieta_bin(cfg, col):
 
 # OUTPUT WORDS
 
+def frame_header(cfg, xing, index, overflow, kind):
+    """Word 0 of an output frame, shared by every kind."""
+    mask = xing.link_valid_mask
+    any_invalid = mask != (1 << cfg.num_links) - 1
+    return ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | index << 13
+            | (mask >> 32 & 0xF) << 14 | int(overflow) << 18 | xing.bank << 19
+            | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | kind << 22)
+
+
 def candidate_word(cand):
     if cand is None:
         return 0
@@ -92,7 +101,6 @@ def jet_word(jet):
 def output_frames(cfg, xing, result):
     """Frames of links 0 and 1 (tau) and 2 and 3 (e/gamma)."""
     mask = xing.link_valid_mask
-    any_invalid = mask != (1 << cfg.num_links) - 1
     invalid = cfg.num_links - bin(mask).count("1")
     frames = []
     per_link = cfg.num_out // 2
@@ -105,9 +113,7 @@ def output_frames(cfg, xing, result):
         else:
             overflow = result.presort_overflow > 0 or result.sort_overflow > 0
             sent, word_of = result.sent, candidate_word
-        header = ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | index << 13
-                  | (mask >> 32 & 0xF) << 14 | int(overflow) << 18 | xing.bank << 19
-                  | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | int(egamma) << 22)
+        header = frame_header(cfg, xing, index, overflow, KIND_EG if egamma else KIND_TAU)
         words = [header, mask & 0xFFFFFFFF]
         for slot in range(6):
             rank = per_link * index + slot
@@ -144,16 +150,13 @@ def grid_from_slots(cfg, slots_by_link):
 def jet_frames(cfg, xing, result):
     """Frames of links 4 and 5."""
     mask = xing.link_valid_mask
-    any_invalid = mask != (1 << cfg.num_links) - 1
     invalid = cfg.num_links - bin(mask).count("1")
     overflow = result.jet_sort_overflow > 0
     sent = result.jet_sent
     per_link = cfg.num_out // 2
     frames = []
     for index in range(2):
-        header = ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | index << 13
-                  | (mask >> 32 & 0xF) << 14 | int(overflow) << 18 | xing.bank << 19
-                  | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | KIND_JET << 22)
+        header = frame_header(cfg, xing, index, overflow, KIND_JET)
         words = [header, mask & 0xFFFFFFFF]
         for slot in range(6):
             rank = per_link * index + slot
