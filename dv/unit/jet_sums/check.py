@@ -7,7 +7,7 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dtau_model.config import BUILDS  # noqa: E402
-from dtau_model.sums import jet_sums  # noqa: E402
+from dtau_model.sums import coef_word, jet_sums  # noqa: E402
 
 DUMP_NAME = "jet_sums.txt"
 SHOW_DELAY = 9  # pair 0 at R + 46, sums strobe at R + 55
@@ -50,8 +50,8 @@ def read_dump(path):
 
 
 def model_sums(crossing):
-    coef = [crossing.coef[row] for row in sorted(crossing.coef)]
-    return jet_sums(crossing.jets, crossing.ht_thr, coef)
+    words = [coef_word(*crossing.coef[row]) for row in sorted(crossing.coef)]
+    return jet_sums(crossing.jets, crossing.ht_thr, words)
 
 
 def exercised(crossing, counts, previous):
