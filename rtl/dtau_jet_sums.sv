@@ -19,8 +19,10 @@ module dtau_jet_sums #(
   import dtau_pkg::*;
 
   localparam int unsigned NumOut = Cfg.NumOut;
-  localparam int unsigned ProductBits = JetCalEtBits + CoefBits;
-  localparam int unsigned AccBits = ProductBits + $clog2(NumOut);
+  localparam int unsigned HalfBits = CoefBits / 2;  // coefficient byte
+  localparam int unsigned PartBits = JetCalEtBits + HalfBits;  // ET times one byte, exact
+  localparam int unsigned PartSumBits = PartBits + $clog2(NumOut);
+  localparam int unsigned RoundLsb = CoefFracBits - HalfBits;  // integer part of a byte sum
   localparam int unsigned ShowDelay = JetSumsOut - JetWordOut - 1;  // pair 0 in to the output load
   localparam int unsigned LastRead = JetWordOut + Pairs;  // HT_THR of the last pair
   localparam int unsigned CountBits = $clog2(NumOut + 1);
@@ -47,52 +49,58 @@ module dtau_jet_sums #(
   // JET WORDS AND COEFFICIENTS
   // The ET field leaves the saturating add of the jet path in this cycle,
   // so it is registered as it stands. The phi field comes from a register.
-  logic        [         1:0]                   jet_q;
-  logic        [         1:0][JetCalEtBits-1:0] et_q;
-  logic signed [CoefBits-1:0]                   cos_coef_q[2];
-  logic signed [CoefBits-1:0]                   sin_coef_q[2];
-  logic                                         bank_q;
+  logic [         1:0]                   jet_q;
+  logic [         1:0][JetCalEtBits-1:0] et_q;
+  logic [CoefBits-1:0]                   coef_q [2][2];  // jet, then cos and sin
+  logic                                  bank_q;
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
       dtau_coef_t coef;
       coef = coef_i[bank_i][jet_word_i[link][JetWordPhiLsb+:PhiIdxBits]];
-      jet_q[link]      <= jet_word_i[link][CandValidBit];
-      et_q[link]       <= jet_word_i[link][JetWordEtLsb+:JetCalEtBits];
-      cos_coef_q[link] <= coef.cos;
-      sin_coef_q[link] <= coef.sin;
+      jet_q[link]     <= jet_word_i[link][CandValidBit];
+      et_q[link]      <= jet_word_i[link][JetWordEtLsb+:JetCalEtBits];
+      coef_q[link][0] <= coef.cos;
+      coef_q[link][1] <= coef.sin;
     end
     bank_q <= bank_i;
   end
 
   // PRODUCTS AND THRESHOLD
-  // The products of a jet at or below HT_THR are cleared as they are
-  // registered. The compare runs beside the multiply, and gating in the next
-  // stage put a select with a fan-out of 72 in front of its three-input add.
-  logic        [            1:0]                   enter;
-  logic        [            1:0][JetCalEtBits-1:0] enter_et;
-  logic        [            1:0]                   enter_q;
-  logic        [            1:0][JetCalEtBits-1:0] enter_et_q;
-  logic signed [ProductBits-1:0]                   cos_product[2];
-  logic signed [ProductBits-1:0]                   sin_product[2];
-  logic signed [ProductBits-1:0]                   cos_q      [2];
-  logic signed [ProductBits-1:0]                   sin_q      [2];
-  logic        [            1:0]                   sent_q;
-  logic        [            1:0][JetCalEtBits-1:0] sent_et_q;
+  // Each coefficient is multiplied in two bytes, the low one unsigned and
+  // the high one signed, and the two byte products are summed apart until
+  // the rounding. A whole 13 x 16 product missed the clock by 224 ps with
+  // ideal clocks in the full top. The products of a jet at or below HT_THR
+  // are cleared as they are registered.
+  logic        [         1:0]                   enter;
+  logic        [         1:0][JetCalEtBits-1:0] enter_et;
+  logic        [         1:0]                   enter_q;
+  logic        [         1:0][JetCalEtBits-1:0] enter_et_q;
+  logic        [PartBits-1:0]                   low_product [2][2];
+  logic signed [PartBits-1:0]                   high_product[2][2];
+  logic        [PartBits-1:0]                   low_q       [2][2];
+  logic signed [PartBits-1:0]                   high_q      [2][2];
+  logic        [         1:0]                   sent_q;
+  logic        [         1:0][JetCalEtBits-1:0] sent_et_q;
 
   always_comb begin
     for (int link = 0; link < 2; link++) begin
-      cos_product[link] = $signed({1'b0, et_q[link]}) * cos_coef_q[link];
-      sin_product[link] = $signed({1'b0, et_q[link]}) * sin_coef_q[link];
-      enter[link]       = jet_q[link] && et_q[link] > ht_thr_i[bank_q];
-      enter_et[link]    = enter[link] ? et_q[link] : '0;
+      for (int axis = 0; axis < 2; axis++) begin
+        low_product[link][axis] = et_q[link] * coef_q[link][axis][HalfBits-1:0];
+        high_product[link][axis] = $signed({1'b0, et_q[link]}) *
+            $signed(coef_q[link][axis][CoefBits-1:HalfBits]);
+      end
+      enter[link]    = jet_q[link] && et_q[link] > ht_thr_i[bank_q];
+      enter_et[link] = enter[link] ? et_q[link] : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
-      cos_q[link]      <= enter[link] ? cos_product[link] : '0;
-      sin_q[link]      <= enter[link] ? sin_product[link] : '0;
+      for (int axis = 0; axis < 2; axis++) begin
+        low_q[link][axis]  <= enter[link] ? low_product[link][axis] : '0;
+        high_q[link][axis] <= enter[link] ? high_product[link][axis] : '0;
+      end
       enter_q[link]    <= enter[link];
       enter_et_q[link] <= enter_et[link];
       sent_q[link]     <= jet_q[link];
@@ -103,28 +111,40 @@ module dtau_jet_sums #(
   // ACCUMULATION
   // Pair 0 loads the sums, so nothing is cleared between crossings.
   logic        [  SumEtBits-1:0] ht_q;
-  logic signed [    AccBits-1:0] mhtx_q;
-  logic signed [    AccBits-1:0] mhty_q;
+  logic        [PartSumBits-1:0] low_sum_q [2];  // cos and sin
+  logic signed [PartSumBits-1:0] high_sum_q[2];
   logic        [HtCountBits-1:0] count_q;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       ht_q <= (first_q[1] ? '0 : ht_q) + SumEtBits'(enter_et_q[0]) + SumEtBits'(enter_et_q[1]);
-      mhtx_q <= (first_q[1] ? '0 : mhtx_q) + AccBits'(cos_q[0]) + AccBits'(cos_q[1]);
-      mhty_q <= (first_q[1] ? '0 : mhty_q) + AccBits'(sin_q[0]) + AccBits'(sin_q[1]);
+      for (int axis = 0; axis < 2; axis++) begin
+        low_sum_q[axis] <= (first_q[1] ? '0 : low_sum_q[axis]) + PartSumBits'(low_q[0][axis])
+            + PartSumBits'(low_q[1][axis]);
+        high_sum_q[axis] <= (first_q[1] ? '0 : high_sum_q[axis]) + PartSumBits'(high_q[0][axis])
+            + PartSumBits'(high_q[1][axis]);
+      end
       count_q <= (first_q[1] ? '0 : count_q) + HtCountBits'(enter_q[0]) + HtCountBits'(enter_q[1]);
     end
   end
 
   // ROUNDING AND OUTPUT
-  // Nearest, ties away from zero: a negative sum takes one less than half
-  // before the arithmetic shift.
-  function automatic logic signed [SumVecBits-1:0] round_sum(logic signed [AccBits-1:0] value);
-    logic signed [AccBits-1:0] biased;
-    logic                      negative;
-    negative = value[AccBits-1];
-    biased   = value + $signed(AccBits'({!negative, {(CoefFracBits - 1) {negative}}}));
-    return SumVecBits'(biased >>> CoefFracBits);
+  // upper is (sum + half) / 2^8 with the low byte of the sum dropped, so its
+  // bits from RoundLsb up are the sum rounded half up. A negative sum exactly
+  // half way must round down instead, so it takes the second adder, whose
+  // result is one unit lower.
+  function automatic logic signed [SumVecBits-1:0] round_sum(logic [PartSumBits-1:0] low,
+                                                             logic signed [PartSumBits-1:0] high);
+    logic signed [PartSumBits-1:0] carry;
+    logic signed [PartSumBits-1:0] upper;
+    logic signed [PartSumBits-1:0] upper_less;
+    logic                          negative_tie;
+    carry = $signed(PartSumBits'(low >> HalfBits));
+    upper = high + carry + $signed(PartSumBits'(1 << (RoundLsb - 1)));
+    upper_less = high + carry - $signed(PartSumBits'(1 << (RoundLsb - 1)));
+    negative_tie = upper[RoundLsb-1:0] == '0 && low[HalfBits-1:0] == '0 &&
+        (upper[PartSumBits-1] || upper[PartSumBits-1:RoundLsb] == '0);
+    return SumVecBits'((negative_tie ? upper_less : upper) >>> RoundLsb);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,8 +158,8 @@ module dtau_jet_sums #(
   always_ff @(posedge clk_i) begin
     if (first_q[ShowDelay-1]) begin
       sums_o.ht       <= ht_q;
-      sums_o.mhtx     <= round_sum(mhtx_q);
-      sums_o.mhty     <= round_sum(mhty_q);
+      sums_o.mhtx     <= round_sum(low_sum_q[0], high_sum_q[0]);
+      sums_o.mhty     <= round_sum(low_sum_q[1], high_sum_q[1]);
       sums_o.ht_count <= count_q;
     end
   end

@@ -15,6 +15,7 @@ module tb_jet_sums;
   localparam int CoefMinusTwo = 'h8000;
   localparam int CoefMax = 'h7FFF;
   localparam int CoefHalf = 'h2000;
+  localparam int CoefLowByte = 'h80;  // pairs with CoefHalf - CoefLowByte to a tie across the bytes
   localparam string DumpName = "jet_sums.txt";
 
   // DUT
@@ -176,10 +177,20 @@ module tb_jet_sums;
       KindTies: begin
         ht_thr[which] = '0;
         values = {
-          CoefHalf, -CoefHalf, CoefHalf - 1, 1 - CoefHalf, CoefPlusOne, 3 * CoefHalf, -3 * CoefHalf
+          CoefHalf,
+          -CoefHalf,
+          CoefHalf - 1,
+          1 - CoefHalf,
+          CoefPlusOne,
+          3 * CoefHalf,
+          -3 * CoefHalf,
+          CoefHalf - CoefLowByte,
+          CoefLowByte,
+          CoefLowByte - CoefHalf,
+          -CoefLowByte
         };
         set_rows(which, values);
-        place($urandom_range(NumOut, 1), 1, 3);
+        place($urandom_range(1) ? 1 : $urandom_range(NumOut, 2), 1, 3);
       end
       KindMax: begin
         ht_thr[which] = HtThrBits'($urandom_range(1) ? 0 : JetCalEtMax - 1);
@@ -282,7 +293,9 @@ module tb_jet_sums;
 
     // Directed kinds in both banks, back to back
     for (int kind = KindEmpty; kind <= KindRandom; kind++) begin
-      for (int index = 0; index < 6; index++) drive_crossing(kind_e'(kind), index % 2);
+      for (int index = 0; index < ((kind == KindTies) ? 24 : 6); index++) begin
+        drive_crossing(kind_e'(kind), index % 2);
+      end
     end
     idle_slot();
 
