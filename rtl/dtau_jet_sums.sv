@@ -70,18 +70,21 @@ module dtau_jet_sums #(
   // Each coefficient is multiplied in two bytes, the low one unsigned and
   // the high one signed, and the two byte products are summed apart until
   // the rounding. A whole 13 x 16 product missed the clock by 224 ps with
-  // ideal clocks in the full top. The products of a jet at or below HT_THR
-  // are cleared as they are registered.
+  // ideal clocks in the full top.
+  //
+  // The products of a jet at or below HT_THR are cleared in the next stage,
+  // not as they are registered. Synthesis moved a clear at the register to
+  // the multiplier inputs, behind the compare, which missed by 210 ps. Each
+  // byte product takes its own kept copy of the enter bit, so no select net
+  // in front of an add carries more than one product.
   logic        [         1:0]                   enter;
-  logic        [         1:0][JetCalEtBits-1:0] enter_et;
   logic        [         1:0]                   enter_q;
-  logic        [         1:0][JetCalEtBits-1:0] enter_et_q;
-  logic        [PartBits-1:0]                   low_product [2][2];
-  logic signed [PartBits-1:0]                   high_product[2][2];
-  logic        [PartBits-1:0]                   low_q       [2][2];
-  logic signed [PartBits-1:0]                   high_q      [2][2];
+  logic        [         1:0][JetCalEtBits-1:0] et_product_q;
+  logic        [PartBits-1:0]                   low_product  [2][2];
+  logic signed [PartBits-1:0]                   high_product [2][2];
+  logic        [PartBits-1:0]                   low_q        [2][2];
+  logic signed [PartBits-1:0]                   high_q       [2][2];
   logic        [         1:0]                   sent_q;
-  logic        [         1:0][JetCalEtBits-1:0] sent_et_q;
 
   always_comb begin
     for (int link = 0; link < 2; link++) begin
@@ -90,21 +93,17 @@ module dtau_jet_sums #(
         high_product[link][axis] = $signed({1'b0, et_q[link]}) *
             $signed(coef_q[link][axis][CoefBits-1:HalfBits]);
       end
-      enter[link]    = jet_q[link] && et_q[link] > ht_thr_i[bank_q];
-      enter_et[link] = enter[link] ? et_q[link] : '0;
+      enter[link] = jet_q[link] && et_q[link] > ht_thr_i[bank_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
-      for (int axis = 0; axis < 2; axis++) begin
-        low_q[link][axis]  <= enter[link] ? low_product[link][axis] : '0;
-        high_q[link][axis] <= enter[link] ? high_product[link][axis] : '0;
-      end
-      enter_q[link]    <= enter[link];
-      enter_et_q[link] <= enter_et[link];
-      sent_q[link]     <= jet_q[link];
-      sent_et_q[link]  <= et_q[link];
+      low_q[link]        <= low_product[link];
+      high_q[link]       <= high_product[link];
+      enter_q[link]      <= enter[link];
+      et_product_q[link] <= et_q[link];
+      sent_q[link]       <= jet_q[link];
     end
   end
 
@@ -115,15 +114,35 @@ module dtau_jet_sums #(
   logic signed [PartSumBits-1:0] high_sum_q[2];
   logic        [HtCountBits-1:0] count_q;
 
+  for (genvar axis = 0; axis < 2; axis++) begin : gen_axis
+    logic [PartSumBits-1:0] low_part [2];
+    logic [PartSumBits-1:0] high_part[2];
+
+    for (genvar link = 0; link < 2; link++) begin : gen_link
+      (* keep *)logic low_enter_q;
+      (* keep *)logic high_enter_q;
+
+      always_ff @(posedge clk_i) begin
+        low_enter_q  <= enter[link];
+        high_enter_q <= enter[link];
+      end
+
+      assign low_part[link]  = low_enter_q ? PartSumBits'(low_q[link][axis]) : '0;
+      assign high_part[link] = high_enter_q ? PartSumBits'(high_q[link][axis]) : '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_q[1]) begin
+        low_sum_q[axis]  <= (first_q[1] ? '0 : low_sum_q[axis]) + low_part[0] + low_part[1];
+        high_sum_q[axis] <= (first_q[1] ? '0 : high_sum_q[axis]) + high_part[0] + high_part[1];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      ht_q <= (first_q[1] ? '0 : ht_q) + SumEtBits'(enter_et_q[0]) + SumEtBits'(enter_et_q[1]);
-      for (int axis = 0; axis < 2; axis++) begin
-        low_sum_q[axis] <= (first_q[1] ? '0 : low_sum_q[axis]) + PartSumBits'(low_q[0][axis])
-            + PartSumBits'(low_q[1][axis]);
-        high_sum_q[axis] <= (first_q[1] ? '0 : high_sum_q[axis]) + PartSumBits'(high_q[0][axis])
-            + PartSumBits'(high_q[1][axis]);
-      end
+      ht_q <= (first_q[1] ? '0 : ht_q) + SumEtBits'(enter_q[0] ? et_product_q[0] : '0)
+          + SumEtBits'(enter_q[1] ? et_product_q[1] : '0);
       count_q <= (first_q[1] ? '0 : count_q) + HtCountBits'(enter_q[0]) + HtCountBits'(enter_q[1]);
     end
   end
@@ -179,9 +198,10 @@ module dtau_jet_sums #(
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      et_total_q <= (first_q[1] ? '0 : et_total_q)
-          + SumEtBits'(sent_q[0] ? sent_et_q[0] : '0) + SumEtBits'(sent_q[1] ? sent_et_q[1] : '0);
-      sent_total_q <= (first_q[1] ? '0 : sent_total_q) + CountBits'(sent_q[0]) + CountBits'(sent_q[1]);
+      et_total_q <= (first_q[1] ? '0 : et_total_q) + SumEtBits'(sent_q[0] ? et_product_q[0] : '0)
+          + SumEtBits'(sent_q[1] ? et_product_q[1] : '0);
+      sent_total_q <= (first_q[1] ? '0 : sent_total_q) + CountBits'(sent_q[0])
+          + CountBits'(sent_q[1]);
     end
   end
 
