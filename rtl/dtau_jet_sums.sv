@@ -49,6 +49,7 @@ module dtau_jet_sums #(
   // JET WORDS AND COEFFICIENTS
   // The ET field leaves the saturating add of the jet path in this cycle,
   // so it is registered as it stands. The phi field comes from a register.
+  // Every byte multiplier below takes its own kept copy of the ET register.
   logic [         1:0]                   jet_q;
   logic [         1:0][JetCalEtBits-1:0] et_q;
   logic [CoefBits-1:0]                   coef_q [2][2];  // jet, then cos and sin
@@ -70,7 +71,8 @@ module dtau_jet_sums #(
   // Each coefficient is multiplied in two bytes, the low one unsigned and
   // the high one signed, and the two byte products are summed apart until
   // the rounding. A whole 13 x 16 product missed the clock by 224 ps with
-  // ideal clocks in the full top.
+  // ideal clocks in the full top, and the byte products by 177 ps while one
+  // ET register fed all four of a jet.
   //
   // The products of a jet at or below HT_THR are cleared in the next stage,
   // not as they are registered. Synthesis moved a clear at the register to
@@ -80,27 +82,43 @@ module dtau_jet_sums #(
   logic        [         1:0]                   enter;
   logic        [         1:0]                   enter_q;
   logic        [         1:0][JetCalEtBits-1:0] et_product_q;
-  logic        [PartBits-1:0]                   low_product  [2][2];
-  logic signed [PartBits-1:0]                   high_product [2][2];
   logic        [PartBits-1:0]                   low_q        [2][2];
   logic signed [PartBits-1:0]                   high_q       [2][2];
   logic        [         1:0]                   sent_q;
 
+  for (genvar link = 0; link < 2; link++) begin : gen_jet
+    for (genvar axis = 0; axis < 2; axis++) begin : gen_axis
+      (* keep *) logic [JetCalEtBits-1:0] low_et_q;
+      (* keep *) logic [JetCalEtBits-1:0] high_et_q;
+
+      logic        [    HalfBits-1:0] low_coef;
+      logic signed [    HalfBits-1:0] high_coef;
+      logic        [    PartBits-1:0] low_product_q;
+      logic signed [    PartBits-1:0] high_product_q;
+
+      assign low_coef  = coef_q[link][axis][HalfBits-1:0];
+      assign high_coef = coef_q[link][axis][CoefBits-1:HalfBits];
+
+      always_ff @(posedge clk_i) begin
+        low_et_q       <= jet_word_i[link][JetWordEtLsb+:JetCalEtBits];
+        high_et_q      <= jet_word_i[link][JetWordEtLsb+:JetCalEtBits];
+        low_product_q  <= low_et_q * low_coef;
+        high_product_q <= $signed({1'b0, high_et_q}) * high_coef;
+      end
+
+      assign low_q[link][axis]  = low_product_q;
+      assign high_q[link][axis] = high_product_q;
+    end
+  end
+
   always_comb begin
     for (int link = 0; link < 2; link++) begin
-      for (int axis = 0; axis < 2; axis++) begin
-        low_product[link][axis] = et_q[link] * coef_q[link][axis][HalfBits-1:0];
-        high_product[link][axis] = $signed({1'b0, et_q[link]}) *
-            $signed(coef_q[link][axis][CoefBits-1:HalfBits]);
-      end
       enter[link] = jet_q[link] && et_q[link] > ht_thr_i[bank_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int link = 0; link < 2; link++) begin
-      low_q[link]        <= low_product[link];
-      high_q[link]       <= high_product[link];
       enter_q[link]      <= enter[link];
       et_product_q[link] <= et_q[link];
       sent_q[link]       <= jet_q[link];
@@ -119,8 +137,8 @@ module dtau_jet_sums #(
     logic [PartSumBits-1:0] high_part[2];
 
     for (genvar link = 0; link < 2; link++) begin : gen_link
-      (* keep *)logic low_enter_q;
-      (* keep *)logic high_enter_q;
+      (* keep *) logic low_enter_q;
+      (* keep *) logic high_enter_q;
 
       always_ff @(posedge clk_i) begin
         low_enter_q  <= enter[link];
