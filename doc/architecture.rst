@@ -673,8 +673,8 @@ The wrapper moves the jet crossing info to the sums frame:
   of this register also selects HT_THR and the coefficients of the jet
   sums.
 - The jet LUT events pass a delay line of five stages, from the jet summary
-  word at R + 53 to the sums summary word at R + 58. A hold register would
-  not do, because the jet path starts the next crossing's events at R + 56.
+  word at R + 53 to the sums summary word at R + 58, because the jet path
+  starts the next crossing's events at R + 56.
 - The pile-up SEC and DED bits come from the held summary.
 
 ``dtau_jet_sums`` reads only the valid bit, the calibrated ET [30:18] and the
@@ -720,24 +720,42 @@ Each stage holds one multiply or one add:
 
 - R + 46 + k. The two jet words are registered with the coefficient pair of
   each jet's phi row. The ET field leaves the saturating add of the jet path
-  in this cycle, so it enters the register with no logic in front. The phi
+  in this cycle, so it enters the registers with no logic in front. The phi
   field comes from a register of the pair schedule and drives the row
   select.
-- R + 47 + k. Each ET is compared with HT_THR of the bank, and the four
-  products of a 13-bit ET and a signed 16-bit coefficient are registered,
-  29 bits exact. A jet that is not valid or not above HT_THR registers
-  products and ET of 0. The compare is the last configuration read of the
-  crossing, at R + 52 for the last pair (R + 48 in the reduced build).
-- R + 48 + k. The registered products, ETs and enter bits are added to the
-  accumulators, 33 bits for each vector sum, 17 for HT and 7 for the
-  count. Pair 0 loads the accumulators instead of adding, so nothing is
-  cleared between crossings.
-- R + 54. Each vector sum is rounded and the output register is loaded. We
-  add 2^13 to a positive sum and 2^13 - 1 to a negative one, then shift
-  right by 14 with the sign, which is the rounding of the specification.
+- R + 47 + k. Each ET is compared with HT_THR of the bank. This is the last
+  configuration read of the crossing, at R + 52 for the last pair (R + 48
+  in the reduced build). Each coefficient is multiplied in two bytes, the
+  low byte unsigned and the high byte signed, so every jet gives four byte
+  products of 21 bits, exact.
+- R + 48 + k. The byte products of the jets that are valid and above HT_THR
+  are added to their own sums, a low and a high sum of 25 bits for each
+  vector sum, with 17 bits for HT and 7 for the HT count. Pair 0 loads the
+  sums instead of adding, so nothing is cleared between crossings.
+- R + 54. Each vector sum is joined and rounded, and the output register is
+  loaded. The high sum plus the low sum shifted right by 8, plus 2^5, is the
+  sum plus one half, divided by 2^8 and truncated. Its bits from 6 up are
+  therefore the sum rounded half up. A negative sum exactly half way takes a
+  second adder with 2^5 subtracted instead, which gives a result one lower,
+  as ties away from zero require.
 
 The reduced build finishes its sums at R + 49 and waits for the same load,
 so the framer sees one schedule in every build.
+
+The byte split and the register copies come from synthesis of the full top,
+where the area-saving adders of synthesis left these paths short with ideal
+clocks:
+
+- A whole 13 x 16 product in one stage missed by 224 ps.
+- With the products of a jet below HT_THR cleared at the product register,
+  synthesis moved the clear to the multiplier inputs, behind the compare,
+  and the byte products missed by 210 ps. The clear is now made in the
+  accumulator stage. Each byte product has its own kept copy of the enter
+  bit there, because one enter register with a fan-out of 72 in front of the
+  three-input add missed by 90 ps in the unit alone.
+- With one ET register feeding the four byte multipliers of a jet, the byte
+  products missed by 177 ps. Each multiplier now has its own kept copy of
+  the ET register.
 
 Assertions at the end of ``dtau_jet_sums`` check that:
 
@@ -750,11 +768,6 @@ Assertions at the end of ``dtau_jet_sums`` check that:
 - the HT count is at most the number of jets sent, and HT at most the sum
   of their ETs.
 
-We first cleared the products of a jet below HT_THR in the accumulator
-stage. Synthesis then put the enter bit, with a fan-out of 72, in
-front of the three-input add, which missed the clock with ideal clocks by
-90 ps. The clear now sits at the product register, beside the multiply.
-
 ``dtau_energy_sums`` checks that jet frames come at least one crossing
 apart, that pair 0 follows the jet frame start, and that the tower sums
 and the jet sums are shown 5 cycles before and 5 cycles after the sums frame
@@ -762,31 +775,38 @@ start. The top checks that word 0 of link 6 leaves exactly
 SumsOffset - OutputOffset cycles after word 0 of link 0, and the latency
 proof checks it at R + 51.
 
-Synthesis of ``dtau_energy_sums`` alone in the full build (``make
-synth-unit-energy_sums``) gave these figures at the slow corner with a
-2.5 ns clock:
+Synthesis at the slow corner with a 2.5 ns clock, in the full build, gave
+these figures for ``dtau_energy_sums`` alone (``make
+synth-unit-energy_sums``) and for the whole top with the sums (``make
+synth``):
 
 .. list-table::
    :header-rows: 1
 
-   * - Cells
+   * - Run
+     - Cells
      - Registers
      - Slack, estimate (ps)
      - Slack, ideal (ps)
-   * - 8,753
-     - 1,326
-     - +7
-     - -66
+     - Jet sums, ideal (ps)
+   * - unit
+     - 10,048
+     - 1,524
+     - +46
+     - +72
+     - +357
+   * - whole top
+     - 627,595
+     - 146,095
+     - +11
+     - -334
+     - +151
 
-The worst path by the estimate is the Ex accumulator of the tower sums, and
-the jet sums follow with +10 ps at the MHTx accumulator and +15 ps at the
-product registers. With ideal clocks the product registers of the jet sums
-miss by 66 ps and the MHTx accumulator by 40 ps. Synthesis builds these
-adders and multipliers as ripple chains, because it trades every spare
-picosecond for area against its estimate. Built for speed, the same unit
-reaches a period of 919 ps by the estimate, and the jet sums paths keep
-more than 660 ps with ideal clocks. The whole top has not been synthesized
-with the sums yet.
+In both runs the worst paths by the estimate and with ideal clocks are in
+the tower sums, at its Ex accumulator and its product registers. Every path
+with negative slack in the whole top ends at a tower sums product register.
+The worst path of the jet sums with ideal clocks ends at a high byte sum in
+the unit and at a low byte product in the whole top.
 
 RAMs and wrappers
 -----------------
