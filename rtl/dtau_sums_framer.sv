@@ -120,11 +120,11 @@ module dtau_sums_framer #(
     content[0]                                        = header;
     content[1]                                        = mask_word_q;
     content[SumsWordEt]                               = WordBits'(tower_i.et);
-    content[SumsWordEx]                               = WordBits'(tower_i.ex);
-    content[SumsWordEy]                               = WordBits'(tower_i.ey);
+    content[SumsWordEx]                               = WordBits'($signed(tower_i.ex));
+    content[SumsWordEy]                               = WordBits'($signed(tower_i.ey));
     content[SumsWordHt]                               = WordBits'(jet_i.ht);
-    content[SumsWordMhtx]                             = WordBits'(jet_i.mhtx);
-    content[SumsWordMhty]                             = WordBits'(jet_i.mhty);
+    content[SumsWordMhtx]                             = WordBits'($signed(jet_i.mhtx));
+    content[SumsWordMhty]                             = WordBits'($signed(jet_i.mhty));
     content[SummaryWord]                              = summary_q | WordBits'(events);
     content[SummaryWord][SumsHtCountLsb+:HtCountBits] = jet_i.ht_count;
 

@@ -6,8 +6,8 @@ module tb_sums_framer;
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int unsigned Crossings = 300;
   localparam int unsigned SummaryStep = 8;
-  localparam logic signed [SumVecBits-1:0] VecMin = -(1 <<< (SumVecBits - 1));
-  localparam logic signed [SumVecBits-1:0] VecMax = (1 <<< (SumVecBits - 1)) - 1;
+  localparam logic [SumVecBits-1:0] VecMin = {1'b1, {(SumVecBits - 1) {1'b0}}};
+  localparam logic [SumVecBits-1:0] VecMax = {1'b0, {(SumVecBits - 1) {1'b1}}};
   localparam string DumpName = "frames.txt";
 
   // DUT
@@ -56,17 +56,22 @@ module tb_sums_framer;
   endfunction
 
   // STIMULUS
-  function automatic logic signed [SumVecBits-1:0] random_vec();
-    case ($urandom_range(
-        7
-    ))
+  function automatic logic [SumVecBits-1:0] random_vec();
+    int pick;
+    pick = $urandom_range(7);
+    case (pick)
       0: return VecMin;
       1: return VecMax;
       2: return '0;
-      3: return -1;
-      4: return SumVecBits'($urandom_range(255)) - 128;
+      3: return '1;
+      4: return SumVecBits'($urandom_range(255) - 128);
       default: return SumVecBits'($urandom);
     endcase
+  endfunction
+
+  // Signed value of a vector sum for the dump
+  function automatic int signed_value(logic [SumVecBits-1:0] value);
+    return int'({{(32 - SumVecBits) {value[SumVecBits-1]}}, value});
   endfunction
 
   function automatic logic [SumEtBits-1:0] random_et();
@@ -115,8 +120,9 @@ module tb_sums_framer;
 
     $fdisplay(dump, "X %0d %0d %0d %0d %h %0d %0d %h %h %0d %0d %0d %0d %0d %0d %0d %0d",
               info.tag.bx, info.tag.bc0, info.tag.bank, info.tag.lut_ready, info.link_valid,
-              info.seeds, overflow, early, late, tower_sums.et, tower_sums.ex, tower_sums.ey,
-              jet_sums.ht, jet_sums.mhtx, jet_sums.mhty, jet_sums.ht_count, reset_step >= 0);
+              info.seeds, overflow, early, late, tower_sums.et, signed_value(tower_sums.ex),
+              signed_value(tower_sums.ey), jet_sums.ht, signed_value(jet_sums.mhtx), signed_value(
+              jet_sums.mhty), jet_sums.ht_count, reset_step >= 0);
 
     for (
         int step = 0; step < FrameWords + gap || (reset_step >= 0 && step <= reset_step + 3); step++

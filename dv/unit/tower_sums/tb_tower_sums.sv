@@ -384,6 +384,10 @@ module tb_tower_sums;
   endtask
 
   // MONITOR
+  function automatic int signed_value(logic [SumVecBits-1:0] value);
+    return int'({{(32 - SumVecBits) {value[SumVecBits-1]}}, value});
+  endfunction
+
   // The sums of a crossing strobed in cycle S are due with the strobe in
   // cycle S + SumsDelay and must hold for the rest of that crossing period.
   dtau_tower_sums_t shown;
@@ -397,7 +401,8 @@ module tb_tower_sums;
         index = due_index.pop_front();
         if (sums_valid !== 1'b1) fail($sformatf("crossing %0d: no strobe at its cycle", index));
         if ($isunknown(sums)) fail($sformatf("crossing %0d: unknown sums", index));
-        $fdisplay(dump, "S %0d %0d %0d %0d", index, sums.et, sums.ex, sums.ey);
+        $fdisplay(dump, "S %0d %0d %0d %0d", index, sums.et, signed_value(sums.ex), signed_value(
+                  sums.ey));
         sums_seen++;
         shown = sums;
         shown_until = cycle + CyclesPerBx - 1;
