@@ -595,6 +595,189 @@ they come from the output flops of the jet finder, so that path has the
 whole cycle. The synthesis of the whole top with the jets is given in the
 Synthesis and layout notes.
 
+Energy sums
+-----------
+
+``dtau_energy_sums`` (``u_energy_sums`` in the top) contains the tower part
+``u_tower_sums``, the jet part ``u_jet_sums`` and the framer of link 6,
+``u_sums_framer``. The tower part reads the subtracted grid while the
+pile-up stage shows it and keeps only the running sums. The framer builds
+the sums frame on the schedule of the other framers, five cycles later.
+
+Tower sums
+~~~~~~~~~~
+
+``dtau_tower_sums`` takes one core row per cycle and works on it in five
+register stages, so a row sum, a multiply and an accumulation each have a
+cycle of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``et_i``
+     - in
+     - ``[GridRows][GridCols][EtBits]``
+     - tower ET after validity gating and subtraction (E), R + 16 to R + 25
+   * - ``xing_valid_i``, ``xing_i``
+     - in
+     - logic, ``dtau_xing_t``
+     - crossing strobe and summary at GridPresent, only the bank is read
+   * - ``sum_thr_i``
+     - in
+     - ``[2][ThrBits]``
+     - SUM_THR of both banks
+   * - ``coef_i``
+     - in
+     - ``dtau_coef_t [2][MaxCoreRows]``
+     - SUM_COEF of both banks, one pair per core row
+   * - ``sums_valid_o``
+     - out
+     - logic
+     - one-cycle strobe at R + TowerSumsOut (R + 45)
+   * - ``sums_o``
+     - out
+     - ``dtau_tower_sums_t``
+     - ET, Ex and Ey, rounded, held from the strobe for ten cycles
+
+Row i is 0 to 7 (0 to 3 in the reduced build). Every step is timed by a
+delay line of the crossing strobe, whose taps are one-hot in a crossing
+period and serve as the row selects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - R + 16
+     - SUM_THR of the crossing's bank and the bank bit are registered
+   * - R + 17 + i
+     - core row i is read from ``et_i``, every tower at or below SUM_THR
+       (9-bit compare) is cleared, and the row is registered
+   * - R + 18 + i
+     - four partial sums of seven towers (one in the reduced build)
+   * - R + 19 + i
+     - row sum T(i), 14 bits, and the coefficient pair of row i from the
+       bank that travelled with the row
+   * - R + 20 + i
+     - T(i) x C(i) and T(i) x S(i), 31-bit signed products
+   * - R + 21 + i
+     - the products and T(i) are added to the accumulators, which row 0
+       loads instead
+   * - R + 29
+     - Ex and Ey rounded, ET copied, into the result register
+   * - R + 35
+     - result into the held register
+   * - R + 44
+     - held result into ``sums_o``, shown with ``sums_valid_o`` at R + 45
+       and held until R + 54
+
+The accumulators are 33 bits for Ex and Ey and 17 bits for ET. Every
+product is at most 14,308 x 2^15 in magnitude, so the sum of eight fits
+in 33 bits with no saturation. Rounding adds 2^13 to a positive sum and
+2^13 - 1 to a negative one and keeps bits [32:14], which is the
+specification's rule with ties away from zero. The sign bit picks the
+addend, so the round stage is one 33-bit add.
+
+The accumulators are final at R + 29 (R + 25 in the reduced build) and the
+next crossing loads them again at R + 31, so the rounding reads them at
+R + 29 in every build. The next crossing's result is rounded at R + 39,
+before this one leaves at R + 45, which is why the result waits in a held
+register. We keep three result registers of 55 bits instead of delaying
+the row stream, since the results are the narrowest point of the pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage, full build
+     - Bits
+   * - strobe delay line
+     - 29
+   * - SUM_THR and bank, bank of two stages
+     - 12
+   * - gated row
+     - 252
+   * - partial sums
+     - 48
+   * - row sum and coefficient pair
+     - 46
+   * - products and row sum
+     - 76
+   * - accumulators
+     - 83
+   * - result, held and output registers
+     - 165
+
+The bank bit travels with the row to the coefficient read. The next
+crossing's strobe reloads the bank register at the end of the cycle that
+reads the coefficients of row 7, which would leave that read no margin.
+
+Assertions at the end of the module check that:
+
+- crossings are at least one crossing period apart, which keeps the taps
+  one-hot,
+- ``sums_valid_o`` follows ``xing_valid_i`` by exactly
+  TowerSumsOut - GridPresent cycles, and ``sums_o`` is known at the strobe
+  and stable for the nine cycles after it,
+- ET equals the sum of the row sums of the crossing, which are kept beside
+  the datapath and follow the result to the output.
+
+Sums framer
+~~~~~~~~~~~
+
+``dtau_sums_framer`` has the ports of ``dtau_out_framer`` for one link,
+without the candidate inputs, and adds ``tower_i`` and ``jet_i``. The frame
+start comes at R + SumsFrameStart (R + 50), and word w is formed at
+R + 50 + w and leaves at R + 51 + w.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Formed at
+     - Read
+   * - 0
+     - R + 50
+     - crossing summary, jet sort overflow and start events
+   * - 1
+     - R + 51
+     - mask, registered at frame start
+   * - 2 to 4
+     - R + 52 to R + 54
+     - ``tower_i``: ET, Ex, Ey
+   * - 5 to 7
+     - R + 55 to R + 57
+     - ``jet_i``: HT, MHTx, MHTy
+   * - 8
+     - R + 58
+     - ``jet_i.ht_count`` and ``late_events_i``
+   * - 9
+     - R + 59
+     - CRC
+
+Word 5 is the first that needs the jet sums, and they are complete at
+R + 55, three stages after the last jet pair reaches the framers at R + 51.
+Word 0 is therefore formed five cycles after that of the other six links,
+which puts link 6 at a latency of 45 cycles. The tower sums are ready long
+before and are held until word 4 has been formed.
+
+The framer follows ``dtau_out_framer``. The word index returns to 0 after
+the CRC word, the CRC register returns to its seed, and the word select is
+one-hot in flops loaded from the next index, so the CRC input is an AND-OR
+of the ten words with no decode in front of it. The header comes from
+``out_header`` in ``dtau_cand_pkg``, which both framers call, with kind 3
+and the jet sort overflow in bit 18. The summary keeps the jet LUT and
+pile-up events in bits [1:0] and [5:4] and clears the isolation places
+[3:2], so bits [12:0] equal those of link 5.
+
+Assertions check that no frame starts inside a frame, that the word select
+matches the index, that the CRC is at its seed between frames, that every
+frame has ten words, and that the crossing summary, the sums and the late
+events are known in the cycles that read them.
+
 RAMs and wrappers
 -----------------
 
