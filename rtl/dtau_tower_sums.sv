@@ -30,6 +30,9 @@ module dtau_tower_sums #(
   localparam int unsigned Groups = (CoreCols + GroupTowers - 1) / GroupTowers;
   localparam int unsigned PartBits = $clog2(GroupTowers * EtMax + 1);
   localparam int unsigned ProductBits = RowSumBits + 1 + CoefBits;
+  localparam int unsigned LowBits = CoefBits / 2;  // coefficient bits of the unsigned half
+  localparam int unsigned LowProductBits = RowSumBits + LowBits;
+  localparam int unsigned HighProductBits = RowSumBits + 1 + CoefBits - LowBits;
 
   // A product is at most 14,308 x 2^15 in magnitude, so the sum of eight
   // fits in 33 bits and its rounded value in SumVecBits.
@@ -41,8 +44,9 @@ module dtau_tower_sums #(
   localparam int unsigned GateTap = 1;
   localparam int unsigned PartTap = 2;
   localparam int unsigned RowTap = 3;
-  localparam int unsigned ProductTap = 4;
-  localparam int unsigned AccTap = 5;
+  localparam int unsigned HalfTap = 4;
+  localparam int unsigned ProductTap = 5;
+  localparam int unsigned AccTap = 6;
   localparam int unsigned RoundTap = AccTap + MaxCoreRows;
   localparam int unsigned OutTap = TowerSumsOut - GridPresent - 1;
   localparam int unsigned HoldTap = OutTap - CyclesPerBx + 1;
@@ -156,31 +160,49 @@ module dtau_tower_sums #(
   // PRODUCTS AND ACCUMULATORS
   // ---------------------------------------------------------------------------
 
+  // Each product is formed as two halves, the coefficient's low byte taken
+  // unsigned, which are added in the next stage. The whole 15 x 16 multiply
+  // in one stage missed the clock with ideal clocks.
+  logic [LowProductBits-1:0] low_x_q;
+  logic [LowProductBits-1:0] low_y_q;
+  logic signed [HighProductBits-1:0] high_x_q;
+  logic signed [HighProductBits-1:0] high_y_q;
+  logic [RowSumBits-1:0] half_et_q;
+
+  always_ff @(posedge clk_i) begin
+    low_x_q   <= row_sum_q * coef_q.cos[LowBits-1:0];
+    low_y_q   <= row_sum_q * coef_q.sin[LowBits-1:0];
+    high_x_q  <= $signed({1'b0, row_sum_q}) * $signed(coef_q.cos[CoefBits-1:LowBits]);
+    high_y_q  <= $signed({1'b0, row_sum_q}) * $signed(coef_q.sin[CoefBits-1:LowBits]);
+    half_et_q <= row_sum_q;
+  end
+
   product_t product_x_q;
   product_t product_y_q;
   logic [RowSumBits-1:0] product_et_q;
 
   always_ff @(posedge clk_i) begin
-    product_x_q  <= $signed({1'b0, row_sum_q}) * $signed(coef_q.cos);
-    product_y_q  <= $signed({1'b0, row_sum_q}) * $signed(coef_q.sin);
-    product_et_q <= row_sum_q;
+    product_x_q  <= (product_t'(high_x_q) <<< LowBits) + product_t'(low_x_q);
+    product_y_q  <= (product_t'(high_y_q) <<< LowBits) + product_t'(low_y_q);
+    product_et_q <= half_et_q;
   end
 
-  logic accumulate;
-  logic first_row;
+  // Outside the rows of a crossing the row read is zero and so is every
+  // product, so the accumulators add in every cycle. They are cleared in the
+  // cycle before row 0 arrives, after the previous crossing has been rounded.
+  logic clear;
   acc_t acc_x_q;
   acc_t acc_y_q;
   logic [SumEtBits-1:0] acc_et_q;
 
-  assign first_row  = tap_q[ProductTap];
-  assign accumulate = |tap_q[ProductTap+:CoreRows];
+  assign clear = tap_q[ProductTap-1];
 
   always_ff @(posedge clk_i) begin
-    if (first_row) begin
-      acc_x_q  <= AccBits'(product_x_q);
-      acc_y_q  <= AccBits'(product_y_q);
-      acc_et_q <= SumEtBits'(product_et_q);
-    end else if (accumulate) begin
+    if (clear) begin
+      acc_x_q  <= '0;
+      acc_y_q  <= '0;
+      acc_et_q <= '0;
+    end else begin
       acc_x_q  <= acc_x_q + AccBits'(product_x_q);
       acc_y_q  <= acc_y_q + AccBits'(product_y_q);
       acc_et_q <= acc_et_q + SumEtBits'(product_et_q);
@@ -215,12 +237,13 @@ module dtau_tower_sums #(
   initial begin
     assert (CoreRows <= MaxCoreRows && CoreCols * EtMax < (1 << RowSumBits))
     else $fatal(1, "core does not fit the row sum or the coefficient registers");
-    assert (AccTap + CoreRows <= RoundTap && RoundTap < AccTap + CyclesPerBx)
+    assert (AccTap + CoreRows <= RoundTap && RoundTap < AccTap + CyclesPerBx
+            && RoundTap - 1 < CyclesPerBx + ProductTap - 1)
     else $fatal(1, "rounding does not see the whole crossing");
     assert (RoundTap < HoldTap && HoldTap < RoundTap + CyclesPerBx)
     else $fatal(1, "held result not taken between two crossings");
-    assert (RowTap == PartTap + 1 && ProductTap == RowTap + 1 && AccTap == ProductTap + 1
-            && PartTap == GateTap + 1)
+    assert (PartTap == GateTap + 1 && RowTap == PartTap + 1 && HalfTap == RowTap + 1
+            && ProductTap == HalfTap + 1 && AccTap == ProductTap + 1)
     else $fatal(1, "stage taps out of order");
   end
 
