@@ -8,6 +8,7 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from dtau_model.config import BUILDS  # noqa: E402
+from dtau_model.sums import coef_word, tower_sums  # noqa: E402
 
 DUMP_NAME = "sums.txt"
 MAX_REPORTED = 20
@@ -61,13 +62,6 @@ def main():
         print("TEST FAILED")
         return 1
 
-    try:
-        from dtau_model.sums import tower_sums
-    except ImportError as error:
-        print(f"check.py: the model gives no tower sums ({error})")
-        print("TEST FAILED")
-        return 1
-
     cfg, crossings, ended = read_dump(path)
     errors = []
     if cfg is None or not ended or not crossings:
@@ -76,7 +70,11 @@ def main():
     kinds = {}
     signs = set()
     for crossing in crossings.values():
-        want = tuple(tower_sums(cfg, crossing.et, crossing.threshold, crossing.coefs))
+        # The bench drives E after validity gating, so every tower counts as valid.
+        valid = np.ones(crossing.et.shape, dtype=bool)
+        words = [coef_word(cos, sin) for cos, sin in crossing.coefs]
+        sums = tower_sums(cfg, crossing.et, valid, crossing.threshold, words)
+        want = (sums.et, sums.ex, sums.ey)
         kinds[crossing.kind] = kinds.get(crossing.kind, 0) + 1
         signs.update(value < 0 for value in want[1:])
         if crossing.seen is None:
