@@ -607,9 +607,9 @@ the sums frame on the schedule of the other framers, five cycles later.
 Tower sums
 ~~~~~~~~~~
 
-``dtau_tower_sums`` takes one core row per cycle and works on it in five
-register stages, so a row sum, a multiply and an accumulation each have a
-cycle of their own.
+``dtau_tower_sums`` takes one core row per cycle and works on it in six
+register stages, so the row sum, the multiply and the accumulation each
+have cycles of their own.
 
 .. list-table::
    :header-rows: 1
@@ -663,11 +663,16 @@ period and serve as the row selects.
      - row sum T(i), 14 bits, and the coefficient pair of row i from the
        bank that travelled with the row
    * - R + 20 + i
-     - T(i) x C(i) and T(i) x S(i), 31-bit signed products
+     - each coefficient split into its low byte, taken unsigned, and its
+       signed high byte, and T(i) multiplied by each half
+   * - R + 21
+     - the accumulators are cleared
    * - R + 21 + i
-     - the products and T(i) are added to the accumulators, which row 0
-       loads instead
-   * - R + 29
+     - the halves added into T(i) x C(i) and T(i) x S(i), 31-bit signed
+       products
+   * - R + 22 + i
+     - the products and T(i) are added to the accumulators
+   * - R + 30
      - Ex and Ey rounded, ET copied, into the result register
    * - R + 35
      - result into the held register
@@ -682,12 +687,20 @@ in 33 bits with no saturation. Rounding adds 2^13 to a positive sum and
 specification's rule with ties away from zero. The sign bit picks the
 addend, so the round stage is one 33-bit add.
 
-The accumulators are final at R + 29 (R + 25 in the reduced build) and the
-next crossing loads them again at R + 31, so the rounding reads them at
-R + 29 in every build. The next crossing's result is rounded at R + 39,
-before this one leaves at R + 45, which is why the result waits in a held
-register. We keep three result registers of 55 bits instead of delaying
-the row stream, since the results are the narrowest point of the pipeline.
+The row read is zero in every cycle that reads no row, and so is every
+product behind it, so the accumulators add in every cycle and need no
+enable. They are final at R + 30 (R + 26 in the reduced build) and the next
+crossing clears them at R + 31, so the rounding reads them at R + 30 in
+every build. The next crossing's result is rounded at R + 40, before this
+one leaves at R + 45, which is why the result waits in a held register. We
+keep three result registers of 55 bits instead of delaying the row stream,
+since the results are the narrowest point of the pipeline.
+
+With the whole 15 x 16 multiply in one stage, and the accumulators loaded
+by row 0 through a select in front of the add, the unit missed the clock
+by 31 ps with ideal clocks, at the product register. The multiply is
+therefore split into two halves added in the next stage, as in the jet
+calibration, and the accumulators are cleared a cycle ahead instead.
 
 .. list-table::
    :header-rows: 1
@@ -704,6 +717,8 @@ the row stream, since the results are the narrowest point of the pipeline.
      - 48
    * - row sum and coefficient pair
      - 46
+   * - product halves and row sum
+     - 104
    * - products and row sum
      - 76
    * - accumulators
@@ -714,6 +729,23 @@ the row stream, since the results are the narrowest point of the pipeline.
 The bank bit travels with the row to the coefficient read. The next
 crossing's strobe reloads the bank register at the end of the cycle that
 reads the coefficients of row 7, which would leave that read no margin.
+
+Synthesis of the unit alone in the full build
+(``make synth-unit-tower_sums``, revision eb75459) gave these figures at
+the slow corner with a 2.5 ns clock. The worst path is the 33-bit
+accumulator add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+   * - 4,643
+     - 813
+     - +400
+     - +416
 
 Assertions at the end of the module check that:
 
@@ -758,9 +790,10 @@ R + 50 + w and leaves at R + 51 + w.
      - R + 59
      - CRC
 
-Word 5 is the first that needs the jet sums, and they are complete at
-R + 55, three stages after the last jet pair reaches the framers at R + 51.
-Word 0 is therefore formed five cycles after that of the other six links,
+Word 5 is the first that needs the jet sums. They are shown from R + 55,
+because the last jet pair reaches the framers only at R + 51 and must
+still be multiplied, accumulated and rounded. Word 0 is therefore formed
+five cycles after that of the other six links,
 which puts link 6 at a latency of 45 cycles. The tower sums are ready long
 before and are held until word 4 has been formed.
 
