@@ -137,14 +137,15 @@ module dtau_spy #(
 
   // WINDOW ACCESS
   win_state_e win_state_q;
-  logic       win_first;  // request seen in idle
+  win_rsp_t   win_rsp_q;
+  logic       win_first;  // new request seen in idle
   logic       win_ram;  // request reaches a RAM
   logic       win_read_payload;
   logic       win_write_payload;
   logic       win_read_valid;
   logic       win_write_valid;
 
-  assign win_first = win_req_i.valid && win_state_q == WinIdle;
+  assign win_first = win_req_i.valid && win_state_q == WinIdle && !win_rsp_q.done;
   assign win_ram = win_first && !win_ctrl && !busy && (win_payload || win_valid_low
       || win_valid_high);
   assign ctrl_write = win_first && win_ctrl && win_req_i.write && !ctrl_refused;
@@ -334,23 +335,32 @@ module dtau_spy #(
   assign valid_word_pair = 64'(valid_rdata);
   assign ctrl_value = {28'b0, busy, done_q, playback_q, arm_q};
 
-  always_comb begin
-    win_rsp_o = '0;
-    if (win_first && (win_ctrl || !win_ram)) begin
-      win_rsp_o.done  = 1'b1;
-      win_rsp_o.error = win_ctrl ? (win_req_i.write && ctrl_refused) : 1'b1;
-      win_rsp_o.rdata = (win_ctrl && !win_req_i.write) ? ctrl_value : '0;
-    end else if (win_state_q == WinRead) begin
-      win_rsp_o.done = 1'b1;
-      if (win_payload) begin
-        win_rsp_o.rdata = payload_word;
-      end else begin
-        win_rsp_o.rdata = win_valid_high ? valid_word_pair[63:32] : valid_word_pair[31:0];
+  // The register block passes the response through its target select, so it
+  // leaves a flop here. A write is answered from its merge cycle and keeps its
+  // latency, while reads and refused accesses take one cycle more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_rsp_q <= '0;
+    end else begin
+      win_rsp_q <= '0;
+      if (win_first && (win_ctrl || !win_ram)) begin
+        win_rsp_q.done  <= 1'b1;
+        win_rsp_q.error <= win_ctrl ? (win_req_i.write && ctrl_refused) : 1'b1;
+        win_rsp_q.rdata <= (win_ctrl && !win_req_i.write) ? ctrl_value : '0;
+      end else if (win_state_q == WinRead) begin
+        win_rsp_q.done <= 1'b1;
+        if (win_payload) begin
+          win_rsp_q.rdata <= payload_word;
+        end else begin
+          win_rsp_q.rdata <= win_valid_high ? valid_word_pair[63:32] : valid_word_pair[31:0];
+        end
+      end else if (win_state_q == WinMerge) begin
+        win_rsp_q.done <= 1'b1;
       end
-    end else if (win_state_q == WinWrite) begin
-      win_rsp_o.done = 1'b1;
     end
   end
+
+  assign win_rsp_o = win_rsp_q;
 
   // ASSERTIONS
   // The reset only disables the checks below, it is not sampled as data.
@@ -382,6 +392,9 @@ module dtau_spy #(
   a_ram_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       win_state_q != WinIdle |-> win_req_i.valid && !busy);
+
+  a_done_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_rsp_q.done |=> !win_rsp_q.done);
 
   a_done_only_on_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_rsp_o.done |-> win_req_i.valid);

@@ -6,6 +6,7 @@ module tb_spy;
   localparam int Crossings = 64;
   localparam int MaxXings = 1024;
   localparam int ResponseBound = 8;  // cycles a served window access may take
+  localparam int RegisterLatency = 1;  // SPY_CTRL and refused accesses, from the response flop
   localparam longint WatchdogCycles = 400_000;
   localparam int MaxErrors = 20;
   localparam logic [15:0] CtrlWord = 16'h8000;
@@ -402,8 +403,8 @@ module tb_spy;
         break;
       end
     end
-    if (refuse_now && latency != 0)
-      fail($sformatf("refused access to %h waited %0d cycles", addr, latency));
+    if (refuse_now && latency != RegisterLatency)
+      fail($sformatf("refused access to %h answered after %0d cycles", addr, latency));
     error = seen_error;
     if (!(addr == CtrlWord && !write)) rdata = seen_rdata;
     else if (seen_rdata !== rdata) begin
@@ -429,7 +430,8 @@ module tb_spy;
            refused
            ));
     end
-    if (latency != 0) fail("SPY_CTRL write waited");
+    if (latency != RegisterLatency)
+      fail($sformatf("SPY_CTRL write answered after %0d cycles", latency));
     step();
   endtask
 
@@ -438,7 +440,9 @@ module tb_spy;
     int latency;
     access (1'b0, CtrlWord, '0, error, value, latency);
     checks++;
-    if (error !== 1'b0 || latency != 0) fail("SPY_CTRL read refused or waited");
+    if (error !== 1'b0 || latency != RegisterLatency) begin
+      fail($sformatf("SPY_CTRL read refused or answered after %0d cycles", latency));
+    end
     step();
   endtask
 
