@@ -753,6 +753,14 @@ the row, merges the word into the playback register and writes the row back
 two cycles later. The choice of mode is made at the release start of each
 crossing and kept until R + 10, so a crossing is never split between modes.
 
+The window response leaves a flop of the spy unit. The register block
+passes it through its target select and handshake logic, so a response
+formed in the request cycle had only half a cycle. A SPY_CTRL access or a
+refused access is answered in the cycle after the request arrives, and a
+read one cycle after the RAM gives its row. A write is answered in the cycle
+it writes the row back, as before. SPY_CTRL still acts and is sampled in the
+cycle the request arrives, so only its response moves, by one cycle.
+
 In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
 from 256 x 128 macros would save that half column, but one tile shape keeps
 the wrapper simple, and the payload RAM is the only user.
