@@ -10,8 +10,9 @@ import numpy as np
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from dtau_model import FULL, MIN, REDUCED, algorithm, sums  # noqa: E402
+from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, sums  # noqa: E402
 from dtau_model.config import *  # noqa: E402,F401,F403
+from dtau_model.scenario import sums_summary, sums_words  # noqa: E402
 
 ONE = 0x4000
 MINUS_ONE = 0xC000
@@ -329,6 +330,75 @@ def test_sums_summary_matches_jet_link_five():
     assert words[0] ^ jet_links[0][0] == 1 << 22
     assert words[1] == jet_links[0][1]
 
+
+# BLOCK
+
+def small_scenario(build="full"):
+    sc = Scenario(build, 1)
+    sc.wait_lut_init()
+    sc.configure(orbit_len=16)
+    return sc
+
+
+def test_sums_registers():
+    sc = small_scenario()
+    caps = sc.read(REG_CAPS, mask=1 << 4)
+    ops = sc.set_sums(0xFFFFFFFF, 0xFFFFFFFF, {0: 0xFFFFFFFF, 7: 0x8000C000})
+    reads = [sc.read(REG_SUM_THR), sc.read(REG_HT_THR), sc.read(REG_SUM_COEF),
+             sc.read(REG_SUM_COEF + 4 * 7), sc.read(REG_SUM_COEF + 4)]
+    unmapped = [sc.read(REG_SUM_COEF + 4 * 8), sc.write(REG_SUM_COEF + 4 * 8, 1),
+                sc.read(REG_SUM_COEF + 2), sc.read(0x68)]
+    sc.commit(5)
+    refused = [sc.write(REG_SUM_THR, 1), sc.write(REG_HT_THR, 1), sc.write(REG_SUM_COEF, 1)]
+    kept = sc.read(REG_SUM_COEF)
+    sc.end()
+    sc.finish()
+    assert caps.seen & 1 << 4 and all(op.resp == OKAY for op in ops)
+    assert [op.seen for op in reads] == [0x1FF, 0x1FFF, 0xFFFFFFFF, 0x8000C000, 0]
+    assert [op.resp for op in unmapped] == [SLVERR] * 4
+    assert [op.resp for op in refused] == [SLVERR] * 3 and kept.seen == 0xFFFFFFFF
+
+
+def test_sums_link_follows_the_bank_of_each_crossing():
+    sc = small_scenario("min")
+    first = sc.region_coefs(0)
+    sc.set_sums(sum_thr=10, ht_thr=25, coefs=first, commit=0)
+    sc.lock()
+    for number in range(10, 40):
+        sc.deposit(number, 6, 12, 40)
+        sc.deposit(number, 9, 20, 10)
+        sc.deposit(number, 11, 30, 30)
+    sc.run_to(8)
+    sc.set_sums(sum_thr=0, ht_thr=0, coefs=[sums.coef_word(MINUS_TWO, ONE)] * 8, commit=2)
+    sc.end_after(39)
+    model = sc.finish()
+    for number in range(10, 40):
+        xing = model.crossing(number)
+        words = xing.frames[SUMS_LINK]
+        start = xing.release + SUMS_OFFSET
+        assert [model.outputs[start + w][SUMS_LINK] for w in range(10)] == [
+            (word, int(w == 0)) for w, word in enumerate(words)]
+        assert model.outputs[start - 1].get(SUMS_LINK, (0, 0))[1] == 0
+        if number < 32:
+            # rows 2 and 7 enter, 10 stays out; jets of 40 and 30 against 25
+            cos2, sin2 = sums.coef_pair(first[2])
+            cos7, sin7 = sums.coef_pair(first[7])
+            ex = round_away(Fraction(40 * cos2 + 30 * cos7, 1 << 14))
+            ey = round_away(Fraction(40 * sin2 + 30 * sin7, 1 << 14))
+            assert words[2:8] == [70, ex & 0xFFFFFFFF, ey & 0xFFFFFFFF, 70,
+                                  ex & 0xFFFFFFFF, ey & 0xFFFFFFFF], number
+            assert words[8] >> 13 == 3 | 2 << 7 and xing.bank == 1
+            assert sums_words(xing) == dict(et=70, ex=ex, ey=ey, ht=70, mhtx=ex, mhty=ey)
+            summary = sums_summary(xing)
+            assert (summary["jet_count"], summary["ht_count"], summary["bank"]) == (3, 2, 1)
+        else:
+            assert words[2:8] == [80, -160 & 0xFFFFFFFF, 80, 80, -160 & 0xFFFFFFFF, 80], number
+            assert words[8] >> 13 == 3 | 3 << 7 and xing.bank == 0
+
+
+def round_away(value):
+    magnitude = math.floor(abs(value) + Fraction(1, 2))
+    return magnitude if value >= 0 else -magnitude
 
 if __name__ == "__main__":
     failed = 0

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import algorithm
+from . import algorithm, sums
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, jet_frames, output_frames, payload_slots, tower_position
 from .lut_errors import KIND_OF, LutErrors
@@ -171,6 +171,9 @@ class Block:
         self.ntt_thr = [0, 0]
         self.eg_thr = [0, 0]
         self.jet_thr = [0, 0]
+        self.sum_thr = [0, 0]
+        self.ht_thr = [0, 0]
+        self.sum_coef = [[0] * cfg.core_rows for _ in range(2)]
         self.link_mask = [0, 0]
         self.active_bank = 0
         self.commit_request = False
@@ -432,6 +435,11 @@ class Block:
         result = xing.result
         listed = cycle + OUTPUT_OFFSET <= self.stim.end and lut_ready is not None
         self.lut_errors.after_lookup(xing, result, cycle, cycle + OUTPUT_OFFSET if listed else None)
+        xing.sums_config = (self.sum_thr[bank], self.ht_thr[bank], tuple(self.sum_coef[bank]))
+        xing.tower_sums, xing.jet_sums = sums.crossing_sums(cfg, result.grid, valid_grid, result,
+                                                            *xing.sums_config)
+        if listed:
+            self._open_sums_summary(cycle)
         lo, hi = cycle + DROP_EVENT[0], cycle + DROP_EVENT[1]
         if (result.presort_overflow or result.sort_overflow or result.eg_sort_overflow
                 or result.jet_sort_overflow):
@@ -456,11 +464,22 @@ class Block:
                       f"its output is listed before END")
             return
         xing.frames = output_frames(cfg, xing, result) + jet_frames(cfg, xing, result)
-        for word in range(FRAME_WORDS):
-            slot = self.outputs.setdefault(first_word + word, {})
-            for link in range(OUTPUT_LINKS):
+        xing.frames.append(sums.sums_frame(cfg, xing, result, xing.tower_sums, xing.jet_sums))
+        for link in range(OUTPUT_LINKS):
+            start = cycle + (SUMS_OFFSET if link == SUMS_LINK else OUTPUT_OFFSET)
+            for word in range(FRAME_WORDS):
+                slot = self.outputs.setdefault(start + word, {})
                 slot[link] = (xing.frames[link][word], int(word == 0))
         self.x_lines.append((first_word, bx, cycle + LAST_WORD_OFFSET))
+
+    def _open_sums_summary(self, release):
+        # The sums summary repeats the LUT flags of link 5, so it is open where that one is.
+        open_words = self.lut_errors.open_words
+        summary = release + OUTPUT_OFFSET + FRAME_WORDS - 2
+        shift = SUMS_OFFSET - OUTPUT_OFFSET
+        for word in (summary, summary + 1):
+            if (word, 5) in open_words:
+                open_words[(word + shift, SUMS_LINK)] = open_words[(word, 5)]
 
     def _swap(self, cycle):
         self.active_bank ^= 1
@@ -468,8 +487,9 @@ class Block:
         self.commit_request = False
         self.commit_clear_at = cycle + COMMIT_HOLD
         self.touch(REG_LUT_STATUS, 4, 4, cycle - 2, cycle + 4, "bank swap")
-        for key in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_LINK_MASK0,
-                    REG_LINK_MASK1):
+        coefs = [REG_SUM_COEF + 4 * row for row in range(self.cfg.core_rows)]
+        for key in [REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_SUM_THR, REG_HT_THR,
+                    REG_LINK_MASK0, REG_LINK_MASK1] + coefs:
             self.touch(key, 0xFFFFFFFF, 0, cycle - 2, cycle + 4, "bank swap")
 
     def _lane_step(self, lane, release, bx, masked):
@@ -756,6 +776,12 @@ class Block:
         self.axi_wait = None
         self.axi_index += 1
 
+    def _sum_coef_row(self, addr):
+        row = (addr - REG_SUM_COEF) // 4
+        if addr & 3 or not 0 <= row < self.cfg.core_rows:
+            return None
+        return row
+
     def _is_window(self, addr):
         return WIN_CAL_SHADOW <= addr < WIN_SPY + 0x20000 and not (
             0x09000 <= addr < WIN_EG_SHAPE_SHADOW or WIN_JET_ACTIVE + 0x1000 <= addr < WIN_SPY)
@@ -823,9 +849,14 @@ class Block:
             REG_EG_DROP_COUNT: self.eg_drops,
             REG_JET_THR: self.jet_thr[shadow],
             REG_JET_DROP_COUNT: self.jet_drops,
+            REG_SUM_THR: self.sum_thr[shadow],
+            REG_HT_THR: self.ht_thr[shadow],
         }
         if addr in simple:
             return simple[addr], OKAY
+        row = self._sum_coef_row(addr)
+        if row is not None:
+            return self.sum_coef[shadow][row], OKAY
         if addr == REG_SPY_CTRL and cfg.has_spy:
             return self._spy_control_value(), OKAY
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
@@ -908,8 +939,14 @@ class Block:
             regs[addr] = data & 0x3FF
             self.touch(addr, 0, 0x3FF, lo, hi, source)
             return OKAY
-        if addr in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_LINK_MASK0,
-                    REG_LINK_MASK1):
+        row = self._sum_coef_row(addr)
+        if row is not None:
+            if self._pending(lo, hi, source):
+                return SLVERR
+            self.sum_coef[shadow][row] = data
+            return OKAY
+        if addr in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_SUM_THR, REG_HT_THR,
+                    REG_LINK_MASK0, REG_LINK_MASK1):
             if self._pending(lo, hi, source):
                 return SLVERR
             if addr == REG_SEED_THR:
@@ -918,6 +955,10 @@ class Block:
                 self.eg_thr[shadow] = data & 0x1FF
             elif addr == REG_JET_THR:
                 self.jet_thr[shadow] = data & 0x1FF
+            elif addr == REG_SUM_THR:
+                self.sum_thr[shadow] = data & 0x1FF
+            elif addr == REG_HT_THR:
+                self.ht_thr[shadow] = data & 0x1FFF
             elif addr == REG_NTT_THR:
                 self.ntt_thr[shadow] = data & 0x1FF
             elif addr == REG_LINK_MASK0:

@@ -107,7 +107,7 @@ RAW_ET_MAX = 4095
 HOE_LSB = 9
 HOE_MASK = 7
 FINE_GRAIN_BIT = 12
-OUTPUT_LINKS = 6
+OUTPUT_LINKS = 7
 KIND_TAU = 0                  # frame kind in header bits [23:22]
 KIND_EG = 1
 KIND_JET = 2
@@ -215,5 +215,5 @@ def spy_valid_addr(crossing, high=False):
 
 
 def caps_value(cfg):
-    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | cfg.num_links << 8
+    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | 1 << 4 | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)

@@ -1,8 +1,9 @@
+import math
 from dataclasses import dataclass
 
 import numpy as np
 
-from . import algorithm, generators, jets, lut_errors
+from . import algorithm, generators, jets, lut_errors, sums
 from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
                     Stimulus)
 from .config import *  # noqa: F401,F403
@@ -141,6 +142,33 @@ class Scenario:
 
     def commit(self, orbit):
         return self.write(REG_LUT_COMMIT, orbit, note="commit")
+
+    def set_sums(self, sum_thr=None, ht_thr=None, coefs=None, commit=None):
+        """Writes the shadow SUM_THR, HT_THR and SUM_COEF registers.
+
+        coefs is a list of SUM_COEF words, one per core row (see region_coefs), or a dict of
+        row to word. Crossings see the values only after a commit, which commit=orbit
+        requests here once the writes are done, so its handshake time is known closely.
+        Before lock, commit=0 makes them active from the first BX 0.
+        """
+        ops = []
+        if sum_thr is not None:
+            ops.append(self.write(REG_SUM_THR, sum_thr, note="SUM_THR"))
+        if ht_thr is not None:
+            ops.append(self.write(REG_HT_THR, ht_thr, note="HT_THR"))
+        if coefs is not None:
+            rows = coefs.items() if isinstance(coefs, dict) else enumerate(coefs)
+            for row, word in sorted(rows):
+                ops.append(self.write(REG_SUM_COEF + 4 * row, word, note=f"SUM_COEF {row}"))
+        if commit is not None:
+            self.sync()
+            ops.append(self.commit(commit))
+        return ops
+
+    def region_coefs(self, region=0, towers_per_turn=72):
+        """SUM_COEF words of region number region, whose core row i is centred on
+        phi = (region x core rows + i + 0.5) x 2 pi / towers_per_turn."""
+        return region_coefs(self.cfg, region, towers_per_turn)
 
     def configure(self, orbit_len=None, latency=None):
         if orbit_len is not None:
@@ -349,7 +377,7 @@ class Scenario:
 
     def end_after(self, number):
         """Ends once the output frames of crossing number have left."""
-        self.run_to(number, OUTPUT_OFFSET + FRAME_WORDS)
+        self.run_to(number, SUMS_OFFSET + FRAME_WORDS)
         return self.end()
 
     def quiet(self):
@@ -572,5 +600,51 @@ def jet_summary(xing):
                 invalid=flag_word >> 7 & 0x3F, any_invalid=headers[0] >> 21 & 1)
 
 
+# SUMS LINK
+
+def region_coefs(cfg, region=0, towers_per_turn=72):
+    """SUM_COEF words of a region of a real phi sector.
+
+    Core row i of region k is centred on phi = (k x core rows + i + 0.5) x 2 pi /
+    towers_per_turn. cos and sin are each scaled by 2^14, rounded to the nearest
+    integer with ties away from zero and clamped to the 16-bit code range.
+    """
+    step = 2 * math.pi / towers_per_turn
+    first = (region * cfg.core_rows + 0.5) * step
+    return sums.sector_coefs(cfg, first, step)
+
+
+def sign_extended(word, bits):
+    """Value of a signed sums word, checking that bits bits..31 repeat the sign."""
+    value = word - (1 << 32) if word >> 31 else word
+    assert -(1 << (bits - 1)) <= value < 1 << (bits - 1), f"{word:#010x} is not {bits}-bit signed"
+    return value
+
+
+def sums_words(xing):
+    """ET, Ex, Ey, HT, MHTx and MHTy decoded from the link 6 frame of a crossing."""
+    words = xing.frames[SUMS_LINK]
+    for index in (2, 5):
+        assert words[index] >> 17 == 0, f"sums word {index} is {words[index]:#010x}"
+    return dict(et=words[2], ex=sign_extended(words[3], 19), ey=sign_extended(words[4], 19),
+                ht=words[5], mhtx=sign_extended(words[6], 19), mhty=sign_extended(words[7], 19))
+
+
+def sums_summary(xing):
+    """Header and summary fields of link 6 of a crossing, checked against link 5."""
+    words = xing.frames[SUMS_LINK]
+    header, summary = words[0], words[8]
+    assert header >> 22 & 3 == KIND_SUMS and header >> 13 & 1 == 0 and header >> 24 == 0
+    assert header ^ xing.frames[4][0] == (KIND_SUMS ^ KIND_JET) << 22, hex(header)
+    assert words[1] == xing.frames[4][1]
+    assert summary & 0x1FFF == xing.frames[5][8] & 0x1FFF and summary >> 27 == 0
+    assert summary >> 2 & 3 == 0
+    return dict(lut_sec=summary & 1, lut_ded=summary >> 1 & 1, pileup_sec=summary >> 4 & 1,
+                pileup_ded=summary >> 5 & 1, bank=summary >> 6 & 1, invalid=summary >> 7 & 0x3F,
+                jet_count=summary >> 13 & 0x7F, ht_count=summary >> 20 & 0x7F,
+                overflow=header >> 18 & 1, lut_ready=header >> 20 & 1,
+                any_invalid=header >> 21 & 1, mask=words[1] | (header >> 14 & 0xF) << 32)
+
+
 __all__ = ["Scenario", "ScenarioError", "ModelError", "JetWord", "jet_factors", "jet_words",
-           "jet_summary"]
+           "jet_summary", "region_coefs", "sign_extended", "sums_words", "sums_summary"]
