@@ -54,7 +54,7 @@ def build(sc):
     sc.run_to(stop, 3)
     sc.relock()
     sc.stop_bc0()
-    sc.run_to(stop + 6)
+    sc.run_to(stop + 7)
     sc.quiet()
     reads = []
     for x in range(SPY_CROSSINGS):
