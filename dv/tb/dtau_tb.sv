@@ -3,11 +3,13 @@ module dtau_tb;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int NumLinks = int'(Cfg.NumLinks);
-  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5
+  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5, sums 6
   localparam int ResetCycles = 10;
   localparam int WatchdogCycles = 1000;
   localparam int MaxMismatches = 20;
   localparam int LatencyTarget = int'(OutputLatency);
+  localparam int SumsLatencyTarget = int'(SumsLatency);
+  localparam int SumsDelay = int'(SumsOffset) - int'(OutputOffset);  // link 6 after the others
   localparam int LatencyLimit = 48;
   localparam int MatchWindow = 100;  // cycles searched around the expected word 0
 
@@ -1084,15 +1086,22 @@ module dtau_tb;
 
   // Word 0 of a crossing is matched by BX number to the nearest frame start of each link,
   // so a frame that leaves a few cycles early or late still gives a latency figure.
+  // The X line gives word 0 of links 0 to 5, and the sums link follows SumsDelay cycles
+  // later. A sums frame that would start after END is not looked for.
   function automatic void measure_latency();
     for (int j = 0; j < NumTx; j++) begin
       int first = 0;
       int lowest = 0;
       int highest = 0;
       int measured = 0;
+      int target = (j == SumsLink) ? SumsLatencyTarget : LatencyTarget;
       foreach (crossings[i]) begin
         crossing_t xing = crossings[i];
         int best = -1;
+        if (j == SumsLink) begin
+          xing.cycle += SumsDelay;
+          if (xing.cycle > end_cycle) continue;
+        end
         while (first < frame_starts[j].size() &&
                frame_starts[j][first].cycle < xing.cycle - MatchWindow)
           first++;
@@ -1115,13 +1124,13 @@ module dtau_tb;
           if (measured == 0 || latency < lowest) lowest = latency;
           if (measured == 0 || latency > highest) highest = latency;
           measured++;
-          if (latency != LatencyTarget || latency > LatencyLimit ||
+          if (latency != target || latency > LatencyLimit ||
               frame_starts[j][best].cycle != xing.cycle) begin
             report_mismatch(frame_starts[j][best].cycle, $sformatf(
                             "link %0d latency of BX %0d: expected %0d at cycle %0d, seen %0d",
                             j,
                             xing.bx,
-                            LatencyTarget,
+                            target,
                             xing.cycle,
                             latency
                             ));
