@@ -920,8 +920,8 @@ Assertions at the end of ``dtau_jet_sums`` check that:
 - the HT count is at most the number of jets sent, and HT at most the sum
   of their ETs.
 
-Synthesis at the slow corner with a 2.5 ns clock, in the full build, gave
-these figures for ``dtau_energy_sums`` alone (``make
+Synthesis at the slow corner with a 2.5 ns clock, in the full build at
+revision e07d00c, gave these figures for ``dtau_energy_sums`` alone (``make
 synth-unit-energy_sums``) and for the whole top with the sums (``make
 synth``):
 
@@ -935,23 +935,23 @@ synth``):
      - Slack, ideal (ps)
      - Jet sums, ideal (ps)
    * - unit
-     - 10,048
-     - 1,524
-     - +46
-     - +72
-     - +357
+     - 10,170
+     - 1,628
+     - +360
+     - +356
+     - +356
    * - whole top
-     - 627,595
-     - 146,095
-     - +11
-     - -334
-     - +151
+     - 628,364
+     - 146,232
+     - +95
+     - +73
+     - above +208
 
-In both runs the worst paths by the estimate and with ideal clocks are in
-the tower sums, at its Ex accumulator and its product registers. Every path
-with negative slack in the whole top ends at a tower sums product register.
-The worst path of the jet sums with ideal clocks ends at a high byte sum in
-the unit and at a low byte product in the whole top.
+The worst path of the unit is the CRC of the sums framer by the estimate
+and a high byte sum of the jet sums with ideal clocks. In the whole top the
+worst paths are in the jet finder (estimate) and a lane CRC (ideal), and no
+path of the energy sums is among the 200 worst endpoints, the last of which
+has +208 ps with ideal clocks.
 
 Energy sums unit
 ~~~~~~~~~~~~~~~~
