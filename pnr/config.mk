@@ -28,7 +28,9 @@ export CORE_UTILIZATION ?= 45
 # Units with many ports get a die sized for their pins. At 45% utilization
 # the grid (9,448 ports) has about 630 um of perimeter where its pins need
 # 907 um, and the jet finder (11,383 ports) 514 um where they need 1,093 um.
-# Their utilization gives some 4% and 11% over those lengths. The pile-up
+# Their utilization gives some 4% and 11% over those lengths. The energy
+# sums (5,900 ports, 10,000 cells) take the tower grid of the pile-up stage
+# and need about as low a utilization. The pile-up
 # stage (21,660 ports with the raw ET of the jets) had 1,844 um at 7% where
 # its pins need 2,079 um, and 4% gives it some 17% more.
 ifeq ($(PNR_TOP),dtau_grid)
@@ -39,6 +41,9 @@ export CORE_UTILIZATION = 4
 endif
 ifeq ($(PNR_TOP),dtau_jet_finder)
 export CORE_UTILIZATION = 8
+endif
+ifeq ($(PNR_TOP),dtau_energy_sums)
+export CORE_UTILIZATION = 4
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -96,6 +96,15 @@ switch $unit {
     set registered_inputs {raw_et_i et_i valid_i xing_valid_i xing_i jet_thr_i}
     set registered_outputs {}
   }
+  dtau_energy_sums {
+    # Output registers of the pile-up stage, the threshold and coefficient
+    # registers of the register block, and the frame start registers of the
+    # jet path. The jet words leave the jet path's last multiply stage through
+    # its saturation, so they keep half the cycle.
+    set registered_inputs {et_i xing_valid_i xing_i sum_thr_i ht_thr_i coef_i
+      jet_start_i jet_xing_i jet_overflow_i}
+    set registered_outputs {}
+  }
   dtau_cand_path {
     # Output registers of the row pipeline, the bank register, the window
     # request registers and the event and capture registers of the pile-up
