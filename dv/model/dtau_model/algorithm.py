@@ -49,6 +49,7 @@ class Candidate:
     loose: bool = False
     q_lut: bool = False
     merged_et: int = 0
+    row_rank: int = 0         # pre-sort rank in its row, also its calibration port
 
 
 # Neighbour i of an e/gamma cluster, as (row, column) offsets
@@ -285,15 +286,18 @@ def process(cfg, et, valid, seed_thr, ntt_thr, cal_lut, iso_lut, pileup, lut_rea
     presort_overflow = 0
     for row in core_range(cfg)[0]:
         in_row = sorted((c for c in candidates if c.row == row), key=lambda c: (-c.seed_et, c.col))
+        for rank, cand in enumerate(in_row[:cfg.row_keep]):
+            cand.row_rank = rank
         kept.extend(in_row[:cfg.row_keep])
         presort_overflow += max(0, len(in_row) - cfg.row_keep)
 
-    # calibration
+    # calibration, from one table or from one table per replica
     for cand in kept:
         bin_ = ieta_bin(cfg, cand.col)
         cand.cal_addr = (bin_ << (COMP_ET_BITS + SHAPE_BITS) | compress_et(cand.raw_et) << SHAPE_BITS
                          | cand.shape)
-        factor = int(cal_lut[cand.cal_addr]) if lut_ready else CAL_DEFAULT
+        table = cal_lut[cand.row_rank] if np.ndim(cal_lut) == 2 else cal_lut
+        factor = int(table[cand.cal_addr]) if lut_ready else CAL_DEFAULT
         cand.cal_et = min((cand.raw_et * factor) >> 8, CAL_MAX)
 
     # sort

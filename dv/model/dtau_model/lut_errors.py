@@ -1,5 +1,7 @@
 from dataclasses import dataclass, field
 
+import numpy as np
+
 from . import scrub, secded
 from .config import (CAL_DEFAULT, COMMIT_HOLD, CYCLES_PER_BX, ERR_LUT_DED, FRAME_WORDS,
                      JET_CAL_MAX, JET_DEFAULT, OUTPUT_OFFSET, REG_ERR_STICKY, REG_IRQ_ENABLE,
@@ -397,18 +399,21 @@ class LutErrors:
     def effective(self, bank, release):
         """LUT contents that the lookups of a crossing released at release return."""
         block = self.block
-        cal = block.cal[bank].copy()
+        # calibration port p reads replica p, so each replica gets a table of its own
+        cal = np.array([block.cal[bank] for _ in range(REPLICAS[CAL])], dtype=np.int64)
         iso = block.iso[bank].copy()
         pileup = block.pileup[bank].copy()
         shape = block.shape[bank].copy()
         hoe = block.hoe[bank].copy()
         jet = block.jet[bank].copy()
         for key in [k for k in self.ded_keys if k[1] == bank]:
-            if self._uncorrectable(key, release) == "all":
-                lut, _, addr = key
-                if lut == CAL:
-                    cal[addr] = DEFAULT[CAL]
-                elif lut == PILEUP:
+            lut, _, addr = key
+            if lut == CAL:
+                for replica in range(REPLICAS[CAL]):
+                    if self._uncorrectable(key, release, replica) == "all":
+                        cal[replica][addr] = DEFAULT[CAL]
+            elif self._uncorrectable(key, release) == "all":
+                if lut == PILEUP:
                     pileup[addr // 32, addr % 32] = 0
                 elif lut == SHAPE:
                     shape[addr] = DEFAULT[SHAPE]
@@ -457,7 +462,7 @@ class LutErrors:
         cfg = self.cfg
         bank = xing.bank
         self.releases.append((release, bank, xing.lut_ready,
-                              [(c.phi, c.cal_addr) for c in result.kept],
+                              [(c.phi, c.cal_addr, c.row_rank) for c in result.kept],
                               [c.iso_addr for c in result.sent], result.ntt_comp,
                               [(c.shape_addr, c.hoe_addr) for c in result.eg_sent],
                               [j.lut_addr for j in result.jet_sent]))
@@ -514,9 +519,10 @@ class LutErrors:
                                              False, count))
 
         if xing.lut_ready:
-            cal_bad = {addr for addr, _ in lookups(CAL, [c.cal_addr for c in result.kept])}
+            # calibration port p serves the seed of pre-sort rank p in its row
+            cal_bad = set(lookups(CAL, [(c.cal_addr, c.row_rank) for c in result.kept]))
             for cand in result.kept:
-                if cand.cal_addr in cal_bad:
+                if (cand.cal_addr, cand.row_rank) in cal_bad:
                     cand.q_lut = True
             # isolation and e/gamma ranks each read the replica of their port
             ports = [scrub.rank_slot(cfg, rank)[1] for rank in range(cfg.num_out)]
@@ -630,11 +636,9 @@ class LutErrors:
         self.count_clear = (lo, hi)
 
     def clear_capture(self, lo, hi):
+        # A word left in place is found again by a later lookup or scrub read, which the
+        # scrub schedule places exactly, so the register may be cleared under it.
         self._settle()
-        for upset, start, gone_lo, gone_hi in self._sources():
-            if gone_hi >= lo:
-                self.block.fail(f"LUT_ERR_CAPTURE cleared at {lo} while upset {upset.number} "
-                                f"is still reported")
         self.capture_clear = (lo, hi)
 
     def clear_sticky(self, lo, hi, bits):

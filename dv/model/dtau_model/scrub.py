@@ -99,7 +99,7 @@ class Schedule:
     def __init__(self, cfg, cycle0, releases, upsets, accesses, stop):
         self.cfg = cfg
         self.cycle0 = cycle0
-        # (release, bank, lut_ready, [(row, cal addr)], [iso addr by rank], ntt bin,
+        # (release, bank, lut_ready, [(row, cal addr, port)], [iso addr by rank], ntt bin,
         #  [(shape addr, H/E addr) by e/gamma rank], [jet addr by jet rank])
         self.releases = releases
         self.upsets = upsets
@@ -132,15 +132,15 @@ class Schedule:
 
     def _lookups_at(self, lut, bank):
         """cycle -> [(first cycle, last cycle, addr, replica)] of candidate lookups, keyed by
-        their last cycle. The replica is None where every replica may serve the lookup."""
+        their last cycle."""
         found = {}
         for release, xbank, ready, cal, iso, ntt_bin, eg, jet in self.releases:
             if xbank != bank:
                 continue
             if lut == CAL:
-                for row, addr in cal:
+                for row, addr, port in cal:
                     at = release + CAL_LOOKUP + row
-                    found.setdefault(at, []).append((at, at, addr, None))
+                    found.setdefault(at, []).append((at, at, addr, port))
             elif lut == ISO:
                 for rank, addr in enumerate(iso):
                     step, port = rank_slot(self.cfg, rank)
@@ -263,8 +263,6 @@ class Schedule:
         return BankResult(worlds, open_from)
 
     def _lookup(self, w, lut, bank, lo, hi, addr, replica, changed, t):
-        # Calibration candidates of one row sit on ports the specification does not assign,
-        # so their order among the reads of the cycle is left equal.
         if addr is None:
             # a pile-up lookup that may or may not see the LUT ready
             w.found.append(Found(t, None, (lut, 0, 0, 0), (lut, bank, None, None), count=None))

@@ -128,6 +128,10 @@ def build(sc):
         counts = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT and op.kind != "W"]
         assert all(op.kind == "R" and op.mask == 0xFFFFFFFF for op in counts)
         assert counts[-1].data >> 16 >= 5, "uncorrectable words not reported again"
+        # the lone seed of crossing 16 has rank 0 in its row and reads replica 0
+        capture = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE]
+        assert [(op.kind, op.mask) for op in capture] == [("R", 0xFFFFFFFF)]
+        assert capture[0].data == 1 << 31 | ACTIVE << 28 | addresses[16]
         opened = [w for w in model.lut_errors.open_words.values() if w != "crc"]
         assert sum(1 for w in opened if w.upsets) >= 3
         masses = [u for u in model.stim.upsets if u.cycle == sc.release(MASS_AT) - 2]
