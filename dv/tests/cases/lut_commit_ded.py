@@ -1,15 +1,15 @@
 import numpy as np
 
 from dtau_model import *  # noqa: F401,F403
-from dtau_model import algorithm, generators
-from dtau_model.lut_errors import CAL, check_irq, upset, upset_all_replicas
+from dtau_model import algorithm, generators, scrub
+from dtau_model.lut_errors import CAL, check_irq, upset
 
 SEED = 7
 ORBIT = 16
 FIRST_SWAP = 2 * ORBIT   # to bank 1, the retiring bank 0 meets a lookup error
 SECOND_SWAP = 8 * ORBIT  # back to bank 0, the retiring bank 1 meets scrub errors
 MASKED_LINK = 3          # masked in bank 1 only, so every header names its bank
-FACTOR = 400
+PAIR = scrub.CAL_LOOKUP + 8   # scrub pair of the looked-up calibration bank, R + 37
 
 
 def cal_address(cfg, grid):
@@ -34,8 +34,9 @@ def build(sc):
         sc.towers(number, generators.empty(cfg))
     addr = cal_address(cfg, sc.content[FIRST_SWAP])
 
+    # Bank 1 gets no window access before its scrub errors but one whose issue cycle is
+    # fixed, so its scrub address is known to the cycle.
     sc.wait_lut_init()
-    sc.load_lut("cal", {addr: FACTOR})
     sc.write(REG_LINK_MASK0, 1 << MASKED_LINK)
     sc.write(REG_IRQ_ENABLE, 1 << ERR_LUT_DED)
     sc.configure(orbit_len=ORBIT)
@@ -43,19 +44,25 @@ def build(sc):
     sc.commit(FIRST_SWAP // ORBIT)
 
     # LOOKUP ERROR IN THE RETIRING BANK
-    # The lookups of the last bank-0 crossing run after the swap release.
+    # The lookups of the last bank-0 crossing run after the swap release. Its only seed
+    # has rank 0 in its row and reads replica 0, which the window reads too.
     sc.run_to(FIRST_SWAP - 1, -3)
-    upset_all_replicas(sc, CAL, 0, addr, [4, 11])
+    upset(sc, CAL, 0, 0, addr, [4, 11])
     sc.run_to(FIRST_SWAP, 50)
     sc.read(REG_LUT_STATUS, expect=1 | 2 | 4)
     sc.run_to(FIRST_SWAP, 75)
     sc.read(REG_LUT_STATUS, expect=1 | 4)
-    sc.read(REG_LUT_ERR_CAPTURE, expect=1 << 31 | 0 << 28 | addr)
+    sc.read(REG_LUT_ERR_CAPTURE, expect=1 << 31 | 0 << 28 | 0 << 26 | addr)
     sc.read(REG_LUT_ERR_COUNT)
     sc.read(REG_ERR_STICKY, mask=1 << ERR_LUT_DED, expect=1 << ERR_LUT_DED)
     check_irq(sc, 1)
     sc.read(WIN_CAL_SHADOW + 4 * addr, resp=SLVERR)
-    sc.read(WIN_CAL_ACTIVE + 4 * addr, expect=FACTOR)
+
+    # A read of the active bank taken at R + 37 reaches it during the next crossing's
+    # lookups, so it waits for R + 47 and always takes that crossing's scrub pair.
+    sc.sync()
+    sc.run_to((sc.now - sc.release(0)) // CYCLES_PER_BX + 1, PAIR)
+    sc.read(WIN_CAL_ACTIVE + 4 * addr, expect=CAL_DEFAULT)
 
     # a window write replaces the word in every replica, then the errors are cleared
     sc.write(WIN_CAL_SHADOW + 4 * addr, CAL_DEFAULT)
@@ -86,9 +93,8 @@ def build(sc):
     sc.run_to(SECOND_SWAP, 75)
     sc.read(REG_LUT_STATUS, expect=1)
     # The scrubber now finds an uncorrectable word every other cycle, so the count read
-    # is checked against the value of its own AR handshake cycle. The capture may name any
-    # of three consecutive scrub addresses, because the issue cycles of the earlier window
-    # accesses to bank 1 are not fixed.
+    # is checked against the value of its own AR handshake cycle. The upsets land in a
+    # scrub pair cycle of bank 1, and the capture names the word that this pair reads.
     sc.read(REG_LUT_ERR_COUNT)
     sc.read(REG_LUT_ERR_CAPTURE)
     sc.read(WIN_CAL_SHADOW + 4 * addr, resp=SLVERR)
@@ -104,7 +110,7 @@ def build(sc):
         assert retiring.lut_flags == 2 and retiring.sent[0].q_lut
         assert retiring.sent[0].cal_et == 180
         new = model.crossing(FIRST_SWAP).result
-        assert new.lut_flags == 0 and new.sent[0].cal_et == 180 * FACTOR >> 8
+        assert new.lut_flags == 0 and new.sent[0].cal_et == 180 and not new.sent[0].q_lut
         for number in range(SECOND_SWAP - 5, SECOND_SWAP):
             assert not model.crossing(number).result.kept
         back = model.crossing(SECOND_SWAP).result
@@ -117,8 +123,8 @@ def build(sc):
         assert all(later - earlier == 1 for earlier, later in zip(scrubbed, scrubbed[2:]))
         assert all(data & 0xFFFF == 0 for data, _ in values)
         capture = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_CAPTURE and op.kind != "W"]
-        low, high = capture[-1].data, capture[-1].mask
-        assert capture[-1].kind == "N" and low >> 11 == high >> 11 == (1 << 31 | 1 << 28) >> 11
-        assert 0 < high - low <= 2
+        assert [op.kind for op in capture] == ["R"] * 3
+        assert all(op.mask == 0xFFFFFFFF for op in capture)
+        assert capture[-1].data >> 11 == (1 << 31 | 1 << 28) >> 11
 
     sc.check(one_bank_each)
