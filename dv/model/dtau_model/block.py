@@ -76,7 +76,7 @@ class Lane:
     bx: int = 0
     framing: int = 0
     link_id: int = 0
-    payload: list = None      # words 1 to 8 of the last released frame, None while DOWN
+    payload: list = None      # words 1 to 8 of the last released frame, None if no pointer
 
     def status_word(self):
         return (self.state | int(self.out_of_window) << 2 | self.crc << 4 | self.bx << 12
@@ -368,6 +368,7 @@ class Block:
             if lane.state != DOWN:
                 self.touch(REG_LINK_STATUS + 4 * lane.index, 3, 3, cycle - 2, cycle + 4, "relock")
             lane.state, lane.good, lane.bad = DOWN, 0, 0
+            lane.offset = None
         for bc0 in self.stim.bc0:
             if cycle - 3 <= bc0 <= cycle + 2:
                 self.fail(f"bc0_i at {bc0} too close to the relock at {cycle}")
@@ -497,6 +498,7 @@ class Block:
         state = lane.state
         lane.payload = None
         if state == DOWN:
+            lane.payload = self._spy_down_words(lane, release)
             self.touch(key, before ^ lane.status_word(), 0, lo, hi, source)
             return state, None, False, [0] * TOWER_SLOTS
 
@@ -637,6 +639,13 @@ class Block:
         elif self.spy_play:
             slots_by_link = self._spy_playback(xing)
         return slots_by_link
+
+    def _spy_down_words(self, lane, release):
+        """Payload words that a DOWN lane releases from the read pointer it loaded last."""
+        if lane.offset is None:
+            return None
+        first = release - lane.offset
+        return [int(w) for w in self.data[first + 1:first + FRAME_WORDS - 1, lane.index]]
 
     def _spy_captured_word(self, xing, link, word):
         payload = xing.lane_payload[link]

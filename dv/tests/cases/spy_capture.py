@@ -76,7 +76,9 @@ def build(sc):
         words = list(range(8 * cfg.num_links)) + [SPY_VALID_WORD, SPY_VALID_WORD + 1]
         indices = [((op.addr & ADDR_MASK) - WIN_SPY) // 4 for op in reads]
         assert indices == [SPY_WORDS * x + w for x in range(SPY_CROSSINGS) for w in words]
-        unknown = 0
+        # A DOWN lane still releases the words at the read pointer it loaded at BX 0 of
+        # crossing 0, so those words are compared like the others.
+        down = []
         for op in reads:
             index = ((op.addr & ADDR_MASK) - WIN_SPY) // 4
             xing = captured[index // SPY_WORDS]
@@ -87,14 +89,15 @@ def build(sc):
             elif word == SPY_VALID_WORD + 1:
                 expected = xing.link_valid_mask >> 32
             else:
-                payload = xing.lane_payload[word // 8]
-                if payload is None:
-                    assert op.mask == 0 and xing.lane_state[word // 8] == 0
-                    unknown += 1
-                    continue
+                link = word // 8
+                payload = xing.lane_payload[link]
+                assert payload is not None, (hex(op.addr), "lane without a read pointer")
                 expected = payload[word % 8]
+                if xing.lane_state[link] == 0:
+                    down.append(expected)
             assert op.mask == 0xFFFFFFFF and op.seen == expected, (hex(op.addr), op.seen, expected)
-        assert unknown > 0
+        # zeros alone would not tell the released words from a cleared lane
+        assert down and any(down), len(down)
         classes = {c for x in captured.values() for c in x.lane_class if c}
         assert {"good", "crc", "framing", "id", "bx"} <= classes, classes
         assert all(not x.lane_valid[MASKED] and x.lane_payload[MASKED] is not None
