@@ -246,10 +246,6 @@ and layout notes (`syn/README.rst`).
   178 ps to spare with ideal clocks in the full build (the Synthesis and
   layout notes, Paths to watch). Forming the compressed ET in the jet
   finder's delay line would take it off that cycle.
-- The calibration lookups leave the replica of their capture open, since
-  the specification does not fix which port reads which candidate. No read
-  pins the capture delay down to the cycle, and the scrub address of the
-  capture in `lut_commit_ded` is checked as a range of three addresses.
 - `dtau_row_pipe` is at about 600 lines of logic.
 - The refactor that moved the pair schedule of both LUT decisions into
   `dtau_pair_lookup` and the LUT status merge into `dtau_lut_status` was
@@ -321,10 +317,8 @@ and layout notes (`syn/README.rst`).
 - LUT errors reach LUT_ERR_COUNT through a backlog that passes one event per
   cycle. Dense errors make the register lag, and events are lost once 65,535
   are waiting (the Interface specification, Error counting).
-- `spy_capture` reads back every word of the spy RAM but does not compare
-  the 808 words captured from a lane that was DOWN. The bound on refused spy
-  accesses is checked only through the timing of the commands that follow
-  them.
+- The bound on refused spy accesses is checked only through the timing of
+  the commands that follow them.
 
 ## Tool flow
 
