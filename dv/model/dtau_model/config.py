@@ -107,8 +107,11 @@ RAW_ET_MAX = 4095
 HOE_LSB = 9
 HOE_MASK = 7
 FINE_GRAIN_BIT = 12
-OUTPUT_LINKS = 6
-KIND_JET = 2                  # frame kind in header bits [23:22]
+OUTPUT_LINKS = 7
+KIND_TAU = 0                  # frame kind in header bits [23:22]
+KIND_EG = 1
+KIND_JET = 2
+KIND_SUMS = 3
 
 # E/gamma
 EG_SHAPE_BITS = 8
@@ -124,6 +127,15 @@ JET_THR_BITS = 9
 JET_CAL_MAX = 8191
 JET_FACTOR_BITS = 10
 JET_DEFAULT = CAL_DEFAULT | CAL_DEFAULT << JET_FACTOR_BITS
+
+# Energy sums
+SUMS_LINK = 6
+SUMS_OFFSET = 51              # word 0 on link 6, after the last calibrated jets
+COEF_BITS = 16
+COEF_FRAC_BITS = 14
+SUM_THR_BITS = 9
+HT_THR_BITS = 13
+HT_COUNT_MAX = 127
 
 # REGISTER MAP
 REG_ID = 0x00000
@@ -149,6 +161,9 @@ REG_EG_THR = 0x00050
 REG_EG_DROP_COUNT = 0x00054
 REG_JET_THR = 0x00058
 REG_JET_DROP_COUNT = 0x0005C
+REG_SUM_THR = 0x00060
+REG_HT_THR = 0x00064
+REG_SUM_COEF = 0x00080
 REG_LINK_STATUS = 0x00100
 WIN_CAL_SHADOW = 0x01000
 WIN_ISO_SHADOW = 0x02000
@@ -200,5 +215,5 @@ def spy_valid_addr(crossing, high=False):
 
 
 def caps_value(cfg):
-    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | cfg.num_links << 8
+    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | 1 << 4 | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)
