@@ -63,7 +63,8 @@ def build(sc):
         first_row = ROWS[1] - cfg.halo_rows
         bank["coefs"][first_row] = int(rng.integers(0, 1 << 32))
         bank["ht_thr"] = int(rng.integers(HT_THR_MIN, HT_THR_MAX + 1))
-        first_writes.append(sc.write(REG_SUM_COEF + 4 * first_row, bank["coefs"][first_row], resp=OKAY))
+        first_writes.append(sc.write(REG_SUM_COEF + 4 * first_row, bank["coefs"][first_row],
+                                     resp=OKAY))
         first_writes.append(sc.write(REG_HT_THR, bank["ht_thr"], resp=OKAY))
         for row in range(cfg.core_rows):
             if row != first_row:
@@ -109,14 +110,17 @@ def build(sc):
         assert period == len(swaps)
         assert checked > 200 and told > checked // 2, (told, checked)
 
-        # The last crossing of each retiring bank would change with the values written into
-        # that bank right after the commit, had it read them.
+        # The last crossing of each retiring bank would change with the first values written
+        # into that bank after the commit, had it read them.
+        first_row = ROWS[1] - cfg.halo_rows
         for swap, old, late in zip(swaps, groups, groups[2:]):
             xing = model.crossing(swap - 1)
             rank11 = jet_words(cfg, xing)[11]
-            assert rank11.phi == ROWS[1] - cfg.halo_rows
+            assert rank11.phi == first_row
             assert rank11.cal_et > max(old["ht_thr"], late["ht_thr"]), swap
-            assert expected_sums(cfg, xing, late) != expected_sums(cfg, xing, old), swap
+            mixed = dict(old, ht_thr=late["ht_thr"], coefs=list(old["coefs"]))
+            mixed["coefs"][first_row] = late["coefs"][first_row]
+            assert expected_sums(cfg, xing, mixed) != expected_sums(cfg, xing, old), swap
         assert all(op.resp == OKAY for op in first_writes)
 
     sc.check(one_bank_per_crossing)
