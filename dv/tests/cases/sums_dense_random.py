@@ -8,6 +8,7 @@ from dtau_model.scenario import jet_words, sums_summary, sums_words
 SEED = 71
 ORBIT = 32
 CROSSINGS = 48     # per bank
+FIRST = 10         # first crossing of a bank after its swap, once every link is up
 NTT_THR = 10
 JET_THR = 40
 
@@ -35,47 +36,54 @@ def build(sc):
 
     sc.wait_lut_init()
     sc.configure(orbit_len=ORBIT)
-    sc.write(REG_NTT_THR, NTT_THR)
-    sc.write(REG_JET_THR, JET_THR)
-    sc.lock()
     swaps = []
     for index, bank in enumerate(banks):
-        if index:
-            sc.write(REG_NTT_THR, NTT_THR)
-            sc.write(REG_JET_THR, JET_THR)
+        # each bank takes every other nTT bin, to keep the table writes short
+        nbins = range(index, 8, 2)
+        bank["pileup"][[b for b in range(8) if b not in nbins]] = 0
+        sc.write(REG_NTT_THR, NTT_THR)
+        sc.write(REG_JET_THR, JET_THR)
         sc.set_sums(sum_thr=bank["sum_thr"], ht_thr=bank["ht_thr"], coefs=bank["coefs"])
         if cfg.has_pileup:
-            for nbin in range(8):
+            for nbin in nbins:
                 for entry in range(cfg.pileup_bins):
                     sc.write(WIN_PU_SHADOW + 4 * (32 * nbin + entry), int(bank["pileup"][nbin, entry]))
+
+        # the first bank is loaded before lock, the second at an orbit after the first crossings
         now = sc.sync()
-        orbit = max(0, (now - sc.release(0)) // (CYCLES_PER_BX * ORBIT) + 1)
-        if swaps:
-            orbit = max(orbit, -(-(swaps[-1] + 2 + CROSSINGS) // ORBIT))
-        if sc.release(orbit * ORBIT) - now < 30:
-            orbit += 1
-        sc.commit(orbit)
+        if not swaps:
+            sc.commit(0)
+            sc.sync()
+            sc.lock()
+            orbit = 0
+        else:
+            orbit = max((now - sc.release(0)) // (CYCLES_PER_BX * ORBIT) + 1,
+                        -(-(swaps[-1] + FIRST + CROSSINGS) // ORBIT))
+            if sc.release(orbit * ORBIT) - now < 30:
+                orbit += 1
+            sc.commit(orbit)
         swaps.append(orbit * ORBIT)
-        # dense grids over every nTT bin
-        for number in range(swaps[-1] + 2, swaps[-1] + 2 + CROSSINGS):
-            nbin = number % 8
+        for number in range(swaps[-1] + FIRST, swaps[-1] + FIRST + CROSSINGS):
+            nbin = nbins[number % len(nbins)]
             ntt = core_towers if nbin == 7 else int(rng.integers(32 * nbin, 32 * nbin + 32))
             sc.towers(number, generators.dense_ntt(cfg, rng, ntt, NTT_THR))
         sc.poll(REG_LUT_STATUS, 0, mask=2, ready_by=sc.release(swaps[-1]) + COMMIT_HOLD)
         sc.sync()
-    sc.end_after(swaps[-1] + 1 + CROSSINGS)
+    sc.end_after(swaps[-1] + FIRST + CROSSINGS - 1)
 
     def sums_from_towers_and_jets(model):
         entered = below = 0
-        for bank, swap in zip(banks, swaps):
+        for index, (bank, swap) in enumerate(zip(banks, swaps)):
+            seen = set()
             pairs = [(value(w & 0xFFFF), value(w >> 16)) for w in bank["coefs"]]
-            for number in range(swap + 2, swap + 2 + CROSSINGS):
+            for number in range(swap + FIRST, swap + FIRST + CROSSINGS):
                 xing = model.crossing(number)
                 found = sums_words(xing)
-                assert all(xing.lane_valid) and xing.bank == (swaps.index(swap) + 1) % 2
+                assert all(xing.lane_valid) and xing.bank == (index + 1) % 2
                 et = xing.et.copy()
                 if cfg.has_pileup:
                     ntt_comp = xing.frames[0][8] >> 27 & 7
+                    seen.add(ntt_comp)
                     for col in range(cfg.grid_cols):
                         loss = int(bank["pileup"][ntt_comp, ieta_bin(cfg, col)])
                         et[:, col] = np.maximum(et[:, col] - loss, 0)
@@ -96,6 +104,7 @@ def build(sc):
                 assert (summary["jet_count"], summary["ht_count"]) == (len(sent), len(jets)), number
                 entered += len(jets)
                 below += len(sent) - len(jets)
+            assert seen == (set(range(index, 8, 2)) if cfg.has_pileup else set()), seen
         assert entered > 50 and below > 10, (entered, below)
 
     sc.check(sums_from_towers_and_jets)
