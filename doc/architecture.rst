@@ -316,11 +316,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It
   decodes the address, runs the write and read channels and the read
   multiplexer, and drives ``irq_o``. The thresholds leave per bank on
-  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o``, ``jet_thr_o``, ``sum_thr_o``
-  and ``ht_thr_o``, the sum coefficients on ``sum_coef_o`` (one
-  ``dtau_coef_t`` per core row) and the link masks on ``link_mask_o``. The
-  rows of ``sum_coef_o`` at or past the build's core rows are tied to 0,
-  and their addresses decode as unmapped. It contains ``dtau_csr_regs``,
+  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
+  link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
   ``dtau_csr_window``, ``dtau_csr_counters`` and one
   ``dtau_csr_link_count`` per link. Counter clears check the write strobes
   only, since the commit check applies to shadowed registers, so the
@@ -328,10 +325,9 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_csr_regs``
   The control registers, both banks of the shadowed configuration group
-  (SEED_THR, NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF and the
-  link masks), the sticky errors and the interrupt flop. The register block
-  passes it one write strobe per register and the bank that software writes. SUM_COEF has one
-  strobe for all rows, with the row taken from the decoded address.
+  (SEED_THR, NTT_THR, EG_THR, JET_THR and the link masks), the sticky
+  errors and the interrupt flop. The register block passes it one write
+  strobe per register and the bank that software writes.
 
 ``dtau_csr_window``
   Forwards one window access at a time to the unit that owns the window, in
@@ -614,15 +610,21 @@ they come from the output flops of the jet finder, so that path has the
 whole cycle. The synthesis of the whole top with the jets is given in the
 Synthesis and layout notes.
 
-Jet sums
---------
+Energy sums
+-----------
 
-``dtau_energy_sums`` is placed at the top as ``u_energy_sums`` and drives
-link 6. It contains ``u_tower_sums`` (``dtau_tower_sums``), ``u_jet_sums``
-(``dtau_jet_sums``) and ``u_sums_framer`` (``dtau_sums_framer``). The tower
-part reads the pile-up stage output beside the jet finder, and the jet part
-takes the calibrated jet words in the cycles in which the jet framer takes
-them.
+``dtau_energy_sums`` (``u_energy_sums`` in the top) contains the tower part
+``u_tower_sums``, the jet part ``u_jet_sums`` and the framer of link 6,
+``u_sums_framer``. The tower part reads the subtracted grid while the
+pile-up stage shows it and keeps only the running sums. The framer builds
+the sums frame on the schedule of the other framers, five cycles later.
+
+Tower sums
+~~~~~~~~~~
+
+``dtau_tower_sums`` takes one core row per cycle and works on it in six
+register stages, so the row sum, the multiply and the accumulation each
+have cycles of their own.
 
 .. list-table::
    :header-rows: 1
@@ -634,48 +636,198 @@ them.
    * - ``et_i``
      - in
      - ``[GridRows][GridCols][EtBits]``
-     - tower ET after validity gating and subtraction, R + 16 to R + 25
+     - tower ET after validity gating and subtraction (E), R + 16 to R + 25
    * - ``xing_valid_i``, ``xing_i``
      - in
      - logic, ``dtau_xing_t``
-     - crossing strobe and summary of the pile-up stage, at GridPresent
-   * - ``sum_thr_i``, ``ht_thr_i``
+     - crossing strobe and summary at GridPresent, only the bank is read
+   * - ``sum_thr_i``
      - in
-     - ``[2][ThrBits]``, ``[2][HtThrBits]``
-     - SUM_THR and HT_THR of both banks
+     - ``[2][ThrBits]``
+     - SUM_THR of both banks
    * - ``coef_i``
      - in
      - ``dtau_coef_t [2][MaxCoreRows]``
-     - SUM_COEF rows of both banks
-   * - ``jet_valid_i``, ``jet_index_i``, ``jet_word_i``
-     - in
-     - logic, ``[PairBits]``, ``[2][32]``
-     - calibrated jet words of pair k at R + 46 + k (JetWordOut)
-   * - ``jet_start_i``, ``jet_xing_i``, ``jet_overflow_i``
-     - in
-     - logic, ``dtau_xing_t``, ``[5]``
-     - jet frame start at R + 45 with its crossing summary and jet sort
-       overflow
-   * - ``jet_events_i``
-     - in
-     - ``dtau_lut_events_t``
-     - jet LUT SEC and DED of the crossing, final at R + 53
-   * - ``link_tx_o``
+     - SUM_COEF of both banks, one pair per core row
+   * - ``sums_valid_o``
      - out
-     - ``dtau_link_t``
-     - link 6 of the top
+     - logic
+     - one-cycle strobe at R + TowerSumsOut (R + 45)
+   * - ``sums_o``
+     - out
+     - ``dtau_tower_sums_t``
+     - ET, Ex and Ey, rounded, held from the strobe for ten cycles
 
-The wrapper moves the jet crossing info to the sums frame:
+Row i is 0 to 7 (0 to 3 in the reduced build). Every step is timed by a
+delay line of the crossing strobe, whose taps are one-hot in a crossing
+period and serve as the row selects.
 
-- The summary and overflow of the jet frame are loaded into one register at
-  R + 45 and held until the sums frame starts at R + 50 (SumsFrameStart).
-  The next jet frame starts at R + 55, so no second copy is needed. The bank
-  of this register also selects HT_THR and the coefficients of the jet
-  sums.
-- The jet LUT events pass a delay line of five stages, from the jet summary
-  word at R + 53 to the sums summary word at R + 58. A hold register would
-  not do, because the jet path starts the next crossing's events at R + 56.
-- The pile-up SEC and DED bits come from the held summary.
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - R + 16
+     - SUM_THR of the crossing's bank and the bank bit are registered
+   * - R + 17 + i
+     - core row i is read from ``et_i``, every tower at or below SUM_THR
+       (9-bit compare) is cleared, and the row is registered
+   * - R + 18 + i
+     - four partial sums of seven towers (one in the reduced build)
+   * - R + 19 + i
+     - row sum T(i), 14 bits, and the coefficient pair of row i from the
+       bank that travelled with the row
+   * - R + 20 + i
+     - each coefficient split into its low byte, taken unsigned, and its
+       signed high byte, and T(i) multiplied by each half
+   * - R + 21
+     - the accumulators are cleared
+   * - R + 21 + i
+     - the halves added into T(i) x C(i) and T(i) x S(i), 31-bit signed
+       products
+   * - R + 22 + i
+     - the products and T(i) are added to the accumulators
+   * - R + 30
+     - Ex and Ey rounded, ET copied, into the result register
+   * - R + 35
+     - result into the held register
+   * - R + 44
+     - held result into ``sums_o``, shown with ``sums_valid_o`` at R + 45
+       and held until R + 54
+
+The accumulators are 33 bits for Ex and Ey and 17 bits for ET. Every
+product is at most 14,308 x 2^15 in magnitude, so the sum of eight fits
+in 33 bits with no saturation. Rounding adds 2^13 to a positive sum and
+2^13 - 1 to a negative one and keeps bits [32:14], which is the
+specification's rule with ties away from zero. The sign bit picks the
+addend, so the round stage is one 33-bit add.
+
+The row read is zero in every cycle that reads no row, and so is every
+product behind it, so the accumulators add in every cycle and need no
+enable. They are final at R + 30 (R + 26 in the reduced build) and the next
+crossing clears them at R + 31, so the rounding reads them at R + 30 in
+every build. The next crossing's result is rounded at R + 40, before this
+one leaves at R + 45, which is why the result waits in a held register. We
+keep three result registers of 55 bits instead of delaying the row stream,
+since the results are the narrowest point of the pipeline.
+
+With the whole 15 x 16 multiply in one stage, and the accumulators loaded
+by row 0 through a select in front of the add, the unit missed the clock
+by 31 ps with ideal clocks, at the product register. The multiply is
+therefore split into two halves added in the next stage, as in the jet
+calibration, and the accumulators are cleared a cycle ahead instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage, full build
+     - Bits
+   * - strobe delay line
+     - 29
+   * - SUM_THR and bank, bank of two stages
+     - 12
+   * - gated row
+     - 252
+   * - partial sums
+     - 48
+   * - row sum and coefficient pair
+     - 46
+   * - product halves and row sum
+     - 104
+   * - products and row sum
+     - 76
+   * - accumulators
+     - 83
+   * - result, held and output registers
+     - 165
+
+The bank bit travels with the row to the coefficient read. The next
+crossing's strobe reloads the bank register at the end of the cycle that
+reads the coefficients of row 7, which would leave that read no margin.
+
+Synthesis of the unit alone in the full build
+(``make synth-unit-tower_sums``, revision eb75459) gave these figures at
+the slow corner with a 2.5 ns clock. The worst path is the 33-bit
+accumulator add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+   * - 4,643
+     - 813
+     - +400
+     - +416
+
+Assertions at the end of the module check that:
+
+- crossings are at least one crossing period apart, which keeps the taps
+  one-hot,
+- ``sums_valid_o`` follows ``xing_valid_i`` by exactly
+  TowerSumsOut - GridPresent cycles, and ``sums_o`` is known at the strobe
+  and stable for the nine cycles after it,
+- ET equals the sum of the row sums of the crossing, which are kept beside
+  the datapath and follow the result to the output.
+
+Sums framer
+~~~~~~~~~~~
+
+``dtau_sums_framer`` has the ports of ``dtau_out_framer`` for one link,
+without the candidate inputs, and adds ``tower_i`` and ``jet_i``. The frame
+start comes at R + SumsFrameStart (R + 50), and word w is formed at
+R + 50 + w and leaves at R + 51 + w.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Formed at
+     - Read
+   * - 0
+     - R + 50
+     - crossing summary, jet sort overflow and start events
+   * - 1
+     - R + 51
+     - mask, registered at frame start
+   * - 2 to 4
+     - R + 52 to R + 54
+     - ``tower_i``: ET, Ex, Ey
+   * - 5 to 7
+     - R + 55 to R + 57
+     - ``jet_i``: HT, MHTx, MHTy
+   * - 8
+     - R + 58
+     - ``jet_i.ht_count`` and ``late_events_i``
+   * - 9
+     - R + 59
+     - CRC
+
+Word 5 is the first that needs the jet sums. They are shown from R + 55,
+because the last jet pair reaches the framers only at R + 51 and must
+still be multiplied, accumulated and rounded. Word 0 is therefore formed
+five cycles after that of the other six links,
+which puts link 6 at a latency of 45 cycles. The tower sums are ready long
+before and are held until word 4 has been formed.
+
+The framer follows ``dtau_out_framer``. The word index returns to 0 after
+the CRC word, the CRC register returns to its seed, and the word select is
+one-hot in flops loaded from the next index, so the CRC input is an AND-OR
+of the ten words with no decode in front of it. The header comes from
+``out_header`` in ``dtau_cand_pkg``, which both framers call, with kind 3
+and the jet sort overflow in bit 18. The summary keeps the jet LUT and
+pile-up events in bits [1:0] and [5:4] and clears the isolation places
+[3:2], so bits [12:0] equal those of link 5.
+
+Assertions check that no frame starts inside a frame, that the word select
+matches the index, that the CRC is at its seed between frames, that every
+frame has ten words, and that the crossing summary, the sums and the late
+events are known in the cycles that read them.
+
+Jet sums
+~~~~~~~~
 
 ``dtau_jet_sums`` reads only the valid bit, the calibrated ET [30:18] and the
 phi index [12:10] of each jet word.
@@ -720,24 +872,42 @@ Each stage holds one multiply or one add:
 
 - R + 46 + k. The two jet words are registered with the coefficient pair of
   each jet's phi row. The ET field leaves the saturating add of the jet path
-  in this cycle, so it enters the register with no logic in front. The phi
+  in this cycle, so it enters the registers with no logic in front. The phi
   field comes from a register of the pair schedule and drives the row
   select.
-- R + 47 + k. Each ET is compared with HT_THR of the bank, and the four
-  products of a 13-bit ET and a signed 16-bit coefficient are registered,
-  29 bits exact. A jet that is not valid or not above HT_THR registers
-  products and ET of 0. The compare is the last configuration read of the
-  crossing, at R + 52 for the last pair (R + 48 in the reduced build).
-- R + 48 + k. The registered products, ETs and enter bits are added to the
-  accumulators, 33 bits for each vector sum, 17 for HT and 7 for the
-  count. Pair 0 loads the accumulators instead of adding, so nothing is
-  cleared between crossings.
-- R + 54. Each vector sum is rounded and the output register is loaded. We
-  add 2^13 to a positive sum and 2^13 - 1 to a negative one, then shift
-  right by 14 with the sign, which is the rounding of the specification.
+- R + 47 + k. Each ET is compared with HT_THR of the bank. This is the last
+  configuration read of the crossing, at R + 52 for the last pair (R + 48
+  in the reduced build). Each coefficient is multiplied in two bytes, the
+  low byte unsigned and the high byte signed, so every jet gives four byte
+  products of 21 bits, exact.
+- R + 48 + k. The byte products of the jets that are valid and above HT_THR
+  are added to their own sums, a low and a high sum of 25 bits for each
+  vector sum, with 17 bits for HT and 7 for the HT count. Pair 0 loads the
+  sums instead of adding, so nothing is cleared between crossings.
+- R + 54. Each vector sum is joined and rounded, and the output register is
+  loaded. The high sum plus the low sum shifted right by 8, plus 2^5, is the
+  sum plus one half, divided by 2^8 and truncated. Its bits from 6 up are
+  therefore the sum rounded half up. A negative sum exactly half way takes a
+  second adder with 2^5 subtracted instead, which gives a result one lower,
+  as ties away from zero require.
 
 The reduced build finishes its sums at R + 49 and waits for the same load,
 so the framer sees one schedule in every build.
+
+The byte split and the register copies come from synthesis of the full top,
+where the area-saving adders of synthesis left these paths short with ideal
+clocks:
+
+- A whole 13 x 16 product in one stage missed by 224 ps.
+- With the products of a jet below HT_THR cleared at the product register,
+  synthesis moved the clear to the multiplier inputs, behind the compare,
+  and the byte products missed by 210 ps. The clear is now made in the
+  accumulator stage. Each byte product has its own kept copy of the enter
+  bit there, because one enter register with a fan-out of 72 in front of the
+  three-input add missed by 90 ps in the unit alone.
+- With one ET register feeding the four byte multipliers of a jet, the byte
+  products missed by 177 ps. Each multiplier now has its own kept copy of
+  the ET register.
 
 Assertions at the end of ``dtau_jet_sums`` check that:
 
@@ -750,10 +920,96 @@ Assertions at the end of ``dtau_jet_sums`` check that:
 - the HT count is at most the number of jets sent, and HT at most the sum
   of their ETs.
 
-We first cleared the products of a jet below HT_THR in the accumulator
-stage. Synthesis then put the enter bit, with a fan-out of 72, in
-front of the three-input add, which missed the clock with ideal clocks by
-90 ps. The clear now sits at the product register, beside the multiply.
+Synthesis at the slow corner with a 2.5 ns clock, in the full build at
+revision e07d00c, gave these figures for ``dtau_energy_sums`` alone (``make
+synth-unit-energy_sums``) and for the whole top with the sums (``make
+synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+     - Jet sums, ideal (ps)
+   * - unit
+     - 10,170
+     - 1,628
+     - +360
+     - +356
+     - +356
+   * - whole top
+     - 628,364
+     - 146,232
+     - +95
+     - +73
+     - above +208
+
+The worst path of the unit is the CRC of the sums framer by the estimate
+and a high byte sum of the jet sums with ideal clocks. In the whole top the
+worst paths are in the jet finder (estimate) and a lane CRC (ideal), and no
+path of the energy sums is among the 200 worst endpoints, the last of which
+has +208 ps with ideal clocks.
+
+Energy sums unit
+~~~~~~~~~~~~~~~~
+
+``dtau_energy_sums`` connects the three parts and drives link 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``et_i``
+     - in
+     - ``[GridRows][GridCols][EtBits]``
+     - tower ET after validity gating and subtraction, R + 16 to R + 25
+   * - ``xing_valid_i``, ``xing_i``
+     - in
+     - logic, ``dtau_xing_t``
+     - crossing strobe and summary of the pile-up stage, at GridPresent
+   * - ``sum_thr_i``, ``ht_thr_i``
+     - in
+     - ``[2][ThrBits]``, ``[2][HtThrBits]``
+     - SUM_THR and HT_THR of both banks
+   * - ``coef_i``
+     - in
+     - ``dtau_coef_t [2][MaxCoreRows]``
+     - SUM_COEF rows of both banks
+   * - ``jet_valid_i``, ``jet_index_i``, ``jet_word_i``
+     - in
+     - logic, ``[PairBits]``, ``[2][32]``
+     - calibrated jet words of pair k at R + 46 + k (JetWordOut)
+   * - ``jet_start_i``, ``jet_xing_i``, ``jet_overflow_i``
+     - in
+     - logic, ``dtau_xing_t``, ``[5]``
+     - jet frame start at R + 45 with its crossing summary and jet sort
+       overflow
+   * - ``jet_events_i``
+     - in
+     - ``dtau_lut_events_t``
+     - jet LUT SEC and DED of the crossing, final at R + 53
+   * - ``link_tx_o``
+     - out
+     - ``dtau_link_t``
+     - link 6 of the top
+
+The crossing info of the jet frame reaches the sums frame this way:
+
+- The summary and overflow of the jet frame are loaded into one register at
+  R + 45 and held until the sums frame starts at R + 50 (SumsFrameStart).
+  The next jet frame starts at R + 55, so no second copy is needed. The bank
+  of this register also selects HT_THR and the coefficients of the jet
+  sums.
+- The jet LUT events pass a delay line of five stages, from the jet summary
+  word at R + 53 to the sums summary word at R + 58, because the jet path
+  starts the next crossing's events at R + 56.
+- The pile-up SEC and DED bits come from the held summary.
 
 ``dtau_energy_sums`` checks that jet frames come at least one crossing
 apart, that pair 0 follows the jet frame start, and that the tower sums
@@ -761,32 +1017,6 @@ and the jet sums are shown 5 cycles before and 5 cycles after the sums frame
 start. The top checks that word 0 of link 6 leaves exactly
 SumsOffset - OutputOffset cycles after word 0 of link 0, and the latency
 proof checks it at R + 51.
-
-Synthesis of ``dtau_energy_sums`` alone in the full build (``make
-synth-unit-energy_sums``) gave these figures at the slow corner with a
-2.5 ns clock:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells
-     - Registers
-     - Slack, estimate (ps)
-     - Slack, ideal (ps)
-   * - 8,753
-     - 1,326
-     - +7
-     - -66
-
-The worst path by the estimate is the Ex accumulator of the tower sums, and
-the jet sums follow with +10 ps at the MHTx accumulator and +15 ps at the
-product registers. With ideal clocks the product registers of the jet sums
-miss by 66 ps and the MHTx accumulator by 40 ps. Synthesis builds these
-adders and multipliers as ripple chains, because it trades every spare
-picosecond for area against its estimate. Built for speed, the same unit
-reaches a period of 919 ps by the estimate, and the jet sums paths keep
-more than 660 ps with ideal clocks. The whole top has not been synthesized
-with the sums yet.
 
 RAMs and wrappers
 -----------------
@@ -941,6 +1171,14 @@ a 1,152-bit row, and the macros have no write mask, so a window write reads
 the row, merges the word into the playback register and writes the row back
 two cycles later. The choice of mode is made at the release start of each
 crossing and kept until R + 10, so a crossing is never split between modes.
+
+The window response leaves a flop of the spy unit. The register block
+passes it through its target select and handshake logic, so a response
+formed in the request cycle had only half a cycle. A SPY_CTRL access or a
+refused access is answered in the cycle after the request arrives, and a
+read one cycle after the RAM gives its row. A write is answered in the cycle
+it writes the row back, as before. SPY_CTRL still acts and is sampled in the
+cycle the request arrives, so only its response moves, by one cycle.
 
 In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
 from 256 x 128 macros would save that half column, but one tile shape keeps
