@@ -129,3 +129,39 @@ bind dtau_top dtau_cover_eg_links u_cover (
     .rst_ni   (rst_ni),
     .link_tx_i(link_tx_o)
 );
+
+bind dtau_jet_finder dtau_cover_jet_finder #(
+    .Cfg(Cfg)
+) u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .stream_i    (stream_q),
+    .step_i      (step_q),
+    .win_raw_i   (win_raw_q),
+    .thr_i       (thr_q),
+    .seed_stage_i(col_stage_q),
+    .seed_i      (seed),
+    .row_valid_i (row_valid_o),
+    .jets_i      (jets_o)
+);
+
+bind dtau_jet_path dtau_cover_jet_path #(
+    .MaxJets(dtau_pkg::jet_max(Cfg))
+) u_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .active_bank_i  (active_bank_i),
+    .sorted_valid_i (sorted_valid),
+    .jet_count_i    (sorted_xing.seeds),
+    .cand_word_i    (cand_word),
+    .ready_product_i(ready_product_q),
+    .low_i          (low_q),
+    .high_i         (high_q),
+    .read_valid_i   (u_jet_lut.read_valid_q),
+    .read_cand_i    (u_jet_lut.read_cand_q),
+    .read_init_i    (u_jet_lut.read_init_q),
+    .read_bank_i    (u_jet_lut.read_bank_q),
+    .word_sec_i     (u_jet_lut.word_sec),
+    .word_ded_i     (u_jet_lut.word_ded),
+    .scrub_check_i  (u_jet_lut.scrub_check_q)
+);

@@ -9,4 +9,6 @@ dv/coverage/dtau_cover_veto.sv
 dv/coverage/dtau_cover_row_pipe.sv
 dv/coverage/dtau_cover_sorter.sv
 dv/coverage/dtau_cover_eg_links.sv
+dv/coverage/dtau_cover_jet_finder.sv
+dv/coverage/dtau_cover_jet_path.sv
 dv/coverage/dtau_cover_bind.sv
