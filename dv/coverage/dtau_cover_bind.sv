@@ -153,6 +153,8 @@ bind dtau_jet_path dtau_cover_jet_path #(
     .active_bank_i  (active_bank_i),
     .sorted_valid_i (sorted_valid),
     .jet_count_i    (sorted_xing.seeds),
+    .pair_valid_i   (cand_valid),
+    .pair_bank_i    (sorted_xing.tag.bank),
     .cand_word_i    (cand_word),
     .ready_product_i(ready_product_q),
     .low_i          (low_q),
@@ -164,4 +166,25 @@ bind dtau_jet_path dtau_cover_jet_path #(
     .word_sec_i     (u_jet_lut.word_sec),
     .word_ded_i     (u_jet_lut.word_ded),
     .scrub_check_i  (u_jet_lut.scrub_check_q)
+);
+
+bind dtau_tower_sums dtau_cover_tower_sums #(
+    .AccBits(AccBits)
+) u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .round_i     (tap_q[RoundTap-1]),
+    .acc_x_i     (acc_x_q),
+    .acc_y_i     (acc_y_q),
+    .sums_valid_i(sums_valid_o),
+    .sums_i      (sums_o)
+);
+
+bind dtau_jet_sums dtau_cover_jet_sums u_cover (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .stage_i (valid_q[0]),
+    .jet_i   (jet_q),
+    .et_i    (et_q),
+    .ht_thr_i(ht_thr_i[bank_q])
 );

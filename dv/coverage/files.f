@@ -11,4 +11,6 @@ dv/coverage/dtau_cover_sorter.sv
 dv/coverage/dtau_cover_eg_links.sv
 dv/coverage/dtau_cover_jet_finder.sv
 dv/coverage/dtau_cover_jet_path.sv
+dv/coverage/dtau_cover_tower_sums.sv
+dv/coverage/dtau_cover_jet_sums.sv
 dv/coverage/dtau_cover_bind.sv
