@@ -153,8 +153,6 @@ bind dtau_jet_path dtau_cover_jet_path #(
     .active_bank_i  (active_bank_i),
     .sorted_valid_i (sorted_valid),
     .jet_count_i    (sorted_xing.seeds),
-    .pair_valid_i   (cand_valid),
-    .pair_bank_i    (sorted_xing.tag.bank),
     .cand_word_i    (cand_word),
     .ready_product_i(ready_product_q),
     .low_i          (low_q),
@@ -187,4 +185,14 @@ bind dtau_jet_sums dtau_cover_jet_sums u_cover (
     .jet_i   (jet_q),
     .et_i    (et_q),
     .ht_thr_i(ht_thr_i[bank_q])
+);
+
+bind dtau_energy_sums dtau_cover_energy_sums u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .xing_valid_i(xing_valid_i),
+    .xing_bank_i (xing_i.tag.bank),
+    .jet_valid_i (jet_valid_i),
+    .jet_word_i  (jet_word_i),
+    .jet_bank_i  (xing_q.tag.bank)
 );

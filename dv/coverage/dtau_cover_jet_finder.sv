@@ -7,16 +7,16 @@ module dtau_cover_jet_finder #(
     localparam int unsigned WinCols = CoreCols + 2 * Half,
     localparam int unsigned Width = 2 * Half + 1
 ) (
-    input logic                                              clk_i,
-    input logic                                              rst_ni,
-    input logic                                              stream_i,      // window stage
-    input logic [         2:0]                               step_i,
-    input logic [   Width-1:0][WinCols-1:0][Cfg.EtBits-1:0] win_raw_i,
-    input logic [dtau_pkg::ThrBits-1:0]                      thr_i,
-    input logic                                              seed_stage_i,  // column stage, seeds formed
-    input logic [CoreCols-1:0]                               seed_i,
-    input logic                                              row_valid_i,
-    input dtau_pkg::dtau_jet_t [Slots-1:0]                   jets_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic stream_i,  // window stage
+    input logic [2:0] step_i,
+    input logic [Width-1:0][WinCols-1:0][Cfg.EtBits-1:0] win_raw_i,
+    input logic [dtau_pkg::ThrBits-1:0] thr_i,
+    input logic seed_stage_i,  // column stage, seeds formed
+    input logic [CoreCols-1:0] seed_i,
+    input logic row_valid_i,
+    input dtau_pkg::dtau_jet_t [Slots-1:0] jets_i
 );
 
   localparam int unsigned MaxSlots = 6;
@@ -57,7 +57,7 @@ module dtau_cover_jet_finder #(
           logic in_halo;
           logic beats;
 
-          row     = FirstRow + 32'(step_i) + r;
+          row = FirstRow + 32'(step_i) + r;
           in_halo = row < Cfg.HaloRows || row >= Cfg.HaloRows + CoreRows || j + c < Half
               || j + c >= Half + CoreCols;
           beats   = win_raw_i[r][j+c] > centre

@@ -6,24 +6,22 @@ module dtau_cover_jet_path #(
     localparam int unsigned HalfBits = dtau_pkg::CalFactorBits / 2,
     localparam int unsigned PartBits = dtau_pkg::JetEtBits + HalfBits
 ) (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic                                         active_bank_i,
-    input logic                                         sorted_valid_i,
-    input logic [dtau_pkg::SeedCountBits-1:0]           jet_count_i,
-    input logic                                         pair_valid_i,      // jet words to the framer
-    input logic                                         pair_bank_i,       // bank of their crossing
-    input logic [       1:0][                     31:0] cand_word_i,
-    input logic                                         ready_product_i,   // LUT factor in use
-    input logic [       1:0][             PartBits-1:0] low_i,
-    input logic [       1:0][             PartBits-1:0] high_i,
-    input logic [     Ports-1:0]                        read_valid_i,
-    input logic [     Ports-1:0]                        read_cand_i,
-    input logic [     Ports-1:0]                        read_init_i,
-    input logic [     Ports-1:0]                        read_bank_i,
-    input logic [     Banks-1:0][            Ports-1:0] word_sec_i,
-    input logic [     Banks-1:0][            Ports-1:0] word_ded_i,
-    input logic [     Banks-1:0]                        scrub_check_i
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic                                             active_bank_i,
+    input logic                                             sorted_valid_i,
+    input logic [dtau_pkg::SeedCountBits-1:0]               jet_count_i,
+    input logic [                        1:0][        31:0] cand_word_i,
+    input logic                                             ready_product_i,  // LUT factor in use
+    input logic [                        1:0][PartBits-1:0] low_i,
+    input logic [                        1:0][PartBits-1:0] high_i,
+    input logic [                  Ports-1:0]               read_valid_i,
+    input logic [                  Ports-1:0]               read_cand_i,
+    input logic [                  Ports-1:0]               read_init_i,
+    input logic [                  Ports-1:0]               read_bank_i,
+    input logic [                  Banks-1:0][   Ports-1:0] word_sec_i,
+    input logic [                  Banks-1:0][   Ports-1:0] word_ded_i,
+    input logic [                  Banks-1:0]               scrub_check_i
 );
 
   import dtau_pkg::*;
@@ -70,23 +68,12 @@ module dtau_cover_jet_path #(
       .scrub_ded_o       (scrub_ded)
   );
 
-  // BANK SWAP WITH JETS IN FLIGHT
-  // A pair of a crossing released before the swap still reads HT_THR of its
-  // own bank in the jet sums, one cycle after it leaves here.
-  logic swap_in_flight;
-
-  assign swap_in_flight = pair_valid_i && pair_bank_i != active_bank_i &&
-      (cand_word_i[0][CandValidBit] || cand_word_i[1][CandValidBit]);
-
   c_jet_twelve :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       sorted_valid_i && 32'(jet_count_i) == MaxJets);
 
   c_jet_saturated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) saturated);
-
-  c_sums_commit_in_flight :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) swap_in_flight);
 
   c_jet_lookup_sec :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lookup_sec);

@@ -2,13 +2,13 @@
 module dtau_cover_tower_sums #(
     parameter int unsigned AccBits = 33
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              round_i,   // accumulators complete
-    input logic signed [AccBits-1:0]         acc_x_i,
-    input logic signed [AccBits-1:0]         acc_y_i,
-    input logic                              sums_valid_i,
-    input dtau_pkg::dtau_tower_sums_t        sums_i
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic                                     round_i,       // accumulators complete
+    input logic signed                [AccBits-1:0] acc_x_i,
+    input logic signed                [AccBits-1:0] acc_y_i,
+    input logic                                     sums_valid_i,
+    input dtau_pkg::dtau_tower_sums_t               sums_i
 );
 
   localparam int unsigned FracBits = dtau_pkg::CoefFracBits;

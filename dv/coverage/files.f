@@ -13,4 +13,5 @@ dv/coverage/dtau_cover_jet_finder.sv
 dv/coverage/dtau_cover_jet_path.sv
 dv/coverage/dtau_cover_tower_sums.sv
 dv/coverage/dtau_cover_jet_sums.sv
+dv/coverage/dtau_cover_energy_sums.sv
 dv/coverage/dtau_cover_bind.sv
