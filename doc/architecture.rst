@@ -316,11 +316,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   parameters, and ``win_req_t`` and ``win_rsp_t`` for the windows. It
   decodes the address, runs the write and read channels and the read
   multiplexer, and drives ``irq_o``. The thresholds leave per bank on
-  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o``, ``jet_thr_o``, ``sum_thr_o``
-  and ``ht_thr_o``, the sum coefficients on ``sum_coef_o`` (one
-  ``dtau_coef_t`` per core row) and the link masks on ``link_mask_o``. The
-  rows of ``sum_coef_o`` at or past the build's core rows are tied to 0,
-  and their addresses decode as unmapped. It contains ``dtau_csr_regs``,
+  ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
+  link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
   ``dtau_csr_window``, ``dtau_csr_counters`` and one
   ``dtau_csr_link_count`` per link. Counter clears check the write strobes
   only, since the commit check applies to shadowed registers, so the
@@ -328,10 +325,9 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_csr_regs``
   The control registers, both banks of the shadowed configuration group
-  (SEED_THR, NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF and the
-  link masks), the sticky errors and the interrupt flop. The register block
-  passes it one write strobe per register and the bank that software writes. SUM_COEF has one
-  strobe for all rows, with the row taken from the decoded address.
+  (SEED_THR, NTT_THR, EG_THR, JET_THR and the link masks), the sticky
+  errors and the interrupt flop. The register block passes it one write
+  strobe per register and the bank that software writes.
 
 ``dtau_csr_window``
   Forwards one window access at a time to the unit that owns the window, in
@@ -538,6 +534,21 @@ other four links.
      - out
      - ``dtau_drop_t``
      - jet sort overflow at R + 42
+   * - ``jet_valid_o``, ``jet_index_o``, ``jet_word_o``
+     - out
+     - logic, ``[PairBits]``, ``[2][32]``
+     - pair k of calibrated jet words at R + 46 + k, the words the framer
+       takes, to the energy sums
+   * - ``frame_start_o``, ``frame_xing_o``, ``sort_overflow_o``
+     - out
+     - logic, ``dtau_xing_t``, ``[5]``
+     - frame start of links 4 and 5 at R + 45, with the crossing summary and
+       jet sort overflow the framer samples
+   * - ``jet_events_o``
+     - out
+     - ``dtau_lut_events_t``
+     - jet LUT SEC and DED of the crossing in the calibration places, as the
+       framer samples them with the summary word at R + 53
 
 The jet count is the number of valid slots of the crossing, summed row by
 row. The sorter checks seed conservation against the seed count of the
@@ -814,6 +825,198 @@ Assertions check that no frame starts inside a frame, that the word select
 matches the index, that the CRC is at its seed between frames, that every
 frame has ten words, and that the crossing summary, the sums and the late
 events are known in the cycles that read them.
+
+Jet sums
+~~~~~~~~
+
+``dtau_jet_sums`` reads only the valid bit, the calibrated ET [30:18] and the
+phi index [12:10] of each jet word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``jet_valid_i``, ``jet_index_i``
+     - in
+     - logic, ``[PairBits]``
+     - pair k at R + 46 + k
+   * - ``jet_word_i``
+     - in
+     - ``[2][32]``
+     - jet words of ranks k and k + 6 (k + 2 reduced)
+   * - ``bank_i``
+     - in
+     - logic
+     - bank of the crossing, sampled with every pair
+   * - ``ht_thr_i``
+     - in
+     - ``[2][HtThrBits]``
+     - HT_THR of both banks
+   * - ``coef_i``
+     - in
+     - ``dtau_coef_t [2][MaxCoreRows]``
+     - SUM_COEF rows of both banks
+   * - ``sums_valid_o``
+     - out
+     - logic
+     - strobe at R + 55 (JetSumsOut) in every build
+   * - ``sums_o``
+     - out
+     - ``dtau_jet_sums_t``
+     - HT, MHTx, MHTy and HT count, held from the strobe for ten cycles
+
+Each stage holds one multiply or one add:
+
+- R + 46 + k. The two jet words are registered with the coefficient pair of
+  each jet's phi row. The ET field leaves the saturating add of the jet path
+  in this cycle, so it enters the registers with no logic in front. The phi
+  field comes from a register of the pair schedule and drives the row
+  select.
+- R + 47 + k. Each ET is compared with HT_THR of the bank. This is the last
+  configuration read of the crossing, at R + 52 for the last pair (R + 48
+  in the reduced build). Each coefficient is multiplied in two bytes, the
+  low byte unsigned and the high byte signed, so every jet gives four byte
+  products of 21 bits, exact.
+- R + 48 + k. The byte products of the jets that are valid and above HT_THR
+  are added to their own sums, a low and a high sum of 25 bits for each
+  vector sum, with 17 bits for HT and 7 for the HT count. Pair 0 loads the
+  sums instead of adding, so nothing is cleared between crossings.
+- R + 54. Each vector sum is joined and rounded, and the output register is
+  loaded. The high sum plus the low sum shifted right by 8, plus 2^5, is the
+  sum plus one half, divided by 2^8 and truncated. Its bits from 6 up are
+  therefore the sum rounded half up. A negative sum exactly half way takes a
+  second adder with 2^5 subtracted instead, which gives a result one lower,
+  as ties away from zero require.
+
+The reduced build finishes its sums at R + 49 and waits for the same load,
+so the framer sees one schedule in every build.
+
+The byte split and the register copies come from synthesis of the full top,
+where the area-saving adders of synthesis left these paths short with ideal
+clocks:
+
+- A whole 13 x 16 product in one stage missed by 224 ps.
+- With the products of a jet below HT_THR cleared at the product register,
+  synthesis moved the clear to the multiplier inputs, behind the compare,
+  and the byte products missed by 210 ps. The clear is now made in the
+  accumulator stage. Each byte product has its own kept copy of the enter
+  bit there, because one enter register with a fan-out of 72 in front of the
+  three-input add missed by 90 ps in the unit alone.
+- With one ET register feeding the four byte multipliers of a jet, the byte
+  products missed by 177 ps. Each multiplier now has its own kept copy of
+  the ET register.
+
+Assertions at the end of ``dtau_jet_sums`` check that:
+
+- the pairs of a crossing arrive in order from pair 0, with known words and
+  bank,
+- the strobe comes exactly JetSumsOut - JetWordOut cycles after pair 0, and
+  never without it,
+- HT_THR is read for the last time at R + 46 + NumOut / 2, and an
+  elaboration check keeps that at or before LastConfigRead,
+- the HT count is at most the number of jets sent, and HT at most the sum
+  of their ETs.
+
+Synthesis at the slow corner with a 2.5 ns clock, in the full build, gave
+these figures for ``dtau_energy_sums`` alone (``make
+synth-unit-energy_sums``) and for the whole top with the sums (``make
+synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+     - Jet sums, ideal (ps)
+   * - unit
+     - 10,048
+     - 1,524
+     - +46
+     - +72
+     - +357
+   * - whole top
+     - 627,595
+     - 146,095
+     - +11
+     - -334
+     - +151
+
+In both runs the worst paths by the estimate and with ideal clocks are in
+the tower sums, at its Ex accumulator and its product registers. Every path
+with negative slack in the whole top ends at a tower sums product register.
+The worst path of the jet sums with ideal clocks ends at a high byte sum in
+the unit and at a low byte product in the whole top.
+
+Energy sums unit
+~~~~~~~~~~~~~~~~
+
+``dtau_energy_sums`` connects the three parts and drives link 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``et_i``
+     - in
+     - ``[GridRows][GridCols][EtBits]``
+     - tower ET after validity gating and subtraction, R + 16 to R + 25
+   * - ``xing_valid_i``, ``xing_i``
+     - in
+     - logic, ``dtau_xing_t``
+     - crossing strobe and summary of the pile-up stage, at GridPresent
+   * - ``sum_thr_i``, ``ht_thr_i``
+     - in
+     - ``[2][ThrBits]``, ``[2][HtThrBits]``
+     - SUM_THR and HT_THR of both banks
+   * - ``coef_i``
+     - in
+     - ``dtau_coef_t [2][MaxCoreRows]``
+     - SUM_COEF rows of both banks
+   * - ``jet_valid_i``, ``jet_index_i``, ``jet_word_i``
+     - in
+     - logic, ``[PairBits]``, ``[2][32]``
+     - calibrated jet words of pair k at R + 46 + k (JetWordOut)
+   * - ``jet_start_i``, ``jet_xing_i``, ``jet_overflow_i``
+     - in
+     - logic, ``dtau_xing_t``, ``[5]``
+     - jet frame start at R + 45 with its crossing summary and jet sort
+       overflow
+   * - ``jet_events_i``
+     - in
+     - ``dtau_lut_events_t``
+     - jet LUT SEC and DED of the crossing, final at R + 53
+   * - ``link_tx_o``
+     - out
+     - ``dtau_link_t``
+     - link 6 of the top
+
+The crossing info of the jet frame reaches the sums frame this way:
+
+- The summary and overflow of the jet frame are loaded into one register at
+  R + 45 and held until the sums frame starts at R + 50 (SumsFrameStart).
+  The next jet frame starts at R + 55, so no second copy is needed. The bank
+  of this register also selects HT_THR and the coefficients of the jet
+  sums.
+- The jet LUT events pass a delay line of five stages, from the jet summary
+  word at R + 53 to the sums summary word at R + 58, because the jet path
+  starts the next crossing's events at R + 56.
+- The pile-up SEC and DED bits come from the held summary.
+
+``dtau_energy_sums`` checks that jet frames come at least one crossing
+apart, that pair 0 follows the jet frame start, and that the tower sums
+and the jet sums are shown 5 cycles before and 5 cycles after the sums frame
+start. The top checks that word 0 of link 6 leaves exactly
+SumsOffset - OutputOffset cycles after word 0 of link 0, and the latency
+proof checks it at R + 51.
 
 RAMs and wrappers
 -----------------
