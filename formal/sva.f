@@ -11,3 +11,6 @@ formal/dtau_presort_sva.sv
 formal/dtau_bank_sva.sv
 formal/dtau_lut_bank_sva.sv
 formal/dtau_sva_bind.sv
+formal/dtau_jet_ref.sv
+formal/dtau_jet_seeds_sva.sv
+formal/dtau_jet_sva_bind.sv
