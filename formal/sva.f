@@ -13,4 +13,5 @@ formal/dtau_lut_bank_sva.sv
 formal/dtau_sva_bind.sv
 formal/dtau_jet_ref.sv
 formal/dtau_jet_seeds_sva.sv
+formal/dtau_jet_count_sva.sv
 formal/dtau_jet_sva_bind.sv
