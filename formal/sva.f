@@ -15,3 +15,6 @@ formal/dtau_jet_ref.sv
 formal/dtau_jet_seeds_sva.sv
 formal/dtau_jet_count_sva.sv
 formal/dtau_jet_sva_bind.sv
+formal/dtau_sums_ref.sv
+formal/dtau_sums_et_sva.sv
+formal/dtau_sums_sva_bind.sv
