@@ -3,12 +3,12 @@ module dtau_grid_hold_env #(
     localparam int unsigned Rows = Cfg.GridRows,
     localparam int unsigned Cols = Cfg.GridCols
 ) (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input logic                                        xing_valid_i,
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      xing_valid_i,
     input logic [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
     input logic [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] et_i,
-    input logic [Rows-1:0][Cols-1:0]                   valid_i
+    input logic [Rows-1:0][Cols-1:0]                 valid_i
 );
 
   import dtau_pkg::*;

@@ -47,7 +47,8 @@ module dtau_jet_conserve_props #(
   always_comb begin
     if (rst_ni && link_tx[0].valid && word == SummaryWord) begin
       jets_conserved : assert (8'(jets) == 8'(sent) + 8'(overflow));
-      jets_sent_first : assert (8'(sent) == ((8'(jets) < 8'(Cfg.NumOut)) ? 8'(jets) : 8'(Cfg.NumOut)));
+      jets_sent_first :
+      assert (8'(sent) == ((8'(jets) < 8'(Cfg.NumOut)) ? 8'(jets) : 8'(Cfg.NumOut)));
     end
   end
 

@@ -3,26 +3,26 @@ module dtau_jet_count #(
     localparam int unsigned Rows = Cfg.GridRows,
     localparam int unsigned Cols = Cfg.GridCols
 ) (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
-    input logic                 [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
-    input logic                 [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] et_i,
-    input logic                 [Rows-1:0][Cols-1:0]                 valid_i,
-    input logic                                                    xing_valid_i,
-    input dtau_pkg::dtau_xing_t                                    xing_i,
-    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]  jet_thr_i,
-    input logic                                                    active_bank_i
+    input logic                                                                   clk_i,
+    input logic                                                                   rst_ni,
+    input logic                 [Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
+    input logic                 [Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] et_i,
+    input logic                 [Rows-1:0][             Cols-1:0]                 valid_i,
+    input logic                                                                   xing_valid_i,
+    input dtau_pkg::dtau_xing_t                                                   xing_i,
+    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]                 jet_thr_i,
+    input logic                                                                   active_bank_i
 );
 
   import dtau_pkg::*;
 
   localparam int unsigned Slots = jet_slots(Cfg);
 
-  logic                  row_valid;
-  logic       [     2:0] row_index;
+  logic                   row_valid;
+  logic       [      2:0] row_index;
   dtau_jet_t  [Slots-1:0] jets;
-  dtau_xing_t            jet_xing;
-  dtau_link_t            link_tx   [2];
+  dtau_xing_t             jet_xing;
+  dtau_link_t             link_tx   [2];
 
   dtau_jet_finder #(
       .Cfg(Cfg)

@@ -3,13 +3,13 @@ module dtau_jet_count_props #(
     localparam int unsigned Rows = Cfg.GridRows,
     localparam int unsigned Cols = Cfg.GridCols
 ) (
-    input logic                                                             clk_i,
-    input logic                                                             rst_ni,
-    input logic                                                             xing_valid_i,
-    input dtau_pkg::dtau_xing_t                                             xing_i,
-    input logic                 [     1:0][   dtau_pkg::ThrBits-1:0]        jet_thr_i,
-    input logic                 [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0]        raw_et_i,
-    input dtau_pkg::dtau_link_t [     1:0]                                  link_tx
+    input logic                                                                   clk_i,
+    input logic                                                                   rst_ni,
+    input logic                                                                   xing_valid_i,
+    input dtau_pkg::dtau_xing_t                                                   xing_i,
+    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]                 jet_thr_i,
+    input logic                 [Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
+    input dtau_pkg::dtau_link_t [     1:0]                                        link_tx
 );
 
   import dtau_pkg::*;
@@ -62,8 +62,8 @@ module dtau_jet_count_props #(
   logic [JetCountBits-1:0] jets;
   logic [             6:0] gap;
 
-  assign jets     = link_tx[0].data[6:0];
-  assign gap      = link_tx[0].data[13:7];
+  assign jets = link_tx[0].data[6:0];
+  assign gap  = link_tx[0].data[13:7];
 
   always_comb begin
     if (rst_ni && link_tx[0].valid && word == SummaryWord) begin

@@ -3,13 +3,13 @@ module dtau_jet_count_sva #(
     localparam int unsigned Rows = Cfg.GridRows,
     localparam int unsigned Cols = Cfg.GridCols
 ) (
-    input logic                                                      clk_i,
-    input logic                                                      rst_ni,
-    input logic                                                      xing_valid_i,
-    input dtau_pkg::dtau_xing_t                                      xing_i,
-    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]    jet_thr_i,
-    input logic                 [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
-    input dtau_pkg::dtau_link_t                                      link_tx_o[2]
+    input logic                                                                   clk_i,
+    input logic                                                                   rst_ni,
+    input logic                                                                   xing_valid_i,
+    input dtau_pkg::dtau_xing_t                                                   xing_i,
+    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]                 jet_thr_i,
+    input logic                 [Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
+    input dtau_pkg::dtau_link_t                                                   link_tx_o   [2]
 );
 
   import dtau_pkg::*;
@@ -57,8 +57,10 @@ module dtau_jet_count_sva #(
     sent = '0
     ) ##2 (1,
     sent += valid_count(link_tx_o[0].data, link_tx_o[1].data)
-    ) [* 6] ##1 1 |-> 8'(link_tx_o[0].data[6:0]) == sent + 8'(link_tx_o[0].data[18:14])
-        && sent == sent_first(8'(link_tx_o[0].data[6:0])) && link_tx_o[0].data[13:7] == '0;
+    ) [* 6] ##1 1 |-> 8'(link_tx_o[0].data[6:0]) == sent + 8'(link_tx_o[0].data[18:14]) &&
+        sent == sent_first(
+        8'(link_tx_o[0].data[6:0])
+    ) && link_tx_o[0].data[13:7] == '0;
   endproperty
 
   jet_count_of_grid :

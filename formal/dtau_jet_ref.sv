@@ -5,10 +5,10 @@ module dtau_jet_ref #(
     localparam int unsigned CoreRows = dtau_pkg::core_rows(Cfg),
     localparam int unsigned CoreCols = dtau_pkg::core_cols(Cfg)
 ) (
-    input  logic [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
-    input  logic [dtau_pkg::ThrBits-1:0]               threshold_i,
-    output logic [CoreRows-1:0][CoreCols-1:0]          seed_o,
-    output logic [7:0]                                 count_o
+    input  logic [             Rows-1:0][    Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
+    input  logic [dtau_pkg::ThrBits-1:0]                               threshold_i,
+    output logic [         CoreRows-1:0][CoreCols-1:0]                 seed_o,
+    output logic [                  7:0]                               count_o
 );
 
   import dtau_pkg::*;

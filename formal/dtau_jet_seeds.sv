@@ -3,14 +3,14 @@ module dtau_jet_seeds #(
     localparam int unsigned Rows = Cfg.GridRows,
     localparam int unsigned Cols = Cfg.GridCols
 ) (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
-    input logic                 [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
-    input logic                 [Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] et_i,
-    input logic                 [Rows-1:0][Cols-1:0]                 valid_i,
-    input logic                                                    xing_valid_i,
-    input dtau_pkg::dtau_xing_t                                    xing_i,
-    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]  jet_thr_i
+    input logic                                                                   clk_i,
+    input logic                                                                   rst_ni,
+    input logic                 [Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
+    input logic                 [Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] et_i,
+    input logic                 [Rows-1:0][             Cols-1:0]                 valid_i,
+    input logic                                                                   xing_valid_i,
+    input dtau_pkg::dtau_xing_t                                                   xing_i,
+    input logic                 [     1:0][dtau_pkg::ThrBits-1:0]                 jet_thr_i
 );
 
   import dtau_pkg::*;

@@ -4,15 +4,15 @@ module dtau_jet_seeds_props #(
     localparam int unsigned Cols = Cfg.GridCols,
     localparam int unsigned Slots = dtau_pkg::jet_slots(Cfg)
 ) (
-    input logic                                                           clk_i,
-    input logic                                                           rst_ni,
-    input logic                                                           xing_valid_i,
-    input dtau_pkg::dtau_xing_t                                           xing_i,
-    input logic                 [              1:0][dtau_pkg::ThrBits-1:0] jet_thr_i,
-    input logic                 [         Rows-1:0][Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
-    input logic                                                           row_valid_o,
-    input logic                 [              2:0]                        row_index_o,
-    input dtau_pkg::dtau_jet_t  [        Slots-1:0]                        jets_o
+    input logic                                                                    clk_i,
+    input logic                                                                    rst_ni,
+    input logic                                                                    xing_valid_i,
+    input dtau_pkg::dtau_xing_t                                                    xing_i,
+    input logic                 [      1:0][dtau_pkg::ThrBits-1:0]                 jet_thr_i,
+    input logic                 [ Rows-1:0][             Cols-1:0][Cfg.EtBits-1:0] raw_et_i,
+    input logic                                                                    row_valid_o,
+    input logic                 [      2:0]                                        row_index_o,
+    input dtau_pkg::dtau_jet_t  [Slots-1:0]                                        jets_o
 );
 
   import dtau_pkg::*;
