@@ -4,6 +4,7 @@ cal_lut
 iso_lut
 shape_lut
 hoe_lut
+jet_lut
 
 [options]
 crossings: mode bmc
@@ -12,6 +13,7 @@ cal_lut: mode prove
 iso_lut: mode prove
 shape_lut: mode prove
 hoe_lut: mode prove
+jet_lut: mode prove
 timeout 1800
 
 [engines]
@@ -20,6 +22,7 @@ cal_lut: abc pdr
 iso_lut: abc pdr
 shape_lut: abc pdr
 hoe_lut: abc pdr
+jet_lut: abc pdr
 
 [script]
 crossings: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_bank_props.sv --top dtau_formal_reset --top dtau_bank_props
@@ -28,6 +31,7 @@ crossings: prep -top dtau_top
 crossings: cutpoint -blackbox
 crossings: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr
 crossings: cutpoint w:u_cand_path.shape_lookup_addr w:u_cand_path.hoe_lookup_addr
+crossings: cutpoint w:u_jet_path.lookup_addr
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
 cal_lut: prep -top dtau_lut
@@ -44,6 +48,10 @@ hoe_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=64 -G Width=16 -G Ports=2 -G 
 hoe_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=64 -G Width=16 -G Ports=2 -G Default=0 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
 hoe_lut: prep -top dtau_lut
 hoe_lut: cutpoint -blackbox
+jet_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=64 -G Width=20 -G Ports=2 -G Default=262400 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
+jet_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=64 -G Width=20 -G Ports=2 -G Default=262400 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
+jet_lut: prep -top dtau_lut
+jet_lut: cutpoint -blackbox
 
 [files]
 rtl

@@ -1,4 +1,4 @@
-// Reduced build only: four lanes.
+// Reduced build only: four lanes and four core rows.
 bind dtau_top dtau_bank_props u_bank_props (
     .clk_i(clk_i),
     .rst_n(rst_n),
@@ -6,6 +6,10 @@ bind dtau_top dtau_bank_props u_bank_props (
     .seed_thr(seed_thr),
     .ntt_thr(ntt_thr),
     .eg_thr(eg_thr),
+    .jet_thr(jet_thr),
+    .sum_thr(sum_thr),
+    .ht_thr(ht_thr),
+    .sum_coef(sum_coef),
     .link_mask(link_mask),
     .lane_mask({
       gen_lane[3].u_lane.u_fsm.mask_q,
@@ -18,6 +22,16 @@ bind dtau_top dtau_bank_props u_bank_props (
     .seed_step(u_row_pipe.stream_q),
     .seed_threshold(u_row_pipe.thr_run_q),
     .eg_threshold(u_row_pipe.eg_thr_run_q),
+    .jet_step(u_jet_finder.col_stage_q),
+    .jet_threshold(u_jet_finder.thr_q),
+    .sum_step(|u_energy_sums.u_tower_sums.tap_q[3:0]),
+    .sum_threshold(u_energy_sums.u_tower_sums.thr_q),
+    .coef_step(|u_energy_sums.u_tower_sums.tap_q[5:2]),
+    .coef_bank(u_energy_sums.u_tower_sums.part_bank_q),
+    .jet_coef_step(u_energy_sums.u_jet_sums.jet_valid_i),
+    .jet_coef_bank(u_energy_sums.u_jet_sums.bank_i),
+    .ht_step(u_energy_sums.u_jet_sums.valid_q[0]),
+    .ht_bank(u_energy_sums.u_jet_sums.bank_q),
     .cal_valid(u_cand_path.cal_lookup_valid),
     .cal_bank(u_cand_path.cal_lookup_bank),
     .iso_valid(u_cand_path.iso_lookup_valid),
@@ -30,12 +44,16 @@ bind dtau_top dtau_bank_props u_bank_props (
     .iso_win_bank(u_cand_path.u_iso_lut.win_bank),
     .pu_valid(u_pileup.gen_lut.u_lut.read_valid_q),
     .pu_bank(u_pileup.gen_lut.u_lut.read_bank_q),
+    .jet_valid(u_jet_path.lookup_valid),
+    .jet_bank(u_jet_path.lookup_bank),
     .pu_win_write(u_pileup.gen_lut.u_lut.win_write),
     .pu_win_bank(u_pileup.gen_lut.u_lut.win_bank),
     .shape_win_write(u_cand_path.u_eg_shape_lut.win_issue && u_cand_path.u_eg_shape_lut.win_req_i.write),
     .shape_win_bank(u_cand_path.u_eg_shape_lut.win_bank),
     .hoe_win_write(u_cand_path.u_eg_hoe_lut.win_issue && u_cand_path.u_eg_hoe_lut.win_req_i.write),
-    .hoe_win_bank(u_cand_path.u_eg_hoe_lut.win_bank)
+    .hoe_win_bank(u_cand_path.u_eg_hoe_lut.win_bank),
+    .jet_win_write(u_jet_path.u_jet_lut.win_issue && u_jet_path.u_jet_lut.win_req_i.write),
+    .jet_win_bank(u_jet_path.u_jet_lut.win_bank)
 );
 
 bind dtau_top dtau_formal_reset u_reset (.*);

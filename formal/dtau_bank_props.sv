@@ -11,6 +11,10 @@ module dtau_bank_props #(
     input logic [1:0][ThrBits-1:0] seed_thr,
     input logic [1:0][ThrBits-1:0] ntt_thr,
     input logic [1:0][ThrBits-1:0] eg_thr,
+    input logic [1:0][ThrBits-1:0] jet_thr,
+    input logic [1:0][ThrBits-1:0] sum_thr,
+    input logic [1:0][dtau_pkg::HtThrBits-1:0] ht_thr,
+    input dtau_pkg::dtau_coef_t [1:0][dtau_pkg::MaxCoreRows-1:0] sum_coef,
     input logic [1:0][MaxLinks-1:0] link_mask,
     input logic [Links-1:0] lane_mask,  // mask bit each lane holds
     input logic grid_write,  // tower words entering the grid
@@ -18,6 +22,16 @@ module dtau_bank_props #(
     input logic seed_step,  // row pipeline streaming
     input logic [ThrBits-1:0] seed_threshold,  // seed threshold in use
     input logic [ThrBits-1:0] eg_threshold,  // e/gamma threshold in use
+    input logic jet_step,  // jet seeds formed
+    input logic [ThrBits-1:0] jet_threshold,  // jet threshold in use
+    input logic sum_step,  // tower rows gated
+    input logic [ThrBits-1:0] sum_threshold,  // sum threshold in use
+    input logic coef_step,  // tower row coefficients read
+    input logic coef_bank,
+    input logic jet_coef_step,  // jet coefficients read
+    input logic jet_coef_bank,
+    input logic ht_step,  // HT_THR read
+    input logic ht_bank,
     input logic [Keep-1:0] cal_valid,
     input logic [Keep-1:0] cal_bank,
     input logic [1:0] iso_valid,
@@ -26,6 +40,8 @@ module dtau_bank_props #(
     input logic [1:0] eg_bank,
     input logic pu_valid,
     input logic pu_bank,
+    input logic [1:0] jet_valid,
+    input logic [1:0] jet_bank,
     input logic cal_win_write,  // window write issued to a RAM
     input logic cal_win_bank,
     input logic iso_win_write,
@@ -35,7 +51,9 @@ module dtau_bank_props #(
     input logic shape_win_write,
     input logic shape_win_bank,
     input logic hoe_win_write,
-    input logic hoe_win_bank
+    input logic hoe_win_bank,
+    input logic jet_win_write,
+    input logic jet_win_bank
 );
 
   import dtau_pkg::*;
@@ -54,7 +72,17 @@ module dtau_bank_props #(
   localparam int unsigned CalFirst = RowOut + 1;
   localparam int unsigned CalLast = CalFirst + CoreRows - 1;
   localparam int unsigned IsoFirst = 43;
-  localparam int unsigned LastRead = IsoFirst + Pairs - 1;
+  localparam int unsigned IsoLast = IsoFirst + Pairs - 1;
+  localparam int unsigned JetFirst = GridPresent + 3;
+  localparam int unsigned JetLast = JetFirst + CoreRows - 1;
+  localparam int unsigned SumFirst = GridPresent + 1;
+  localparam int unsigned SumLast = SumFirst + CoreRows - 1;
+  localparam int unsigned CoefFirst = GridPresent + 3;
+  localparam int unsigned CoefLast = CoefFirst + CoreRows - 1;
+  localparam int unsigned JetCoefFirst = JetWordOut;
+  localparam int unsigned JetCoefLast = JetCoefFirst + Pairs - 1;
+  localparam int unsigned HtFirst = JetWordOut + 1;
+  localparam int unsigned LastRead = HtFirst + Pairs - 1;
 
   // RELEASE HISTORY
   // Entry d holds the release of d cycles ago, entry 0 the current cycle.
@@ -121,16 +149,24 @@ module dtau_bank_props #(
   end
 
   // REGISTER VALUES OF THE LAST CYCLE
-  logic [1:0][ ThrBits-1:0] seed_thr_q;
-  logic [1:0][ ThrBits-1:0] ntt_thr_q;
-  logic [1:0][ ThrBits-1:0] eg_thr_q;
+  logic [1:0][ThrBits-1:0] seed_thr_q;
+  logic [1:0][ThrBits-1:0] ntt_thr_q;
+  logic [1:0][ThrBits-1:0] eg_thr_q;
   logic [1:0][MaxLinks-1:0] link_mask_q;
+  logic [1:0][ThrBits-1:0] jet_thr_q;
+  logic [1:0][ThrBits-1:0] sum_thr_q;
+  logic [1:0][HtThrBits-1:0] ht_thr_q;
+  dtau_coef_t [1:0][MaxCoreRows-1:0] sum_coef_q;
 
   always_ff @(posedge clk_i) begin
     seed_thr_q  <= seed_thr;
     ntt_thr_q   <= ntt_thr;
     eg_thr_q    <= eg_thr;
     link_mask_q <= link_mask;
+    jet_thr_q   <= jet_thr;
+    sum_thr_q   <= sum_thr;
+    ht_thr_q    <= ht_thr;
+    sum_coef_q  <= sum_coef;
   end
 
   // PROPERTIES
@@ -140,13 +176,23 @@ module dtau_bank_props #(
   logic pu_slot_bank;
   logic cal_slot_bank;
   logic iso_slot_bank;
+  logic jet_seed_bank;
+  logic sum_slot_bank;
+  logic coef_slot_bank;
+  logic jet_coef_slot_bank;
+  logic ht_slot_bank;
 
-  assign mask_bank     = bank_in(MaskFirst, MaskLast);
-  assign ntt_bank      = bank_in(NttFirst, NttLast);
-  assign seed_bank     = bank_in(SeedFirst, SeedLast);
-  assign pu_slot_bank  = bank_in(PileupAt, PileupAt);
-  assign cal_slot_bank = bank_in(CalFirst, CalLast);
-  assign iso_slot_bank = bank_in(IsoFirst, LastRead);
+  assign mask_bank          = bank_in(MaskFirst, MaskLast);
+  assign ntt_bank           = bank_in(NttFirst, NttLast);
+  assign seed_bank          = bank_in(SeedFirst, SeedLast);
+  assign pu_slot_bank       = bank_in(PileupAt, PileupAt);
+  assign cal_slot_bank      = bank_in(CalFirst, CalLast);
+  assign iso_slot_bank      = bank_in(IsoFirst, IsoLast);
+  assign jet_seed_bank      = bank_in(JetFirst, JetLast);
+  assign sum_slot_bank      = bank_in(SumFirst, SumLast);
+  assign coef_slot_bank     = bank_in(CoefFirst, CoefLast);
+  assign jet_coef_slot_bank = bank_in(JetCoefFirst, JetCoefLast);
+  assign ht_slot_bank       = bank_in(HtFirst, LastRead);
 
   for (genvar link = 0; link < Links; link++) begin : g_lane
     always_comb begin
@@ -190,7 +236,7 @@ module dtau_bank_props #(
   for (genvar port = 0; port < 2; port++) begin : g_iso
     always_comb begin
       if (rst_n && iso_valid[port]) begin
-        iso_slot_of_one_crossing : assert (one_release_in(IsoFirst, LastRead));
+        iso_slot_of_one_crossing : assert (one_release_in(IsoFirst, IsoLast));
         iso_lookup_of_tag_bank : assert (iso_bank[port] == iso_slot_bank);
       end
     end
@@ -199,9 +245,42 @@ module dtau_bank_props #(
   for (genvar port = 0; port < 2; port++) begin : g_eg
     always_comb begin
       if (rst_n && eg_valid[port]) begin
-        eg_slot_of_one_crossing : assert (one_release_in(IsoFirst, LastRead));
+        eg_slot_of_one_crossing : assert (one_release_in(IsoFirst, IsoLast));
         eg_lookup_of_tag_bank : assert (eg_bank[port] == iso_slot_bank);
       end
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_jet
+    always_comb begin
+      if (rst_n && jet_valid[port]) begin
+        jet_lookup_slot_of_one_crossing : assert (one_release_in(IsoFirst, IsoLast));
+        jet_lookup_of_tag_bank : assert (jet_bank[port] == iso_slot_bank);
+      end
+    end
+  end
+
+  // ENERGY SUMS AND JET THRESHOLD
+  always_comb begin
+    if (rst_n && jet_step) begin
+      jet_seed_slot_of_one_crossing : assert (one_release_in(JetFirst, JetLast));
+      jet_threshold_of_tag_bank : assert (jet_threshold == jet_thr[jet_seed_bank]);
+    end
+    if (rst_n && sum_step) begin
+      sum_slot_of_one_crossing : assert (one_release_in(SumFirst, SumLast));
+      sum_threshold_of_tag_bank : assert (sum_threshold == sum_thr[sum_slot_bank]);
+    end
+    if (rst_n && coef_step) begin
+      coef_slot_of_one_crossing : assert (one_release_in(CoefFirst, CoefLast));
+      coef_of_tag_bank : assert (coef_bank == coef_slot_bank);
+    end
+    if (rst_n && jet_coef_step) begin
+      jet_coef_slot_of_one_crossing : assert (one_release_in(JetCoefFirst, JetCoefLast));
+      jet_coef_of_tag_bank : assert (jet_coef_bank == jet_coef_slot_bank);
+    end
+    if (rst_n && ht_step) begin
+      ht_slot_of_one_crossing : assert (one_release_in(HtFirst, LastRead));
+      ht_threshold_of_tag_bank : assert (ht_bank == ht_slot_bank);
     end
   end
 
@@ -212,6 +291,10 @@ module dtau_bank_props #(
         ntt_thr_held : assert (ntt_thr[b] == ntt_thr_q[b]);
         eg_thr_held : assert (eg_thr[b] == eg_thr_q[b]);
         link_mask_held : assert (link_mask[b] == link_mask_q[b]);
+        jet_thr_held : assert (jet_thr[b] == jet_thr_q[b]);
+        sum_thr_held : assert (sum_thr[b] == sum_thr_q[b]);
+        ht_thr_held : assert (ht_thr[b] == ht_thr_q[b]);
+        sum_coef_held : assert (sum_coef[b][CoreRows-1:0] == sum_coef_q[b][CoreRows-1:0]);
       end
     end
   end
@@ -223,6 +306,7 @@ module dtau_bank_props #(
       pu_no_window_write_in_use : assert (!(pu_win_write && lut_busy[pu_win_bank]));
       shape_no_window_write_in_use : assert (!(shape_win_write && lut_busy[shape_win_bank]));
       hoe_no_window_write_in_use : assert (!(hoe_win_write && lut_busy[hoe_win_bank]));
+      jet_no_window_write_in_use : assert (!(jet_win_write && lut_busy[jet_win_bank]));
     end
   end
 

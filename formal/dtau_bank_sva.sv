@@ -38,7 +38,16 @@ module dtau_bank_sva #(
   localparam int unsigned CalFirst = RowOut + 1;
   localparam int unsigned CalLast = CalFirst + CoreRows - 1;
   localparam int unsigned IsoFirst = 43;
-  localparam int unsigned LastRead = IsoFirst + Pairs - 1;
+  localparam int unsigned IsoLast = IsoFirst + Pairs - 1;
+  localparam int unsigned JetFirst = GridPresent + 3;
+  localparam int unsigned JetLast = JetFirst + CoreRows - 1;
+  localparam int unsigned SumFirst = GridPresent + 1;
+  localparam int unsigned SumLast = SumFirst + CoreRows - 1;
+  localparam int unsigned CoefTap = 2;  // tower sums tap of the coefficient read
+  localparam int unsigned CoefFirst = GridPresent + CoefTap + 1;
+  localparam int unsigned CoefLast = CoefFirst + CoreRows - 1;
+  localparam int unsigned HtFirst = JetWordOut + 1;
+  localparam int unsigned LastRead = HtFirst + Pairs - 1;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -71,14 +80,14 @@ module dtau_bank_sva #(
   end
 
   // E/GAMMA LOOKUPS, WINDOW WRITES AND THRESHOLD
-  logic [1:0]              eg_valid;
-  logic [1:0]              eg_bank;
-  logic                    shape_win_write;
-  logic                    shape_win_bank;
-  logic                    hoe_win_write;
-  logic                    hoe_win_bank;
-  logic [1:0][ThrBits-1:0] eg_thr;
-  logic [ThrBits-1:0]      eg_threshold;
+  logic [        1:0]              eg_valid;
+  logic [        1:0]              eg_bank;
+  logic                            shape_win_write;
+  logic                            shape_win_bank;
+  logic                            hoe_win_write;
+  logic                            hoe_win_bank;
+  logic [        1:0][ThrBits-1:0] eg_thr;
+  logic [ThrBits-1:0]              eg_threshold;
 
   assign eg_valid = u_cand_path.eg_lookup_valid;
   assign eg_bank = u_cand_path.eg_lookup_bank;
@@ -90,6 +99,45 @@ module dtau_bank_sva #(
   assign hoe_win_bank = u_cand_path.u_eg_hoe_lut.win_bank;
   assign eg_thr = u_csr.eg_thr_o;
   assign eg_threshold = u_row_pipe.eg_thr_run_q;
+
+  // JET AND ENERGY SUMS READS, WINDOW WRITES AND REGISTERS
+  logic       [        1:0][    ThrBits-1:0] jet_thr;
+  logic       [        1:0][    ThrBits-1:0] sum_thr;
+  logic       [        1:0][  HtThrBits-1:0] ht_thr;
+  dtau_coef_t [        1:0][MaxCoreRows-1:0] sum_coef;
+  logic                                      jet_step;
+  logic       [ThrBits-1:0]                  jet_threshold;
+  logic                                      sum_step;
+  logic       [ThrBits-1:0]                  sum_threshold;
+  logic                                      coef_step;
+  logic                                      coef_bank;
+  logic                                      jet_coef_step;
+  logic                                      jet_coef_bank;
+  logic                                      ht_step;
+  logic                                      ht_bank;
+  logic       [        1:0]                  jet_valid;
+  logic       [        1:0]                  jet_bank;
+  logic                                      jet_win_write;
+  logic                                      jet_win_bank;
+
+  assign jet_thr = u_csr.jet_thr_o;
+  assign sum_thr = u_csr.sum_thr_o;
+  assign ht_thr = u_csr.ht_thr_o;
+  assign sum_coef = u_csr.sum_coef_o;
+  assign jet_step = u_jet_finder.col_stage_q;
+  assign jet_threshold = u_jet_finder.thr_q;
+  assign sum_step = |u_energy_sums.u_tower_sums.tap_q[CoreRows-1:0];
+  assign sum_threshold = u_energy_sums.u_tower_sums.thr_q;
+  assign coef_step = |u_energy_sums.u_tower_sums.tap_q[CoefTap+CoreRows-1:CoefTap];
+  assign coef_bank = u_energy_sums.u_tower_sums.part_bank_q;
+  assign jet_coef_step = u_energy_sums.u_jet_sums.jet_valid_i;
+  assign jet_coef_bank = u_energy_sums.u_jet_sums.bank_i;
+  assign ht_step = u_energy_sums.u_jet_sums.valid_q[0];
+  assign ht_bank = u_energy_sums.u_jet_sums.bank_q;
+  assign jet_valid = u_jet_path.lookup_valid;
+  assign jet_bank = u_jet_path.lookup_bank;
+  assign jet_win_write = u_jet_path.u_jet_lut.win_issue && u_jet_path.u_jet_lut.win_req_i.write;
+  assign jet_win_bank = u_jet_path.u_jet_lut.win_bank;
 
   // RELEASES OF THE LAST CYCLES
   logic              release_start;
@@ -170,6 +218,48 @@ module dtau_bank_sva #(
     ) |-> ##IsoFirst(&eg_valid && eg_bank == {2{b}}) [* Pairs];
   endproperty
 
+  property jet_lookups_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##IsoFirst(&jet_valid && jet_bank == {2{b}}) [* Pairs];
+  endproperty
+
+  property jet_threshold_held;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##JetFirst(jet_step && jet_threshold == jet_thr[b]) [* CoreRows];
+  endproperty
+
+  property sum_threshold_held;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##SumFirst(sum_step && sum_threshold == sum_thr[b]) [* CoreRows];
+  endproperty
+
+  property coef_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##CoefFirst(coef_step && coef_bank == b) [* CoreRows];
+  endproperty
+
+  property jet_coef_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##JetWordOut(jet_coef_step && jet_coef_bank == b) [* Pairs];
+  endproperty
+
+  property ht_threshold_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##HtFirst(ht_step && ht_bank == b) [* Pairs];
+  endproperty
+
   property pu_lookup_in_bank;
     logic b;
     (release_start && rel.tag.lut_ready,
@@ -213,31 +303,77 @@ module dtau_bank_sva #(
   assert property (iso_lookups_in_bank);
 
   iso_slot_of_one_crossing :
-  assert property (reads_in_slot(started_q, |iso_valid, IsoFirst, LastRead));
+  assert property (reads_in_slot(started_q, |iso_valid, IsoFirst, IsoLast));
 
   eg_lookup_of_tag_bank :
   assert property (eg_lookups_in_bank);
 
   eg_slot_of_one_crossing :
-  assert property (reads_in_slot(started_q, |eg_valid, IsoFirst, LastRead));
+  assert property (reads_in_slot(started_q, |eg_valid, IsoFirst, IsoLast));
+
+  jet_lookup_of_tag_bank :
+  assert property (jet_lookups_in_bank);
+
+  jet_lookup_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, |jet_valid, IsoFirst, IsoLast));
+
+  jet_threshold_of_tag_bank :
+  assert property (jet_threshold_held);
+
+  jet_seed_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, jet_step, JetFirst, JetLast));
+
+  sum_threshold_of_tag_bank :
+  assert property (sum_threshold_held);
+
+  sum_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, sum_step, SumFirst, SumLast));
+
+  coef_of_tag_bank :
+  assert property (coef_in_bank);
+
+  coef_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, coef_step, CoefFirst, CoefLast));
+
+  jet_coef_of_tag_bank :
+  assert property (jet_coef_in_bank);
+
+  jet_coef_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, jet_coef_step, JetWordOut, JetWordOut + Pairs - 1));
+
+  ht_threshold_of_tag_bank :
+  assert property (ht_threshold_in_bank);
+
+  ht_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, ht_step, HtFirst, LastRead));
 
   // NO WRITE BEFORE THE LAST READ
-  logic [1:0][ ThrBits-1:0] seed_thr_q;
-  logic [1:0][ ThrBits-1:0] ntt_thr_q;
-  logic [1:0][ ThrBits-1:0] eg_thr_q;
-  logic [1:0][MaxLinks-1:0] link_mask_q;
-  logic [1:0]               held;
+  logic       [1:0][    ThrBits-1:0] seed_thr_q;
+  logic       [1:0][    ThrBits-1:0] ntt_thr_q;
+  logic       [1:0][    ThrBits-1:0] eg_thr_q;
+  logic       [1:0][   MaxLinks-1:0] link_mask_q;
+  logic       [1:0][    ThrBits-1:0] jet_thr_q;
+  logic       [1:0][    ThrBits-1:0] sum_thr_q;
+  logic       [1:0][  HtThrBits-1:0] ht_thr_q;
+  dtau_coef_t [1:0][MaxCoreRows-1:0] sum_coef_q;
+  logic       [1:0]                  held;
 
   always_ff @(posedge clk_i) begin
     seed_thr_q  <= seed_thr;
     ntt_thr_q   <= ntt_thr;
     eg_thr_q    <= eg_thr;
     link_mask_q <= link_mask;
+    jet_thr_q   <= jet_thr;
+    sum_thr_q   <= sum_thr;
+    ht_thr_q    <= ht_thr;
+    sum_coef_q  <= sum_coef;
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_held
     assign held[b] = seed_thr[b] == seed_thr_q[b] && ntt_thr[b] == ntt_thr_q[b]
-        && eg_thr[b] == eg_thr_q[b] && link_mask[b] == link_mask_q[b];
+        && eg_thr[b] == eg_thr_q[b] && link_mask[b] == link_mask_q[b]
+        && jet_thr[b] == jet_thr_q[b] && sum_thr[b] == sum_thr_q[b] && ht_thr[b] == ht_thr_q[b]
+        && sum_coef[b][CoreRows-1:0] == sum_coef_q[b][CoreRows-1:0];
   end
 
   property registers_stable;
@@ -252,8 +388,8 @@ module dtau_bank_sva #(
     (release_start && rel.tag.lut_ready,
     b = rel.tag.bank
     ) |-> !(cal_win_write && cal_win_bank == b || iso_win_write && iso_win_bank == b ||
-            shape_win_write && shape_win_bank == b || hoe_win_write && hoe_win_bank == b)
-        [* LastRead + 1];
+            shape_win_write && shape_win_bank == b || hoe_win_write && hoe_win_bank == b ||
+            jet_win_write && jet_win_bank == b) [* LastRead + 1];
   endproperty
 
   registers_held :
