@@ -65,12 +65,12 @@ $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 
 # FORMAL
 
-PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid jet_seeds jet_count sums_et
+PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid jet_seeds jet_count jet_conserved sums_et
 PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
 FORMAL_JOBS ?= 4
 
 # Left out of make formal for their run time, each is run by its own target.
-SLOW_PROOFS = eg_seed_count jet_conserved
+SLOW_PROOFS = eg_seed_count
 SLOW_PROOF_TARGETS = $(addprefix formal-,$(SLOW_PROOFS))
 .PHONY: $(PROOF_TARGETS) $(SLOW_PROOF_TARGETS)
 

@@ -7,7 +7,7 @@ depth 40
 timeout 1800
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_grid_hold_env.sv dtau_jet_ref.sv dtau_jet_seeds_props.sv dtau_jet_count_props.sv dtau_jet_conserve_props.sv --top dtau_formal_reset --top dtau_grid_hold_env --top dtau_jet_seeds_props --top dtau_jet_count_props --top dtau_jet_conserve_props
