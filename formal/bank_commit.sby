@@ -1,5 +1,6 @@
 [tasks]
-crossings
+crossings top
+sums top
 cal_lut
 iso_lut
 shape_lut
@@ -9,6 +10,8 @@ jet_lut
 [options]
 crossings: mode bmc
 crossings: depth 60
+sums: mode bmc
+sums: depth 60
 cal_lut: mode prove
 iso_lut: mode prove
 shape_lut: mode prove
@@ -18,6 +21,7 @@ timeout 1800
 
 [engines]
 crossings: abc bmc3
+sums: abc bmc3
 cal_lut: abc pdr
 iso_lut: abc pdr
 shape_lut: abc pdr
@@ -25,13 +29,19 @@ hoe_lut: abc pdr
 jet_lut: abc pdr
 
 [script]
-crossings: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_bank_props.sv --top dtau_formal_reset --top dtau_bank_props
-crossings: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_bank_bind.sv --top dtau_top
-crossings: prep -top dtau_top
-crossings: cutpoint -blackbox
-crossings: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr
-crossings: cutpoint w:u_cand_path.shape_lookup_addr w:u_cand_path.hoe_lookup_addr
-crossings: cutpoint w:u_jet_path.lookup_addr
+top: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_bank_props.sv --top dtau_formal_reset --top dtau_bank_props
+top: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_bank_bind.sv --top dtau_top
+top: prep -top dtau_top
+top: cutpoint -blackbox
+top: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr
+top: cutpoint w:u_cand_path.shape_lookup_addr w:u_cand_path.hoe_lookup_addr
+top: cutpoint w:u_jet_path.lookup_addr
+# The jet and energy sums reads have a task of their own, so the two sets
+# run side by side.
+crossings: select -set sums dtau_bank_props/*jet_* dtau_bank_props/*sum_* dtau_bank_props/*coef_* dtau_bank_props/*ht_*
+crossings: chformal -remove @sums
+sums: select -set sums dtau_bank_props/*jet_* dtau_bank_props/*sum_* dtau_bank_props/*coef_* dtau_bank_props/*ht_*
+sums: chformal -remove dtau_bank_props/t:$check @sums %d
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
 cal_lut: prep -top dtau_lut
