@@ -11,3 +11,10 @@ formal/dtau_presort_sva.sv
 formal/dtau_bank_sva.sv
 formal/dtau_lut_bank_sva.sv
 formal/dtau_sva_bind.sv
+formal/dtau_jet_ref.sv
+formal/dtau_jet_seeds_sva.sv
+formal/dtau_jet_count_sva.sv
+formal/dtau_jet_sva_bind.sv
+formal/dtau_sums_ref.sv
+formal/dtau_sums_et_sva.sv
+formal/dtau_sums_sva_bind.sv
