@@ -1488,8 +1488,9 @@ Access rules
   LUT_COMMIT while a commit is pending, a spy window access while
   SPY_CTRL.BUSY is 1, a write to SPY_CTRL that has ARM or PLAYBACK 1 while
   the other is 1 or written as 1, and a window read that meets an
-  uncorrectable word (the data is then 0). A link beyond NumLinks and a LUT
-  address beyond the build's LUT size are unmapped.
+  uncorrectable word (the data is then 0). A link beyond NumLinks, a LUT
+  address beyond the build's LUT size and any address with bits [1:0] not
+  zero are unmapped.
 - Waits. Window accesses may hold their response for a bounded number of
   cycles while the RAM port is busy (at most 64 cycles once init is done).
 - Timing. A write takes effect on the clock edge that ends its AW/W

@@ -221,6 +221,9 @@ module dtau_csr
         result.sel = SelWindow;
       end
     end
+
+    // Every register and window word sits on a word address
+    if (addr[1:0] != '0) result.sel = SelNone;
     return result;
   endfunction
 
