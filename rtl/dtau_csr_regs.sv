@@ -145,7 +145,9 @@ module dtau_csr_regs
   always_comb begin
     sum_coef_o = '0;
     for (int bank = 0; bank < 2; bank++) begin
-      for (int row = 0; row < CoreRows; row++) sum_coef_o[bank][row] = sum_coef_q[bank][row];
+      for (int row = 0; row < CoreRows; row++) begin
+        sum_coef_o[bank][row] = sum_coef_q[bank][row];
+      end
     end
   end
 

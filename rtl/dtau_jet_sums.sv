@@ -69,16 +69,13 @@ module dtau_jet_sums #(
 
   // PRODUCTS AND THRESHOLD
   // Each coefficient is multiplied in two bytes, the low one unsigned and
-  // the high one signed, and the two byte products are summed apart until
-  // the rounding. A whole 13 x 16 product missed the clock by 224 ps with
-  // ideal clocks in the full top, and the byte products by 177 ps while one
-  // ET register fed all four of a jet.
+  // the high one signed, from kept copies of the ET, and the byte products
+  // are summed apart until the rounding, because a whole 13 x 16 product
+  // did not meet the clock.
   //
-  // The products of a jet at or below HT_THR are cleared in the next stage,
-  // not as they are registered. Synthesis moved a clear at the register to
-  // the multiplier inputs, behind the compare, which missed by 210 ps. Each
-  // byte product takes its own kept copy of the enter bit, so no select net
-  // in front of an add carries more than one product.
+  // The products of a jet at or below HT_THR are cleared in the next stage
+  // from kept copies of the enter bit. A clear at the product register was
+  // moved by synthesis to the multiplier inputs, behind the compare.
   logic        [         1:0]                   enter;
   logic        [         1:0]                   enter_q;
   logic        [         1:0][JetCalEtBits-1:0] et_product_q;
