@@ -4,24 +4,21 @@ Desna-TAU is the tau stage of a level-1 calorimeter trigger. It takes one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
 links, finds tau candidates in every bunch crossing and sends the 12 best on
 two framed output links. From the same seeds it builds e/gamma candidates
-and sends the 12 best of those on two more links, and from seeds of its own
-it finds 9 x 9 jets and sends up to 12 on a third pair of links. The block
+and sends the 12 best of those on two more links, from seeds of its own it
+finds 9 x 9 jets and sends up to 12 on a third pair of links, and a seventh
+link carries the regional ET, missing ET, HT and missing HT sums. The block
 runs on one 400 MHz clock, ten cycles per bunch crossing, on a fixed
 schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
-Release 1.0 of the tau block is tagged `v1.0` (commit f9d253e). It holds every unit of the
-requirements, both build options, the proofs, the mutant table and a layout
-of every unit of the full top. Since then, e/gamma identification has been
-added, the first feature of the requirements' later work, with its own
-proofs, mutants, cover points, synthesis of every build, layouts of the
-units it changed and of the reduced top, and a gate-level run with four
-output links. The 9 x 9 jet finder followed, the second feature of the
-later work, with unit testbenches of the jet finder and the jet path,
-top-level cases, synthesis of every build and a gate-level run with six
-output links. Its proofs, mutants, cover points and layouts are not done
-yet (see Known issues). The measured results name the revision they were
-taken on.
+Release 1.1 is tagged `v1.1`. It adds the first three features of the
+requirements' later work to release 1.0 of the tau block (tagged `v1.0`,
+commit f9d253e): e/gamma identification, the 9 x 9 jet finder and the
+regional energy sums. Each came with its unit testbenches and top-level
+cases, proofs, mutant rows, cover points, synthesis of every build, layouts
+of the units it added or changed and of the reduced top, and a gate-level
+run. The di-tau exchange across phi is not built yet. The measured results
+name the revision they were taken on.
 
 ```
  link_rx_i[36]                                                             link_tx_o[0..3]
@@ -36,13 +33,17 @@ taken on.
  |                |  |          |  |         |  |          |  | e/gamma   |  | four framers   |
  +----------------+  +----------+  +---------+  +----------+  +-----------+  +----------------+
                                                       |       +-----------+  +----------------+
-                                                      +------>|dtau_jet_  |->| dtau_jet_path  |
-                                            raw and subtracted|finder     |  | sort, jet LUT, |
-                                            ET                |9 x 9 seeds|  | two framers    |
-                                                              +-----------+  +----------------+
-                                                                                      |
-                                                                                      v
-                                                                              link_tx_o[4..5]
+                                                      +------>|dtau_jet_  |->| dtau_jet_path  |--> link_tx_o[4..5]
+                                                      |       |finder     |  | sort, jet LUT, |
+                                                      |       |9 x 9 seeds|  | two framers    |
+                                                      |       +-----------+  +----------------+
+                                                      |                         | jets
+                                                      |                         v
+                                                      |       +--------------------------------+
+                                                      +------>| dtau_energy_sums: tower sums,  |--> link_tx_o[6]
+                                                              | jet sums, sums framer          |
+                                                              +--------------------------------+
+
  bc0_i --> dtau_timing (release timeline and crossing tag to every unit)
 
  axil_req_i/axil_rsp_o <--> dtau_csr (registers, counters, LUT and spy windows) --> irq_o
@@ -102,9 +103,20 @@ the block, and the specification decides any disagreement.
   jets a crossing hold every jet with no pre-sort. The jets are sorted by
   raw ET, calibrated from a protected jet LUT of 512 factors (two a word),
   and sent on output links 4 and 5 with their window and LUT quality bits.
+- Regional energy sums in every build, on output link 6. The tower sums
+  take the core towers above SUM_THR after pile-up subtraction: ET exactly,
+  and Ex and Ey from one {cos, sin} coefficient pair per core row (signed
+  16-bit registers with 14 fraction bits, set by the integrator for the
+  region's phi). The jet sums take the sent jets above HT_THR: HT, MHTx and
+  MHTy with the coefficients of each jet's row. The products are summed
+  exactly and rounded once to 0.5 GeV, ties away from zero. The summary
+  gives the jet count, the HT count, the invalid-link count and the pile-up
+  and jet LUT error flags of the crossing, so partial or uncorrected sums
+  are marked.
 - Output word 0 leaves exactly 40 cycles after the last input word of the
-  crossing on all six output links (target at most 48), one crossing every
-  ten cycles with no stall.
+  crossing on links 0 to 5 and 45 cycles after it on link 6, because the
+  jet sums need the last calibrated jets (target at most 48), one crossing
+  every ten cycles with no stall.
 - AXI4-Lite register block with per-link status and counters, sticky errors
   with interrupt enables, LUT windows and the commit. `include/dtau_regs.h`
   gives the addresses and fields.
@@ -180,11 +192,12 @@ Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Latency, last input word to output word 0 | 40 cycles in every crossing of every top-level case, error runs included, measured on each of the six output links | at most 48, identical in every test | `make test` |
+| Latency, last input word to output word 0 | 40 cycles on links 0 to 5 and 45 cycles on link 6, in every crossing of every top-level case, error runs included, measured on each of the seven output links | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 active and 52 shadow, jet 128 active and 52 shadow | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets jet_lut_upsets"` |
-| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE and LUT_ERR_COUNT, and never written back | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_pileup eg_lut_upsets eg_lut_capture jet_lut_upsets jet_lut_capture jet_pileup_ded"` |
+| LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE (LUT, bank, replica and address checked exactly) and LUT_ERR_COUNT, and never written back; pile-up and jet LUT flags in the sums summary | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_capture lut_pileup eg_lut_upsets eg_lut_capture jet_lut_upsets jet_lut_capture jet_pileup_ded sums_lut_ded"` |
+| Energy sums | ET, Ex, Ey, HT, MHTx, MHTy, both counts and the flags of link 6 equal to the model in every crossing of every case; ties of both signs, coefficients +1.0, -1.0, 0 and -2.0 (0x8000), threshold edges, all-511 grids, links down and commits under traffic in the `sums_*` cases and the unit testbenches | | `make test` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
 | Unit tests and top-level cases, team simulator | 78 passed, 0 failed in the full build, 78 passed, 0 failed in the min build, 15 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator, full build | 78 passed, 0 failed | | `make coverage` |
@@ -194,12 +207,12 @@ Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 998573c | full build +6 ps by the layout estimate of synthesis and +42 ps with ideal clocks (614,688 cells, 34 macros); min build +93 ps and +127 ps (530,463 cells, 24 macros); reduced build +54 ps and +119 ps | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
-| Timing of the jet finder alone, full build, revision c853103 | +715 ps by the estimate and +723 ps with ideal clocks (43,469 cells) | no negative slack | `make synth-unit-jet_finder` |
-| Layout of the units changed by e/gamma, full build, WC and BC, before the jets | grid, pile-up stage, row pipeline, candidate path and register block: every net routed, no router DRC violation, setup at WC from +40 ps (grid) to +671 ps, hold at BC from +2 ps (pile-up stage) to +20 ps, every routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the other units, full build, `v1.0` | timing unit and lane: met; `dtau_spy` misses setup by 283 ps (best -236 ps); routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision fad470d, before the jets | every net routed, no router DRC violation, setup +382 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr` |
-| Gate level, synthesized netlists of revision 998573c | full and min builds: `good_crossing` passes with latency 40 and all six output links checked word by word, and every control output is known from reset; full build: `jet_twelve` and `jet_links_down` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=jet_twelve` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 7114afd | full build +95 ps by the layout estimate of synthesis and +73 ps with ideal clocks (628,364 cells, 34 macros); min build +19 ps and +119 ps (544,532 cells, 24 macros); reduced build +107 ps and +232 ps (176,837 cells, 10 macros) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
+| Layout of the units added or changed by the jets and sums, full build, WC and BC | jet finder, energy sums, row pipeline, pile-up stage, candidate path, register block and spy unit: every net routed, no router DRC violation, setup at WC from +106 ps (spy unit) to +671 ps, hold from +0.6 ps (candidate path, WC) to +48 ps, every routed netlist equal to its RTL; revisions in the Synthesis and layout notes | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the other units | grid (with e/gamma), timing unit and lane (`v1.0`): met, routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision 2719246, with the jets and sums | every net routed, no router DRC violation, setup +155 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
+| Gate level, synthesized netlists of revision 7114afd | full and min builds: `good_crossing` passes with latency 40 on links 0 to 5 and 45 on link 6, all seven output links checked word by word, and every control output is known from reset; full build: `sums_uniform_sector` and `sums_tower_per_row` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=sums_uniform_sector` |
 | CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage, formal and mutants passed in 33 min 56 s (lint 148 s, tests 433 s full and 402 s min, coverage 659 s, formal 284 s, mutants 100 s) | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
@@ -216,13 +229,32 @@ and layout notes (`syn/README.rst`).
   our nTT subtracts 4 at the column of the 62 and the neighbour's subtracts
   0, both regions keep their maximum. The jet seeds are tested on ET before
   subtraction and do not share this limit.
-- The jets have no proofs, mutant rows or cover points yet, and no unit
-  layout. Their checks are the jet finder and jet path testbenches, the
-  sorter and framer testbenches, the concurrent assertions of the jet
-  finder and the jet path, and the top-level cases against the model. The unit layouts of the
-  pile-up stage, the candidate path and the register block were made before
-  the jets changed those units, and the reduced top has not been laid out
-  again with them.
+- The jet and sums proofs on the reduced build are partly bounded. The
+  seed proof (`jet_seeds`) is unbounded, but jet conservation
+  (`jet_conserved`), the jet count (`jet_count`) and the tower ET of the
+  sums frame (`sums_et`) cover one crossing, because a second costs about
+  40 s a step. Ex, Ey, HT, MHTx and MHTy are not proved. They are checked
+  against the model in simulation and by the unit testbenches of the
+  tower and jet sums, and the assertions of both units run in every test.
+- `top_latency` checks word 0 of link 6 at R + 51, but a copy of the proof
+  with that offset one cycle off ran out of its 1,800 s limit without
+  finding the failure, so that part of the proof has not been seen to fail.
+  The simulator copy of the property and the assertion at the top check
+  the same cycle in every top-level test.
+- The mutant rows drawn on the jets and sums fell on the jet finder's
+  delay line reset (M41), the pre-sort field of the jet path's drop output
+  (M42), a tower sums adder (M43) and the invalid-link bit of the output
+  header (M44). None of them is in the jet sorter key, the jet decision or
+  the frame kind field itself, which only the unit and top-level tests
+  check. The draw script skips taken lines by their stored line number, so
+  a later draw in `dtau_out_framer` could pick the line of M39, which has
+  moved.
+- The existing cases leave SUM_THR, HT_THR and every coefficient at 0, so
+  they check Ex, Ey, MHTx and MHTy only as 0. The vector sums are checked by
+  the ten `sums_*` cases and the unit testbenches.
+- The candidate path laid out alone meets hold at WC by 0.6 ps only, with a
+  hold repair margin of 20 ps. The first layout missed by 0.75 ps with the
+  usual 5 ps.
 - The jet path testbench plants no LUT upset and swaps no bank under
   traffic. The jet LUT SEC and DED bits and factor 256 on an uncorrectable
   word are checked by the top-level jet cases only.
@@ -279,14 +311,8 @@ and layout notes (`syn/README.rst`).
   from that flop and the others at half a cycle (the Synthesis and layout
   notes, Constraints). The 300 ps wire allowance of those budgets has not
   been checked against a layout of the whole top.
-- `dtau_spy` laid out alone misses setup by 283 ps at the WC corner, best
-  -236 ps over the two attempts allowed. Every failing endpoint is the
-  window response, on the path from the window request through the unit,
-  which keeps half a cycle at its output because the register block passes
-  the response through logic. Its register-to-register paths have more than
-  700 ps left, and the whole top meets this path in synthesis.
-- The pile-up stage laid out alone meets hold at BC by 2 ps only. Its die
-  is sized for its 16,476 ports at 7% utilization.
+- The pile-up stage laid out alone has a die sized for its 21,660 ports at
+  4% utilization.
 - The routed netlist of the pile-up stage is proved equal to its RTL from
   reset, with the x of the reference free, a weaker claim than from any
   state. The scrub read of its pile-up LUT can name an entry past the end of
@@ -304,9 +330,10 @@ and layout notes (`syn/README.rst`).
   to 13 minutes, so CI does not run it. No such proof has finished for the
   tau links. Every top-level test checks the whole chain of both kinds as concurrent
   assertions.
-- The bank commit proof on the reduced top is bounded to 60 cycles (the
-  parts on the calibration, isolation, shower-shape and H/E LUTs alone are
-  unbounded). The pile-up LUT's own
+- The bank commit proof on the reduced top is bounded to 60 cycles, also
+  in its tasks on the jet and sums reads (the parts on the calibration,
+  isolation, shower-shape, H/E and jet LUTs alone are unbounded). The
+  pile-up LUT's own
   read and write-back paths are covered by its unit testbench only.
 - `lane_recovery` proves the recovery bound for one lane alone with an orbit
   of 16.
@@ -319,6 +346,12 @@ and layout notes (`syn/README.rst`).
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
+- The specification does not give the cycle in which the register slave
+  raises its AR and AW ready, so `lut_capture` reads the capture five
+  times around the cycle it changes instead of once.
+- The model leaves unchecked the words that the spy captures from a lane
+  that has not aligned since reset or a relock. The specification says which
+  entries such a lane releases, and `spy_capture` has no such lane.
 
 ## Tool flow
 
