@@ -163,10 +163,10 @@ pnr-unit-%: export SYNTH_SDC = $(CURDIR)/syn/dtau_unit.sdc
 pnr-unit-%: export DTAU_SDC_DIR = $(CURDIR)/syn
 pnr-unit-%: export DTAU_UNIT = dtau_$*
 
-# The window path of the spy unit runs straight from an input port to an
-# output port. In the unit alone the router leaves it one clock insertion delay
-# less than synthesis estimates, so this unit is built for speed. That took the
-# miss after routing from 304 ps to 236 ps.
+# The spy unit is built for speed. Its window response once ran straight from
+# an input port to an output port and missed the clock after routing. The
+# response now leaves a flop, and the unit has not been laid out for balance
+# since.
 pnr-unit-spy: export SYNTH_GOAL = speed
 
 pnr-unit-%: $(RTL_LIST)
