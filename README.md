@@ -268,11 +268,13 @@ and layout notes (`syn/README.rst`).
 - The review case of raw jet ET 41,391 cannot occur: the towers ahead of a
   seed in its window must be lower, so the largest raw ET is 41,351, which
   `jet_saturation` checks, together with an all-511 grid that has no jet.
-- Some jet code repeats code beside it: the frame start and framer hookup
-  of `dtau_jet_path` that of `dtau_cand_path`, the row stream assertions of
-  `dtau_jet_finder` those of `dtau_row_pipe`, the |ieta| bin function of the
-  pile-up stage, and the set-up of the two region pair cases. Each could be
-  shared.
+- Some jet and sums code repeats code beside it: the frame start and
+  framer hookup of `dtau_jet_path` that of `dtau_cand_path`, the word
+  sequence of `dtau_sums_framer` that of `dtau_out_framer` (about 30
+  lines), the row stream assertions of `dtau_jet_finder` those of
+  `dtau_row_pipe`, the |ieta| bin function of the pile-up stage, and the
+  dump and compare code of the new unit testbenches that of the jet finder
+  and jet path benches. Each could be shared.
 - The jet LUT address is compressed from the raw ET in the cycle that
   picks the pair, behind the pair select. It meets the clock with 117 to
   178 ps to spare with ideal clocks in the full build (the Synthesis and
