@@ -272,9 +272,10 @@ and layout notes (`syn/README.rst`).
   framer hookup of `dtau_jet_path` that of `dtau_cand_path`, the word
   sequence of `dtau_sums_framer` that of `dtau_out_framer` (about 30
   lines), the row stream assertions of `dtau_jet_finder` those of
-  `dtau_row_pipe`, the |ieta| bin function of the pile-up stage, and the
-  dump and compare code of the new unit testbenches that of the jet finder
-  and jet path benches. Each could be shared.
+  `dtau_row_pipe`, the |ieta| bin function of the pile-up stage, the set-up
+  of the two region pair cases, and the dump and compare code of the new
+  unit testbenches that of the jet finder and jet path benches. Each could
+  be shared.
 - The jet LUT address is compressed from the raw ET in the cycle that
   picks the pair, behind the pair select. It meets the clock with 117 to
   178 ps to spare with ideal clocks in the full build (the Synthesis and
