@@ -612,8 +612,8 @@ calibration places of the summary on link 5, and ``pu_sec`` and ``pu_ded``
 their own places.
 
 An assertion at the top checks that links 4 and 5 start every frame in the
-cycle of link 0, and the latency proof checks word 0 of all six links at
-R + 46.
+cycle of link 0, and the latency proof checks word 0 of links 0 to 5 at
+R + 46 and of link 6 at R + 51.
 
 Synthesis of the unit alone, with the LUT RAMs as black boxes, meets every
 register-to-register path at the slow corner with ideal clocks. The worst

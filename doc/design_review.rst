@@ -242,4 +242,4 @@ not yet in RTL.
        window rows first (36 a cycle), then the 9-column maximum for the 28
        core columns.
      - synthesis of the jet finder at 400 MHz (``make synth-unit-jet_finder``),
-       latency measured on all six links in every top case
+       latency measured on every output link in every top case
