@@ -86,56 +86,31 @@ module dtau_out_framer #(
   end
 
   // WORD SEQUENCE
-  // The index returns to 0 after the CRC word and the CRC to its seed, so a
-  // frame start finds both ready. The word select is kept one-hot in flops
-  // loaded from the next index, which keeps the decode off the CRC path.
-  logic                     active_q;
-  logic [WordIndexBits-1:0] word_q;
-  logic [WordIndexBits-1:0] word_next;
   logic                     forming;
   logic                     last_word;
+  logic [WordIndexBits-1:0] word_q;
+  logic [   FrameWords-1:0] select;
+  logic                     sel_header_q;
+  logic                     sel_mask_q;
+  logic                     sel_summary_q;
+  logic                     sel_crc_q;
+  logic [        Pairs-1:0] sel_pair_q;
 
-  assign forming   = frame_start_i || active_q;
-  assign last_word = 32'(word_q) == CrcWord;
+  dtau_frame_words u_words (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_start_i(frame_start_i),
+      .forming_o    (forming),
+      .last_word_o  (last_word),
+      .word_o       (word_q),
+      .select_o     (select)
+  );
 
-  always_comb begin
-    word_next = word_q;
-    if (forming) word_next = last_word ? '0 : word_q + 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-      word_q   <= '0;
-    end else if (forming) begin
-      active_q <= !last_word;
-      word_q   <= word_next;
-    end
-  end
-
-  logic             sel_header_q;
-  logic             sel_mask_q;
-  logic             sel_summary_q;
-  logic             sel_crc_q;
-  logic [Pairs-1:0] sel_pair_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_header_q  <= 1'b1;
-      sel_mask_q    <= 1'b0;
-      sel_summary_q <= 1'b0;
-      sel_crc_q     <= 1'b0;
-      sel_pair_q    <= '0;
-    end else begin
-      sel_header_q  <= word_next == '0;
-      sel_mask_q    <= word_next == 1;
-      sel_summary_q <= 32'(word_next) == SummaryWord;
-      sel_crc_q     <= 32'(word_next) == CrcWord;
-      for (int pair = 0; pair < Pairs; pair++) begin
-        sel_pair_q[pair] <= 32'(word_next) == CandWordFirst + pair;
-      end
-    end
-  end
+  assign sel_header_q  = select[0];
+  assign sel_mask_q    = select[1];
+  assign sel_summary_q = select[SummaryWord];
+  assign sel_crc_q     = select[CrcWord];
+  assign sel_pair_q    = select[CandWordFirst+:Pairs];
 
   // WORD CONTENT
   // The CRC word itself never enters the CRC, so the CRC input leaves it out
@@ -193,25 +168,7 @@ module dtau_out_framer #(
   end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frame_start_i |-> !active_q && word_q == '0)
-  else $error("dtau_out_framer: frame started inside a frame");
-
-  logic [Pairs-1:0] pair_decode;
-
-  always_comb begin
-    for (int pair = 0; pair < Pairs; pair++) begin
-      pair_decode[pair] = 32'(word_q) == CandWordFirst + pair;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sel_header_q == (word_q == '0) && sel_mask_q == (word_q == 1) &&
-                   sel_summary_q == (32'(word_q) == SummaryWord) && sel_crc_q == last_word &&
-                   sel_pair_q == pair_decode)
-  else $error("dtau_out_framer: word select differs from the word index");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |-> crc_q == '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_q == '0 |-> crc_q == '1)
   else $error("dtau_out_framer: CRC not at its seed between frames");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start_i |-> !$isunknown(

@@ -64,44 +64,20 @@ module dtau_sums_framer #(
   end
 
   // WORD SEQUENCE
-  // The index returns to 0 after the CRC word and the CRC to its seed, so a
-  // frame start finds both ready. The word select is one-hot in flops loaded
-  // from the next index.
-  logic                     active_q;
-  logic [WordIndexBits-1:0] word_q;
-  logic [WordIndexBits-1:0] word_next;
   logic                     forming;
   logic                     last_word;
+  logic [WordIndexBits-1:0] word_q;
+  logic [   FrameWords-1:0] sel_q;
 
-  assign forming   = frame_start_i || active_q;
-  assign last_word = 32'(word_q) == CrcWord;
-
-  always_comb begin
-    word_next = word_q;
-    if (forming) word_next = last_word ? '0 : word_q + 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-      word_q   <= '0;
-    end else if (forming) begin
-      active_q <= !last_word;
-      word_q   <= word_next;
-    end
-  end
-
-  logic [FrameWords-1:0] sel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q <= FrameWords'(1);
-    end else begin
-      for (int w = 0; w < FrameWords; w++) begin
-        sel_q[w] <= 32'(word_next) == w;
-      end
-    end
-  end
+  dtau_frame_words u_words (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .frame_start_i(frame_start_i),
+      .forming_o    (forming),
+      .last_word_o  (last_word),
+      .word_o       (word_q),
+      .select_o     (sel_q)
+  );
 
   // WORD CONTENT
   // Signed sums are sign-extended and ET and HT zero-extended to the word.
@@ -160,16 +136,7 @@ module dtau_sums_framer #(
     else $fatal(1, "sums words do not fit the frame");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frame_start_i |-> !active_q && word_q == '0)
-  else $error("dtau_sums_framer: frame started inside a frame");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
-      sel_q
-  ) && 32'(word_q) < FrameWords && sel_q[word_q])
-  else $error("dtau_sums_framer: word select differs from the word index");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |-> crc_q == '1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_q == '0 |-> crc_q == '1)
   else $error("dtau_sums_framer: CRC not at its seed between frames");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
