@@ -827,10 +827,11 @@ five cycles after that of the other six links,
 which puts link 6 at a latency of 45 cycles. The tower sums are ready long
 before and are held until word 4 has been formed.
 
-The framer follows ``dtau_out_framer``. The word index returns to 0 after
-the CRC word, the CRC register returns to its seed, and the word select is
-one-hot in flops loaded from the next index, so the CRC input is an AND-OR
-of the ten words with no decode in front of it. The header comes from
+Both framers take their word index and word select from
+``dtau_frame_words``. The index returns to 0 after the CRC word, and the
+select is one-hot in flops loaded from the next index, so the CRC input is
+an AND-OR of the ten words with no decode in front of it. The CRC register
+returns to its seed after each frame. The header comes from
 ``out_header`` in ``dtau_cand_pkg``, which both framers call, with kind 3
 and the jet sort overflow in bit 18. The summary keeps the jet LUT and
 pile-up events in bits [1:0] and [5:4] and clears the isolation places

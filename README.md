@@ -271,9 +271,8 @@ and layout notes (`syn/README.rst`).
   seed in its window must be lower, so the largest raw ET is 41,351, which
   `jet_saturation` checks, together with an all-511 grid that has no jet.
 - Some jet and sums code repeats code beside it: the frame start and
-  framer hookup of `dtau_jet_path` that of `dtau_cand_path`, the word
-  sequence of `dtau_sums_framer` that of `dtau_out_framer` (about 30
-  lines), the row stream assertions of `dtau_jet_finder` those of
+  framer hookup of `dtau_jet_path` that of `dtau_cand_path`, the row
+  stream assertions of `dtau_jet_finder` those of
   `dtau_row_pipe`, the |ieta| bin function of the pile-up stage, the set-up
   of the two region pair cases, and the dump and compare code of the new
   unit testbenches that of the jet finder and jet path benches. Each could
