@@ -188,7 +188,7 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision 6340fa7, with the jets and the energy sums, unless the row
+main at revision d6559da, with the jets and the energy sums, unless the row
 says otherwise.
 Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 
@@ -203,9 +203,9 @@ Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
 | Unit tests and top-level cases, team simulator | 92 passed, 0 failed in the full build, 92 passed, 0 failed in the min build, 18 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator, full build | 92 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.6% (2,517 of 2,526), branches 98.8% (729 of 738), exclusions with reasons in `dv/coverage/exclusions.txt`, 110 of 110 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.6% (2,490 of 2,499), branches 98.8% (721 of 730), exclusions with reasons in `dv/coverage/exclusions.txt`, 110 of 110 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 44 rows: 34 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36); the jet and sums rows M41 to M44 are killed | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 24 proof tasks pass on the reduced build, `top_latency` on all seven links, the jet seeds, jet count and conservation, the tower ET of the sums frame and the bank commit over the jet and sums registers among them, depths in the Verification notes; about 590 s beside coverage | | `make formal` |
+| Proofs | 24 proof tasks pass on the reduced build, `top_latency` on all seven links, the jet seeds, jet count and conservation, the tower ET of the sums frame and the bank commit over the jet and sums registers among them, depths in the Verification notes; about 500 s beside coverage | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
@@ -215,7 +215,7 @@ Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 | Layout of the other units | grid (with e/gamma), timing unit and lane (`v1.0`): met, routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision 2719246, with the jets and sums | every net routed, no router DRC violation, setup +155 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
 | Gate level, synthesized netlists of revision 7114afd | full and min builds: `good_crossing` passes with latency 40 on links 0 to 5 and 45 on link 6, all seven output links checked word by word, and every control output is known from reset; full build: `sums_uniform_sector` and `sums_tower_per_row` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=sums_uniform_sector` |
-| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage with formal beside it, and mutants passed in 39 min 15 s (lint 156 s, tests 569 s full and 498 s min, coverage and formal 973 s, mutants 147 s) | about 30 minutes | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage with formal beside it, and mutants passed in 35 min 42 s (lint 132 s, tests 533 s full and 467 s min, coverage and formal 904 s, mutants 98 s) | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -350,9 +350,9 @@ and layout notes (`syn/README.rst`).
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
-- CI takes 39 minutes, over the half hour it aims at. The two test builds
-  (about 9 and 8 minutes) and coverage (16 minutes, with the proofs run
-  beside it) hold most of it, and the energy sums added ten cases and five
+- CI takes about 36 minutes (39 on a busier machine), over the half hour
+  it aims at. The two test builds (about 9 and 8 minutes) and coverage (15
+  minutes, with the proofs run beside it) hold most of it, and the energy sums added ten cases and five
   cycles to every case.
 - The specification does not give the cycle in which the register slave
   raises its AR and AW ready, so `lut_capture` reads the capture five
