@@ -5,7 +5,9 @@ Desna-TAU is the tau stage of a level-1 calorimeter trigger. It receives one
 calorimeter region as a 16 x 36 grid of trigger towers on 36 framed input
 links, finds tau and e/gamma candidates and 9 x 9 jets in every bunch
 crossing, and sends the 12 best of each kind on two framed output links per
-kind. A seventh link carries the regional energy sums. Everything runs
+kind. A seventh link carries the regional energy sums, and an eighth the
+best di-tau pair found with the taus of the two neighbouring regions in
+phi. Everything runs
 on one clock at 400 MHz, ten cycles per bunch crossing (BX), on a fixed
 schedule with no stall. This document defines what is seen at the ports and
 registers, and is the reference for the transaction-level model and the
@@ -75,6 +77,10 @@ equal to the halo, so every window lies inside the grid.
 The energy sums are built in every build, with the same output widths in
 all three.
 
+The di-tau exchange is built in every build. It has four exchange lanes in
+all three, and a neighbour frame carries as many taus as our own tau links
+(six per link, two in the reduced build).
+
 Ports
 -----
 
@@ -101,11 +107,16 @@ Ports
      - in
      - ``dtau_link_t``
      - deserializer output per link: ``data`` (32), ``valid``, ``sof``
-   * - ``link_tx_o[7]``
+   * - ``exch_rx_i[4]``
+     - in
+     - ``dtau_link_t``
+     - tau links 0 and 1 of the region below (lanes 0 and 1) and of the
+       region above (lanes 2 and 3), same fields as ``link_rx_i``
+   * - ``link_tx_o[8]``
      - out
      - ``dtau_link_t``
      - output links, same fields: links 0 and 1 tau, links 2 and 3 e/gamma,
-       links 4 and 5 jets, link 6 energy sums
+       links 4 and 5 jets, link 6 energy sums, link 7 di-tau pair
    * - ``axil_req_i``
      - in
      - ``axil_req_t``
@@ -132,10 +143,10 @@ clock domain and one reset, so a reset always resets the whole block.
 While reset is asserted, and until it has been released inside, the block
 drives ``link_tx_o`` valid low, ``irq_o`` low and every AXI ready and valid
 low, so no port accepts a transfer while the logic behind it is in reset. Input
-links are ignored. After reset:
+links and exchange inputs are ignored. After reset:
 
 - the timing unit is unlocked and nothing is released,
-- every lane is DOWN with zero counters,
+- every lane and every exchange lane is DOWN with zero counters,
 - every register holds its reset value,
 - the LUT init pass starts (see Protected LUTs).
 
@@ -229,8 +240,14 @@ The release timeline runs L cycles behind local time. Crossing n after lock
 (n = 0, 1, ...) is released at cycle R(n) = t0 + L + 10n, where t0 is the lock
 cycle. Its BX number is n mod OL and its orbit number counts wraps of that BX
 number since lock. From its release on, a crossing carries a tag {BX, BC0,
-orbit, configuration bank, LUT ready} through every stage, and every stage
-selects its configuration by the tag.
+orbit, configuration bank, LUT ready, playback, region ID, exchange mask}
+through every stage, and every stage selects its configuration by the tag.
+The region ID and the exchange mask of crossing n are the values of
+REGION_ID and EXCH_MASK held in cycle R(n) - 1, so a write whose handshake
+is in cycle R(n) - 2 or earlier applies to crossing n and every later one.
+The playback bit is set when the crossing is played back from the spy RAM
+(see Spy and playback), and is 0 in builds without the spy. All eight output
+frames of a crossing and its di-tau result use these one values.
 
 Link lanes
 ----------
@@ -724,18 +741,21 @@ Output frames
 -------------
 
 Links 0 and 1 carry the tau candidates, links 2 and 3 the e/gamma
-candidates, links 4 and 5 the jets and link 6 the energy sums. After lock,
+candidates, links 4 and 5 the jets, link 6 the energy sums and link 7 the
+di-tau pair. After lock,
 each output link sends one frame per crossing, ten words on ten consecutive
 cycles with ``valid`` high and ``sof`` on word 0, so ``valid`` stays high
 from the first frame on while the block is locked. Word 0 of crossing n
-leaves at cycle R(n) + 46 on links 0 to 5, and at R(n) + 51 on link 6,
-because the jet sums need the last calibrated jets.
+leaves at cycle R(n) + 46 on links 0 to 5, at R(n) + 51 on link 6,
+because the jet sums need the last calibrated jets, and at R(n) + 54 on
+link 7, because the pair result needs the neighbours' frames.
 
 Latency is counted from the last word of the crossing on the latest link to
 word 0 of its output frames, with L set so that this link sits at the near
 edge of the deskew window (A = 3). That word is on the pins at R(n) + 6, so
-the latency is 40 cycles on links 0 to 5 and 45 cycles on link 6, in every
-run, error runs included.
+the latency is 40 cycles on links 0 to 5, 45 cycles on link 6 and 48 cycles
+on link 7, in every run, error runs included, whatever the exchange inputs
+carry.
 
 Link j of a kind is link j (tau), link 2 + j (e/gamma) or link 4 + j (jets),
 for j = 0 or 1.
@@ -782,14 +802,16 @@ Header:
      - LUT ready: the init pass had finished when the crossing was released
    * - [21]
      - at least one link invalid in this crossing
-   * - [23:22]
-     - frame kind, 0 tau, 1 e/gamma, 2 jets, 3 energy sums
-   * - [31:24]
-     - zero
+   * - [24:22]
+     - frame kind, 0 tau, 1 e/gamma, 2 jets, 3 energy sums, 4 di-tau
+   * - [30:25]
+     - region ID of the crossing
+   * - [31]
+     - playback: the crossing was played back from the spy RAM
 
-The headers of the seven links of a crossing differ only in bits [13],
-[18] (jet and sums links only) and [23:22], because the tau and e/gamma
-sort overflows are equal, and the seven tower-valid masks are equal.
+The headers of the eight links of a crossing differ only in bits [13],
+[18] (jet and sums links only) and [24:22], because the tau and e/gamma
+sort overflows are equal, and the eight tower-valid masks are equal.
 
 Bit k of the tower-valid mask is set when link k's towers were valid.
 
@@ -935,6 +957,227 @@ Summary word on link 6: jet LUT SEC [0] and DED [1], zero [3:2], pile-up SEC
 count [19:13], HT count [26:20], zero [31:27]. Bits [12:0] equal those of
 link 5 in the same crossing.
 
+The di-tau frame on link 7 has the header and mask words of the other
+frames, with link index 0 in header bit [13] and the tau pre-sort or sort
+overflow in bit [18], as on the tau links. Its other words are given in
+Di-tau exchange.
+
+Di-tau exchange
+---------------
+
+Each region receives the tau frames of its two neighbours in phi and sends on
+link 7 the best pair of taus whose leading leg is one of its own, with the
+number of qualifying pairs. The integrator fans out tau links 0 and 1 of
+every region to the exchange inputs of the region below and of the region
+above it. All regions share ``clk_i``, ``bc0_i``, ORBIT_LEN and RELEASE_LAT,
+so a neighbour sends crossing n on its links 0 and 1 at R(n) + 46, as we do.
+The path from a neighbour's output flops to our exchange inputs must take
+at most two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Input
+     - Expected region ID
+     - Expected link index
+     - Source
+   * - 0
+     - link 0 of the region below
+     - EXCH_ID [5:0]
+     - 0
+     - below
+   * - 1
+     - link 1 of the region below
+     - EXCH_ID [5:0]
+     - 1
+     - below
+   * - 2
+     - link 0 of the region above
+     - EXCH_ID [13:8]
+     - 0
+     - above
+   * - 3
+     - link 1 of the region above
+     - EXCH_ID [13:8]
+     - 1
+     - above
+
+Exchange frames
+~~~~~~~~~~~~~~~
+
+Every released crossing n is judged on every exchange lane. Its frame on a
+lane starts with the last cycle c in R(n) + 46 to R(n) + 48 in which the
+lane's input has ``valid`` and ``sof`` high. The frame is the ten words on the
+pins in cycles c to c + 9, whatever else arrives. So a word 0 up to two
+cycles late is accepted, and one that comes at R(n) + 45 or R(n) + 49 is
+not. The frame gets exactly one class, the first that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Code
+     - Condition
+   * - window
+     - 1
+     - no cycle of R(n) + 46 to R(n) + 48 has ``valid`` and ``sof`` high
+   * - framing
+     - 2
+     - a cycle of c + 1 to c + 9 has ``valid`` low or ``sof`` high
+   * - CRC
+     - 3
+     - word 9 differs from the CRC-32 of words 0 to 8 (the code of the input
+       frames)
+   * - ID
+     - 4
+     - header kind [24:22] is not 0, link index [13] is not the lane's, or
+       region ID [30:25] differs from the lane's expected ID
+   * - BX
+     - 5
+     - header BX [11:0] or BC0 [12] differs from crossing n's
+   * - playback
+     - 6
+     - header bit [31] is set
+   * - bank
+     - 7
+     - header bank [19] differs from crossing n's configuration bank
+   * - good
+     - 0
+     - none of the above
+
+Window, framing, CRC, ID and BX frames are bad frames. A playback or bank
+frame is unusable but not bad. The playback bit says that the neighbour's
+taus come from a replayed crossing, and a bank mismatch that the neighbour
+judged its taus with another configuration (after one region relocks, its
+orbit count differs from ours). The header check of crossing n reads EXCH_ID
+in cycle R(n) + 49. Words 2 to 1 + NumOut/2 of the frame carry the
+neighbour's taus in its rank order. The other words are covered by the CRC
+and otherwise ignored.
+
+Exchange lane state
+~~~~~~~~~~~~~~~~~~~
+
+Each exchange lane is DOWN, ALIGNING or UP, with the rules of the input
+lanes. For every crossing, in order:
+
+1. Alignment, at BX 0 only. A DOWN lane whose frame is not of class window
+   goes ALIGNING with its good-frame count at 0. Any other lane is left as
+   it is.
+2. The frame is classed as above.
+3. Use. The lane is used in crossing n only if it is UP after step 1, its
+   frame is good, bit l of the crossing's exchange mask is clear and the
+   crossing was not played back (tag bit, see Local timing).
+4. Update. DOWN stays DOWN. ALIGNING: a bad frame returns to DOWN, a good
+   frame counts, and the ninth good frame in a row makes the lane UP with
+   its bad-frame count at 0. UP: a BX frame takes the lane DOWN at once, any
+   other bad frame counts and the fourth in a row takes it DOWN, and a good
+   frame clears the count. Playback and bank frames change nothing, neither
+   the state nor either count.
+
+So one window, framing, CRC or ID error drops only that crossing's taus, and
+a lane that aligns on the BC0 frame of BX 0 is UP for BX 9. Reset and
+relock put every exchange lane DOWN with its counts at zero, in the cycle in
+which the input lanes go DOWN. Crossings already released are still judged,
+on the DOWN lanes. The lane counters count frames by class while the lane is
+ALIGNING or UP after step 1, and their sticky bits follow those counts (see
+Register map). The exchange mask does not change the state machine.
+
+Positions and keys
+~~~~~~~~~~~~~~~~~~
+
+A tau word (see Output frames) gives calibrated ET, eta index and phi
+index. Its relative phi is the phi index for our own taus, the phi index
+minus the number of core rows for the region below, and the phi index plus
+the number of core rows for the region above (-8 to -1 and 8 to 15 in the
+full build, -4 to -1 and 4 to 7 in the reduced build). Differences are exact
+across the wrap of the phi ring, because only adjacent regions meet.
+
+The key of a tau orders it by calibrated ET, greater first, then by lower
+relative phi, then by lower eta index. Two taus of one region never have
+equal keys, and neither do taus of two regions. Every region computes the
+same key for one tau, so both regions of a boundary agree on which of two
+taus leads. Own taus arrive in key order, since the sort uses the same
+order.
+
+Pair rule
+~~~~~~~~~
+
+A pair is an ordered pair of taus (leading leg a, sub-leading leg b) with
+key(a) greater than key(b), where a is one of our own taus and b is one of
+our own taus or a tau of a used lane. With deta = |eta(a) - eta(b)| and
+dphi = |relative phi(a) - relative phi(b)|, the pair qualifies when all of
+these hold:
+
+- both words have the valid bit set,
+- both calibrated ETs are greater than DITAU_THR of the crossing's bank,
+- a passes the leading working point and b the sub-leading working point of
+  DITAU_WP. A working point has two bits: bit 0 requires the loose bit of
+  the tau word, bit 1 the tight bit, so 0 is none, 1 loose, 2 tight and 3
+  both,
+- deta > 1 or dphi > 2 (the merge reach, so a deposit that two regions both
+  kept never pairs with itself),
+- if b is a neighbour's tau and both words have the merged bit set, also
+  deta > 2 or dphi > 4 (a secondary next to the boundary can be merged by
+  both regions),
+- DR2 = deta^2 + dphi^2 is at least DR2 min and at most DR2 max of
+  DITAU_DR2.
+
+DR2 is exact in 11 bits, so an eta field above the core range gives its
+true value, and a pair beyond 1,023 never qualifies. Within the core DR2 is
+at most 27^2 + 15^2 = 954. A pair whose sub-leading leg has the greater key
+is the neighbour's to report, and two neighbour taus never pair here, so a
+pair inside one region or across one boundary is reported by exactly one
+region when the regions share the pair-rule settings.
+
+The count is the number of qualifying pairs, at most 66 + 12 x 24 = 354
+(6 + 4 x 8 = 38 in the reduced build). The best pair is the qualifying pair
+with the greatest sub-leading key, and among pairs with that sub-leading
+leg the greatest leading key. Two qualifying pairs can only tie when a
+neighbour frame holds two words with equal keys, which a neighbour never
+sends. Such a tie goes to the lower lane, then the lower word.
+
+Di-tau frame
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, kind 4
+   * - 1
+     - tower-valid mask bits [31:0]
+   * - 2 to 4
+     - zero
+   * - 5
+     - exchange status
+   * - 6
+     - leading leg of the best pair
+   * - 7
+     - sub-leading leg of the best pair
+   * - 8
+     - pair summary
+   * - 9
+     - CRC-32 of words 0 to 8
+
+A leg word is the tau word as we sent it or as the lane received it, with
+bits [1:0] replaced by its source: 1 own, 2 below, 3 above. With no
+qualifying pair both leg words are zero.
+
+The pair summary holds the count in [8:0] and the DR2 of the best pair in
+[26:16] (0 with no pair). The other bits are zero.
+
+The exchange status holds lane l in bits [8l + 7:8l]: [0] used in this
+crossing, [2:1] the lane state after step 1 (0 DOWN, 1 ALIGNING, 2 UP),
+[5:3] the class code of this crossing's frame, [7:6] zero. So a used lane
+shows UP and class 0.
+
+The frame leaves at the same cycle in every crossing whatever the exchange
+lanes carry, and no word of a frame that failed a check, or of a lane that
+is not used, reaches the leg words or the count.
+
 Protected LUTs
 --------------
 
@@ -1032,20 +1275,21 @@ jet.
   is given below.
 - Commit. Software writes the shadow bank through the windows, then writes
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
-  NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF and LINK_MASK) swaps
-  banks at the release of the first BX 0
+  NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF, DITAU_THR, DITAU_WP,
+  DITAU_DR2 and LINK_MASK) swaps banks at the release of the first BX 0
   whose orbit number is that number or later (modulo 2^32, within half the
-  range).
+  range). Orbit numbers are local counts since the last lock, so two
+  regions whose locks differ swap at different times for one number.
   The swap is a bit of the crossing tag, so every lookup and threshold of one
   crossing uses one bank. The commit stays pending for 64 cycles after the
   swapping release, until every crossing of the retiring bank has made its
   last configuration read. After that the shadow bank holds the retired
-  contents. The last configuration read of crossing n is that of HT_THR for
-  its last jet pair, in cycle R(n) + 52 (R(n) + 48 in the reduced build),
-  after the isolation and e/gamma decisions and the jet factors. So when
-  crossing m is the first of the new bank, the retiring bank is read for
-  the last time at R(m) + 42, and the commit is still pending until
-  R(m) + 64.
+  contents. The last configuration read of crossing n is that of the pair
+  rule (DITAU_THR, DITAU_WP and DITAU_DR2) for its last neighbour tau, in
+  cycle R(n) + 57 (R(n) + 53 in the reduced build), after the isolation and
+  e/gamma decisions, the jet factors and HT_THR. So when crossing m is the
+  first of the new bank, the retiring bank is read for the last time at
+  R(m) + 47, and the commit is still pending until R(m) + 64.
 
 Scrub schedule
 ~~~~~~~~~~~~~~
@@ -1252,7 +1496,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO
      - build
      - [0] spy built, [1] pile-up built, [2] e/gamma built, [3] jets built,
-       [4] energy sums built (2 to 4 are 1 in every build), [13:8] links,
+       [4] energy sums built, [5] di-tau exchange built (2 to 5 are 1 in
+       every build), [13:8] links,
        [20:16] grid rows, [29:24] grid columns
    * - 0x00008
      - CTRL
@@ -1373,6 +1618,38 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RW, shadowed
      - 0
      - [12:0] calibrated jet ET threshold of the jet sums
+   * - 0x00068
+     - REGION_ID
+     - RW
+     - 0
+     - [5:0] region ID sent in every output header
+   * - 0x0006C
+     - EXCH_ID
+     - RW
+     - 0
+     - [5:0] expected region ID of the region below, [13:8] of the region
+       above
+   * - 0x00070
+     - EXCH_MASK
+     - RW
+     - 0
+     - [3:0] exchange lanes left unused, bit l for lane l
+   * - 0x00074
+     - DITAU_THR
+     - RW, shadowed
+     - 0
+     - [11:0] calibrated ET threshold of both legs
+   * - 0x00078
+     - DITAU_WP
+     - RW, shadowed
+     - 0
+     - [1:0] working point of the leading leg, [3:2] of the sub-leading leg
+       (bit 0 loose, bit 1 tight required)
+   * - 0x0007C
+     - DITAU_DR2
+     - RW, shadowed
+     - 0x03FF0000
+     - [9:0] DR2 min, [25:16] DR2 max
    * - 0x00080 + 4i
      - SUM_COEF[i]
      - RW, shadowed
@@ -1386,6 +1663,19 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - [1:0] state (0 DOWN, 1 ALIGNING, 2 UP), [2] out of window, [11:4] CRC
        errors, [19:12] BX mismatches, [27:20] framing errors, [31:28] ID
        errors, all counts saturating
+   * - 0x00200 + 8l
+     - EXCH_STATUS[l]
+     - RO, write clears
+     - 0
+     - [1:0] state of exchange lane l (0 DOWN, 1 ALIGNING, 2 UP), [6:4]
+       class code of the last frame judged, [15:8] CRC errors, [23:16]
+       framing errors, [31:24] window errors, counts saturating
+   * - 0x00204 + 8l
+     - EXCH_COUNT[l]
+     - RO, write clears
+     - 0
+     - [7:0] ID errors, [15:8] BX mismatches, [23:16] playback frames,
+       [31:24] bank frames of exchange lane l, counts saturating
    * - 0x01000 + 4a
      - CAL_SHADOW[a]
      - RW, shadowed
@@ -1469,6 +1759,20 @@ Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
      - uncorrectable error in any of the six LUTs
    * - 8
      - pre-sort, sort, e/gamma sort or jet sort overflow in a crossing
+   * - 9
+     - CRC error on a counted exchange frame of an unmasked lane
+   * - 10
+     - framing error on a counted exchange frame of an unmasked lane
+   * - 11
+     - ID error on a counted exchange frame of an unmasked lane
+   * - 12
+     - BX mismatch on a counted exchange frame of an unmasked lane
+   * - 13
+     - window error on a counted exchange frame of an unmasked lane
+   * - 14
+     - an unmasked exchange lane leaving UP for DOWN (not by relock)
+   * - 15
+     - a counted playback or bank frame of an unmasked exchange lane
 
 ``irq_o`` is high while any sticky bit is set together with its enable.
 
@@ -1522,6 +1826,16 @@ Access rules
   at once.
 - Link status. A write to LINK_STATUS[k] clears its counts. The state and
   the out-of-window flag are not changed.
+- Exchange status. A write to EXCH_STATUS[l] or EXCH_COUNT[l] clears the
+  counts of that register. The state and the last class are not changed.
+  The counts and the last class move in the cycle in which crossing n is
+  judged, R(n) + 59, so a read with its AR handshake in cycle R(n) + 60 or
+  later sees them. An exchange frame is counted, and masked for the sticky
+  bits, by the exchange mask in the tag of its crossing.
+- Region and exchange registers. REGION_ID, EXCH_ID and EXCH_MASK are not
+  shadowed. REGION_ID and EXCH_MASK are sampled into the crossing tag (see
+  Local timing) and EXCH_ID is read by the header check (see Exchange
+  frames).
 - Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
   access waits for a capture or a playback to end. SPY_CTRL itself is always
   served.
@@ -1602,7 +1916,9 @@ crossing is never split between modes:
 
 A replayed crossing enters the grid with the stored payload, and its tower
 validity is the stored validity bit of each link, with no link mask applied
-again. nTT, the tower-valid mask and the invalid-link count of the output
+again. Its tag has the playback bit set, which every output header shows
+in bit [31], and no exchange lane is used in it, because the exchange inputs
+belong to the live crossing. nTT, the tower-valid mask and the invalid-link count of the output
 frames follow the replayed validity.
 
 The SPY window holds word 512x + 8k + w at byte address 0x20000 +

@@ -139,7 +139,12 @@ package dtau_pkg;
   localparam int unsigned SumsFrameStart = 50;  // sums word 0 formed
   localparam int unsigned SumsOffset = 51;  // word 0 on the sums link
   localparam int unsigned SumsLatency = 45;
-  localparam int unsigned LastConfigRead = 52;  // HT_THR of the last jet pair
+  localparam int unsigned LastConfigRead = 57;  // pair rule of the last neighbour rank
+  localparam int unsigned ExchWindowFirst = 46;  // word 0 on exch_rx_i, earliest
+  localparam int unsigned ExchWindowLast = 48;  // word 0 on exch_rx_i, latest
+  localparam int unsigned DitauFrameStart = 53;  // di-tau word 0 formed
+  localparam int unsigned DitauOffset = 54;  // word 0 on the di-tau link
+  localparam int unsigned DitauLatency = 48;
 
   // Algorithm widths
   localparam int unsigned RawEtBits = 12;
@@ -378,12 +383,18 @@ package dtau_pkg;
   // CROSSING TAG AND RELEASE TIMELINE
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned NumExchLanes = 4;  // below links 0 and 1, above links 0 and 1
+  localparam int unsigned RegionIdBits = 6;
+
   typedef struct packed {
-    logic [BxBits-1:0]    bx;
-    logic                 bc0;
-    logic [OrbitBits-1:0] orbit;
-    logic                 bank;
-    logic                 lut_ready;  // LUT init done at release
+    logic [BxBits-1:0]       bx;
+    logic                    bc0;
+    logic [OrbitBits-1:0]    orbit;
+    logic                    bank;
+    logic                    lut_ready;  // LUT init done at release
+    logic                    playback;   // payload played back from the spy RAM
+    logic [RegionIdBits-1:0] region_id;
+    logic [NumExchLanes-1:0] exch_mask;
   } dtau_tag_t;
 
   typedef struct packed {
@@ -459,14 +470,17 @@ package dtau_pkg;
   localparam int unsigned EgQClusterBit = 6;
   localparam int unsigned EgFineGrainBit = 5;
 
-  // Frame kind in the output header
+  // Frame kind, region ID and playback bit in the output header
   localparam int unsigned OutHdrKindLsb = 22;
-  localparam int unsigned OutKindBits = 2;
+  localparam int unsigned OutKindBits = 3;
+  localparam int unsigned OutHdrRegionLsb = 25;
+  localparam int unsigned OutHdrPlaybackBit = 31;
   typedef enum logic [OutKindBits-1:0] {
-    KindTau  = 2'd0,
-    KindEg   = 2'd1,
-    KindJet  = 2'd2,
-    KindSums = 2'd3
+    KindTau   = 3'd0,
+    KindEg    = 3'd1,
+    KindJet   = 3'd2,
+    KindSums  = 3'd3,
+    KindDitau = 3'd4
   } dtau_out_kind_e;
 
   // Jet word fields; valid as above
@@ -477,8 +491,9 @@ package dtau_pkg;
   localparam int unsigned JetQWindowBit = 8;
 
   // Output links
-  localparam int unsigned NumTxLinks = 7;  // tau 0-1, e/gamma 2-3, jets 4-5, sums 6
+  localparam int unsigned NumTxLinks = 8;  // tau 0-1, e/gamma 2-3, jets 4-5, sums 6, di-tau 7
   localparam int unsigned SumsLink = 6;
+  localparam int unsigned DitauLink = 7;
 
   // Sums frame words 2 to 7 and summary fields; the low summary bits are
   // those of jet link 1
@@ -492,8 +507,80 @@ package dtau_pkg;
   localparam int unsigned SumsHtCountLsb = 20;
 
   // ---------------------------------------------------------------------------
+  // DI-TAU EXCHANGE
+  // ---------------------------------------------------------------------------
+
+  // Exchange frame class, in priority order. Playback and bank frames are
+  // unusable without being bad frames.
+  typedef enum logic [2:0] {
+    ExchGood     = 3'd0,
+    ExchWindow   = 3'd1,
+    ExchFraming  = 3'd2,
+    ExchCrc      = 3'd3,
+    ExchId       = 3'd4,
+    ExchBx       = 3'd5,
+    ExchPlayback = 3'd6,
+    ExchBank     = 3'd7
+  } dtau_exch_class_e;
+
+  // Verdict of one lane on one crossing's frame
+  typedef struct packed {
+    dtau_link_state_e state;  // state in which the frame was taken
+    dtau_exch_class_e cls;
+    logic             used;
+  } dtau_exch_result_t;
+
+  // Source of a pair leg, in tau word bits [1:0]
+  typedef enum logic [1:0] {
+    SourceNone  = 2'd0,
+    SourceOwn   = 2'd1,
+    SourceBelow = 2'd2,
+    SourceAbove = 2'd3
+  } dtau_leg_source_e;
+
+  localparam int unsigned LegSourceLsb = 0;
+  localparam int unsigned Dr2Bits = 11;  // exact for any eta field
+  localparam int unsigned Dr2LimitBits = 10;
+  localparam int unsigned PairCountBits = 9;  // at most 354
+  localparam int unsigned MergeEtaReach = 1;  // merge reach, eta; phi reach is MergeRows
+  localparam int unsigned CrossEtaReach = 2;  // two merged legs of two regions
+  localparam int unsigned CrossPhiReach = 4;
+
+  // Pair rule registers of one bank
+  typedef struct packed {
+    logic [CalEtBits-1:0]    thr;       // both legs above
+    logic [1:0]              wp_lead;   // bit 0 loose, bit 1 tight required
+    logic [1:0]              wp_sub;
+    logic [Dr2LimitBits-1:0] dr2_min;
+    logic [Dr2LimitBits-1:0] dr2_max;
+  } dtau_pair_rule_t;
+
+  // Di-tau frame words
+  localparam int unsigned DitauWordStatus = 5;
+  localparam int unsigned DitauWordLead = 6;
+  localparam int unsigned DitauWordSub = 7;
+  localparam int unsigned DitauWordSummary = 8;
+  localparam int unsigned DitauStatusBits = 8;  // per lane in the status word
+  localparam int unsigned DitauDr2Lsb = 16;  // summary: count [8:0], DR2 [26:16]
+
+  // ---------------------------------------------------------------------------
   // STATUS TO THE REGISTER BLOCK
   // ---------------------------------------------------------------------------
+
+  // Exchange lane status, event bits as for the input lanes
+  typedef struct packed {
+    dtau_link_state_e state;
+    dtau_exch_class_e last_cls;     // class of the last frame taken
+    logic             masked;       // mask bit of the crossing the events belong to
+    logic             ev_window;
+    logic             ev_framing;
+    logic             ev_crc;
+    logic             ev_id;
+    logic             ev_bx;
+    logic             ev_playback;
+    logic             ev_bank;
+    logic             ev_down;      // left UP for DOWN, not by relock
+  } dtau_exch_status_t;
 
   // Event bits are one-cycle pulses, one per counted frame or check
   typedef struct packed {
@@ -616,8 +703,16 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] RegJetDropCount = 18'h0005C;
   localparam logic [AddrBits-1:0] RegSumThr = 18'h00060;
   localparam logic [AddrBits-1:0] RegHtThr = 18'h00064;
+  localparam logic [AddrBits-1:0] RegRegionId = 18'h00068;
+  localparam logic [AddrBits-1:0] RegExchId = 18'h0006C;
+  localparam logic [AddrBits-1:0] RegExchMask = 18'h00070;
+  localparam logic [AddrBits-1:0] RegDitauThr = 18'h00074;
+  localparam logic [AddrBits-1:0] RegDitauWp = 18'h00078;
+  localparam logic [AddrBits-1:0] RegDitauDr2 = 18'h0007C;
   localparam logic [AddrBits-1:0] RegSumCoef = 18'h00080;  // + 4 * core row
   localparam logic [AddrBits-1:0] RegLinkStatus = 18'h00100;  // + 4 * link
+  localparam logic [AddrBits-1:0] RegExchStatus = 18'h00200;  // + 8 * lane
+  localparam logic [AddrBits-1:0] RegExchCount = 18'h00204;  // + 8 * lane
   localparam logic [AddrBits-1:0] WinCalShadow = 18'h01000;
   localparam logic [AddrBits-1:0] WinIsoShadow = 18'h02000;
   localparam logic [AddrBits-1:0] WinPileupShadow = 18'h04000;
@@ -644,6 +739,13 @@ package dtau_pkg;
   localparam int unsigned ErrLinkDown = 6;
   localparam int unsigned ErrLutDed = 7;
   localparam int unsigned ErrOverflow = 8;
-  localparam int unsigned ErrBits = 9;
+  localparam int unsigned ErrExchCrc = 9;
+  localparam int unsigned ErrExchFraming = 10;
+  localparam int unsigned ErrExchId = 11;
+  localparam int unsigned ErrExchBx = 12;
+  localparam int unsigned ErrExchWindow = 13;
+  localparam int unsigned ErrExchDown = 14;
+  localparam int unsigned ErrExchUnusable = 15;
+  localparam int unsigned ErrBits = 16;
 
 endpackage
