@@ -13,6 +13,7 @@ module dtau_grid #(
     input logic [2:0] word_index_i,
     input logic [Cfg.NumLinks-1:0] col_valid_i,
     input logic col_valid_strobe_i,
+    input logic playback_i,  // spy decision, read in the release cycle
     input logic [1:0][8:0] ntt_thr_i,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][Cfg.EtBits-1:0] et_o,
     output logic [Cfg.GridRows-1:0][Cfg.GridCols-1:0][dtau_pkg::HoeBits-1:0] hoe_o,
@@ -75,8 +76,9 @@ module dtau_grid #(
       select_load_q <= 1'b0;
     end else begin
       if (rel_i.active && rel_i.start) begin
-        fill_q     <= !fill_q;
-        fill_tag_q <= rel_i.tag;
+        fill_q              <= !fill_q;
+        fill_tag_q          <= rel_i.tag;
+        fill_tag_q.playback <= playback_i;
       end
       select_load_q <= col_valid_strobe_i;
       if (col_valid_strobe_i) begin

@@ -16,6 +16,7 @@ module dtau_spy #(
     input  logic                                         col_valid_strobe_i,
     output logic                [Cfg.NumLinks-1:0][31:0] word_o,
     output logic                [Cfg.NumLinks-1:0]       col_valid_o,
+    output logic                                         playback_o,
     input  win_req_t                                     win_req_i,
     // verilator lint_on UNUSEDSIGNAL
     output win_rsp_t                                     win_rsp_o
@@ -328,6 +329,9 @@ module dtau_spy #(
   assign word_o      = (mode_q == ModePlay) ? play_word_q : word_i;
   assign col_valid_o = (mode_q == ModePlay) ? play_valid_q : col_valid_i;
 
+  // Decided in the release cycle, so the grid takes it with the tag
+  assign playback_o = start_play;
+
   // WINDOW RESPONSE
   logic [        63:0] valid_word_pair;  // validity words 288 and 289
   logic [WordBits-1:0] ctrl_value;
@@ -384,6 +388,9 @@ module dtau_spy #(
   a_word_on_schedule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       word_valid_i |-> step_q == FirstWordStep + StepBits'(word_index_i));
+
+  a_playback_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) playback_o |=> mode_q == ModePlay);
 
   a_strobe_on_schedule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,6 +14,8 @@ module dtau_timing
     input  logic                                     commit_valid_i,
     input  logic                [     OrbitBits-1:0] commit_orbit_i,
     input  logic                                     lut_init_done_i,
+    input  logic                [  RegionIdBits-1:0] region_id_i,
+    input  logic                [  NumExchLanes-1:0] exch_mask_i,
     output dtau_rel_t                                rel_o,
     output dtau_rel_t           [    LaneGroups-1:0] lane_rel_o,
     output logic                [    LaneGroups-1:0] drop_lanes_o,
@@ -169,6 +171,7 @@ module dtau_timing
   // active and start flags. Phase and tag are loaded from registers alone,
   // and while the timeline is stopped the tag register holds the tag of a
   // first release, ready for that cycle. rel_o shows the last tag instead.
+  // The playback bit stays 0 here, the grid takes it from the spy at release.
   assign boundary_zero = rel_q.tag.bx == last_bx_q;
 
   always_comb begin
@@ -186,11 +189,15 @@ module dtau_timing
       rel_d.tag.orbit = zero_orbit_q;
       rel_d.tag.bank = bank_at_zero;
       rel_d.tag.lut_ready = lut_init_done_i;
+      rel_d.tag.region_id = region_id_i;
+      rel_d.tag.exch_mask = exch_mask_i;
     end else if (rel_boundary) begin
       rel_d.tag.bx = boundary_zero ? '0 : rel_q.tag.bx + 1'b1;
       rel_d.tag.bc0 = boundary_zero;
       rel_d.tag.bank = boundary_zero ? bank_at_zero : active_bank_q;
       rel_d.tag.lut_ready = lut_init_done_i;
+      rel_d.tag.region_id = region_id_i;
+      rel_d.tag.exch_mask = exch_mask_i;
       if (boundary_zero) begin
         rel_d.tag.orbit = zero_orbit_q;
       end
@@ -389,6 +396,9 @@ module dtau_timing
   tag_bank_is_active_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rel_o.start |-> rel_o.tag.bank == status_o.active_bank);
+
+  playback_not_in_timeline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_o.tag.playback);
 
   no_commit_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,6 +24,7 @@ module tb_grid;
   logic       [      2:0]                        word_index;
   logic       [Links-1:0]                        col_valid;
   logic                                          col_valid_strobe;
+  logic                                          playback;
   logic       [      1:0][     8:0]              ntt_thr;
   logic       [ Rows-1:0][Cols-1:0][ EtBits-1:0] et;
   logic       [ Rows-1:0][Cols-1:0][HoeBits-1:0] hoe;
@@ -45,6 +46,7 @@ module tb_grid;
       .word_index_i      (word_index),
       .col_valid_i       (col_valid),
       .col_valid_strobe_i(col_valid_strobe),
+      .playback_i        (playback),
       .ntt_thr_i         (ntt_thr),
       .et_o              (et),
       .hoe_o             (hoe),
@@ -70,6 +72,10 @@ module tb_grid;
     return FirstRelease + ShowCycles * n;
   endfunction
 
+  function automatic bit playback_of(input int n);
+    return (n % 3) == 1;
+  endfunction
+
   function automatic dtau_tag_t tag_of(input int n);
     dtau_tag_t tag;
     tag           = '0;
@@ -78,6 +84,9 @@ module tb_grid;
     tag.orbit     = OrbitBits'(n * 7 + 3);
     tag.bank      = bank_of(n);
     tag.lut_ready = 1'b1;
+    tag.playback  = playback_of(n);
+    tag.region_id = RegionIdBits'(n * 5 + 1);
+    tag.exch_mask = NumExchLanes'(n);
     return tag;
   endfunction
 
@@ -182,13 +191,17 @@ module tb_grid;
     word = '0;
     col_valid = '0;
     col_valid_strobe = 1'b0;
+    playback = 1'($urandom);
     r = c - FirstRelease;
     if (r >= 0 && r / ShowCycles < NumXings) begin
-      n          = r / ShowCycles;
-      rel.active = 1'b1;
-      rel.start  = (r % ShowCycles) == 0;
-      rel.phase  = 4'(r % ShowCycles);
-      rel.tag    = tag_of(n);
+      n                = r / ShowCycles;
+      rel.active       = 1'b1;
+      rel.start        = (r % ShowCycles) == 0;
+      rel.phase        = 4'(r % ShowCycles);
+      rel.tag          = tag_of(n);
+      // Only the spy's decision in the release cycle may reach the tag
+      rel.tag.playback = !playback_of(n);
+      if (rel.start) playback = playback_of(n);
     end
     // Payload word i at R + 2 + i
     if (r >= 2) begin
@@ -272,6 +285,7 @@ module tb_grid;
     word_index       = '0;
     col_valid        = '0;
     col_valid_strobe = 1'b0;
+    playback         = 1'b0;
     ntt_thr[0]       = ThrBank0;
     ntt_thr[1]       = ThrBank1;
     build_stimulus();

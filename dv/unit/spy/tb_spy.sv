@@ -24,6 +24,7 @@ module tb_spy;
   logic                            col_valid_strobe;
   logic          [Links-1:0][31:0] word_out;
   logic          [Links-1:0]       col_valid_out;
+  logic                            playback_out;
   dtau_win_req_t                   win_req;
   dtau_win_rsp_t                   win_rsp;
 
@@ -40,6 +41,7 @@ module tb_spy;
       .col_valid_strobe_i(col_valid_strobe),
       .word_o            (word_out),
       .col_valid_o       (col_valid_out),
+      .playback_o        (playback_out),
       .win_req_i         (win_req),
       .win_rsp_o         (win_rsp)
   );
@@ -51,6 +53,7 @@ module tb_spy;
   int     errors = 0;
   int     checks = 0;
   int     play_checks = 0;  // words and validity taken from the RAM
+  int     play_flags = 0;  // release cycles flagged as played back
 
   task automatic fail(string what);
     errors++;
@@ -209,11 +212,14 @@ module tb_spy;
     int n, age, slot;
     logic [31:0] want;
     logic want_valid;
+    bit want_playback;
+    want_playback = 1'b0;
     for (int back = 0; back < 2; back++) begin
       if (xing_count - 1 - back < first_live) continue;
       n = (xing_count - 1 - back) % MaxXings;
       age = int'(cycle - xing_release[n]);
       slot = xing_slot[n];
+      if (age == 0 && xing_mode[n] == Play) want_playback = 1'b1;
       if (age >= 2 && age < 2 + PayloadWords) begin
         for (int k = 0; k < Links; k++) begin
           want = xing_word[n][k][age-2];
@@ -260,6 +266,11 @@ module tb_spy;
         end
       end
     end
+    checks++;
+    if (playback_out !== want_playback) begin
+      fail($sformatf("playback_o expected %b seen %b", want_playback, playback_out));
+    end
+    if (want_playback) play_flags++;
   endtask
 
   task automatic update_reference();
@@ -699,9 +710,9 @@ module tb_spy;
     ctrl_write(32'h0, 0);
     idle(20);
 
-    $display("%0d checks, %0d of them on played crossings, %0d mismatches", checks, play_checks,
-             errors);
-    if (errors == 0 && play_checks > 100 * Links) begin
+    $display("%0d checks, %0d of them on played crossings, %0d played releases, %0d mismatches",
+             checks, play_checks, play_flags, errors);
+    if (errors == 0 && play_checks > 100 * Links && play_flags > 100) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");

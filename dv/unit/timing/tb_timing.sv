@@ -14,6 +14,8 @@ module tb_timing;
   logic                                     commit_valid;
   logic                [     OrbitBits-1:0] commit_orbit;
   logic                                     lut_init_done;
+  logic                [  RegionIdBits-1:0] region_id;
+  logic                [  NumExchLanes-1:0] exch_mask;
   dtau_rel_t                                rel;
   dtau_rel_t           [    LaneGroups-1:0] lane_rel;
   logic                [    LaneGroups-1:0] drop_lanes;
@@ -29,6 +31,8 @@ module tb_timing;
       .commit_valid_i (commit_valid),
       .commit_orbit_i (commit_orbit),
       .lut_init_done_i(lut_init_done),
+      .region_id_i    (region_id),
+      .exch_mask_i    (exch_mask),
       .rel_o          (rel),
       .lane_rel_o     (lane_rel),
       .drop_lanes_o   (drop_lanes),
@@ -44,20 +48,22 @@ module tb_timing;
 
   // Release and local time are computed from the lock cycle by division, so
   // the model shares no counter structure with the design.
-  longint    cycle = 0;
-  int        errors = 0;
-  longint    checks = 0;
+  longint                       cycle = 0;
+  int                           errors = 0;
+  longint                       checks = 0;
 
-  bit        m_locked = 0;
-  longint    m_t0;
-  longint    m_lat;
-  longint    m_ol;
-  longint    m_drop_at = -1;
-  bit        m_err_next = 0;
-  bit        m_lut_prev = 0;
-  longint    m_orbit = 0;
-  bit        m_bank = 0;
-  dtau_tag_t m_tag = '0;
+  bit                           m_locked = 0;
+  longint                       m_t0;
+  longint                       m_lat;
+  longint                       m_ol;
+  longint                       m_drop_at = -1;
+  bit                           m_err_next = 0;
+  bit                           m_lut_prev = 0;
+  logic      [RegionIdBits-1:0] m_region_prev = '0;
+  logic      [NumExchLanes-1:0] m_mask_prev = '0;
+  longint                       m_orbit = 0;
+  bit                           m_bank = 0;
+  dtau_tag_t                    m_tag = '0;
 
   typedef enum int {
     MIdle,
@@ -103,6 +109,11 @@ module tb_timing;
       if (value.tag.bank !== m_tag.bank) mismatch({name, ".tag.bank"}, value.tag.bank, m_tag.bank);
       if (value.tag.lut_ready !== m_tag.lut_ready)
         mismatch({name, ".tag.lut_ready"}, value.tag.lut_ready, m_tag.lut_ready);
+      if (value.tag.playback !== 1'b0) mismatch({name, ".tag.playback"}, value.tag.playback, 0);
+      if (value.tag.region_id !== m_tag.region_id)
+        mismatch({name, ".tag.region_id"}, value.tag.region_id, m_tag.region_id);
+      if (value.tag.exch_mask !== m_tag.exch_mask)
+        mismatch({name, ".tag.exch_mask"}, value.tag.exch_mask, m_tag.exch_mask);
     end
   endtask
 
@@ -115,6 +126,8 @@ module tb_timing;
       m_bank = 0;
       m_commit = MIdle;
       m_lut_prev = lut_init_done;
+      m_region_prev = region_id;
+      m_mask_prev = exch_mask;
     end else begin
       bit exp_drop;
       bit exp_active;
@@ -145,6 +158,8 @@ module tb_timing;
           m_tag.orbit = OrbitBits'(n / m_ol);
           m_tag.bc0 = m_tag.bx == 0;
           m_tag.lut_ready = m_lut_prev;
+          m_tag.region_id = m_region_prev;
+          m_tag.exch_mask = m_mask_prev;
           if (m_commit == MWait && cycle >= m_commit_cycle + 2 && m_tag.bx == 0 &&
               !logic'(32'(m_tag.orbit - m_target) >> 31)) begin
             m_bank = !m_bank;
@@ -205,6 +220,8 @@ module tb_timing;
         m_target = commit_orbit;
       end
       m_lut_prev = lut_init_done;
+      m_region_prev = region_id;
+      m_mask_prev = exch_mask;
     end
     cycle++;
   end
@@ -227,6 +244,13 @@ module tb_timing;
   longint gen_next;
   longint gen_skip = -1;
   longint gen_extra = -1;
+
+  // The region ID and the mask change in random cycles, so a tag that takes
+  // them one cycle early or late shows.
+  always @(negedge clk) begin
+    if ($urandom_range(3) == 0) region_id <= RegionIdBits'($urandom);
+    if ($urandom_range(3) == 0) exch_mask <= NumExchLanes'($urandom);
+  end
 
   always @(negedge clk) begin
     bc0 <= (gen_on && cycle == gen_next && cycle != gen_skip) || cycle == gen_extra;
@@ -292,6 +316,8 @@ module tb_timing;
     commit_valid = 1'b0;
     commit_orbit = '0;
     lut_init_done = 1'b0;
+    region_id = '0;
+    exch_mask = '0;
     orbit_len = 12'd16;
     release_lat = 10'd64;
     wait_cycles(10);
