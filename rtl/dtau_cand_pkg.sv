@@ -68,15 +68,17 @@ package dtau_cand_pkg;
       dtau_out_kind_e kind);
     /* verilator lint_on UNUSEDSIGNAL */
     logic [WordBits-1:0] header;
-    header                             = '0;
-    header[HdrBxLsb+:BxBits]           = tag.bx;
-    header[HdrBc0Bit]                  = tag.bc0;
-    header[OutHdrMaskLsb+:4]           = link_valid[35:32];
-    header[OutHdrOverflowBit]          = overflow;
-    header[OutHdrBankBit]              = tag.bank;
-    header[OutHdrInitBit]              = tag.lut_ready;
-    header[OutHdrInvalidBit]           = link_invalid;
-    header[OutHdrKindLsb+:OutKindBits] = kind;
+    header                                = '0;
+    header[HdrBxLsb+:BxBits]              = tag.bx;
+    header[HdrBc0Bit]                     = tag.bc0;
+    header[OutHdrMaskLsb+:4]              = link_valid[35:32];
+    header[OutHdrOverflowBit]             = overflow;
+    header[OutHdrBankBit]                 = tag.bank;
+    header[OutHdrInitBit]                 = tag.lut_ready;
+    header[OutHdrInvalidBit]              = link_invalid;
+    header[OutHdrKindLsb+:OutKindBits]    = kind;
+    header[OutHdrRegionLsb+:RegionIdBits] = tag.region_id;
+    header[OutHdrPlaybackBit]             = tag.playback;
     return header;
   endfunction
 

@@ -11,7 +11,7 @@ TAU, EG, JET = 0, 1, 2
 def expected_frames(cfg, crossing, cands, kind):
     num_links, num_out = cfg
     (bx, bc0, bank, lut_ready, link_valid, seeds, presort, sort_over, ntt, ntt_comp,
-     unmerged, early, late) = crossing
+     unmerged, early, late, region, playback) = crossing
     link_valid &= (1 << num_links) - 1
     invalid = num_links - bin(link_valid).count("1")
     events = early | late
@@ -27,6 +27,7 @@ def expected_frames(cfg, crossing, cands, kind):
         header |= lut_ready << 20
         header |= int(invalid != 0) << 21
         header |= kind << 22
+        header |= (region << 25) | (playback << 31)
         words = [header, link_valid & 0xFFFFFFFF]
         for index in range(6):
             words.append(cands[index][link] if index < pairs else 0)

@@ -114,6 +114,9 @@ module tb_out_framer;
     info.tag.orbit        = $urandom;
     info.tag.bank         = 1'($urandom);
     info.tag.lut_ready    = 1'($urandom);
+    info.tag.playback     = 1'($urandom);
+    info.tag.region_id    = RegionIdBits'($urandom);
+    info.tag.exch_mask    = NumExchLanes'($urandom);
     info.ntt              = NttBits'($urandom);
     info.ntt_comp         = CompNttBits'($urandom);
     info.seeds            = SeedCountBits'($urandom);
@@ -131,9 +134,10 @@ module tb_out_framer;
     late     = 6'($urandom);
     foreach (words[pair]) words[pair] = {random_word(), random_word()};
 
-    $fdisplay(dump, "X %0d %0d %0d %0d %h %0d %0d %0d %0d %0d %0d %h %h", info.tag.bx,
+    $fdisplay(dump, "X %0d %0d %0d %0d %h %0d %0d %0d %0d %0d %0d %h %h %0d %0d", info.tag.bx,
               info.tag.bc0, info.tag.bank, info.tag.lut_ready, info.link_valid, info.seeds,
-              info.presort_overflow, overflow, info.ntt, info.ntt_comp, info.unmerged, early, late);
+              info.presort_overflow, overflow, info.ntt, info.ntt_comp, info.unmerged, early, late,
+              info.tag.region_id, info.tag.playback);
     foreach (words[pair]) begin
       $fdisplay(dump, "C %0d %h %h", pair, words[pair][0], words[pair][1]);
     end

@@ -19,7 +19,7 @@ def signed_word(value):
 
 def expected_frame(num_links, crossing):
     (bx, bc0, bank, lut_ready, link_valid, seeds, sort_over, early, late,
-     et, ex, ey, ht, mhtx, mhty, ht_count) = crossing
+     et, ex, ey, ht, mhtx, mhty, ht_count, region, playback) = crossing
     link_valid &= (1 << num_links) - 1
     invalid = num_links - bin(link_valid).count("1")
 
@@ -31,6 +31,7 @@ def expected_frame(num_links, crossing):
     header |= lut_ready << 20
     header |= int(invalid != 0) << 21
     header |= KIND_SUMS << 22
+    header |= (region << 25) | (playback << 31)
 
     events = early | late
     summary = sum(((events >> flag) & 1) << place for flag, place in EVENT_BITS.items())

@@ -118,11 +118,12 @@ module tb_sums_framer;
     jet_sums.mhty = random_vec();
     jet_sums.ht_count = HtCountBits'($urandom);
 
-    $fdisplay(dump, "X %0d %0d %0d %0d %h %0d %0d %h %h %0d %0d %0d %0d %0d %0d %0d %0d",
+    $fdisplay(dump, "X %0d %0d %0d %0d %h %0d %0d %h %h %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               info.tag.bx, info.tag.bc0, info.tag.bank, info.tag.lut_ready, info.link_valid,
               info.seeds, overflow, early, late, tower_sums.et, signed_value(tower_sums.ex),
               signed_value(tower_sums.ey), jet_sums.ht, signed_value(jet_sums.mhtx), signed_value(
-              jet_sums.mhty), jet_sums.ht_count, reset_step >= 0);
+              jet_sums.mhty), jet_sums.ht_count, info.tag.region_id, info.tag.playback,
+              reset_step >= 0);
 
     for (
         int step = 0; step < FrameWords + gap || (reset_step >= 0 && step <= reset_step + 3); step++
