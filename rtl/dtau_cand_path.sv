@@ -3,34 +3,41 @@ module dtau_cand_path #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t,
-    localparam int unsigned PuEventBits = $clog2(Cfg.GridCols / 2 + 3)
+    localparam int unsigned PuEventBits = $clog2(Cfg.GridCols / 2 + 3),
+    localparam int unsigned PairBits = $clog2(Cfg.NumOut / 2)
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              active_bank_i,
-    input  logic                                              row_valid_i,
-    input  logic                            [            2:0] row_index_i,
-    input  dtau_pkg::dtau_cluster_t         [Cfg.RowKeep-1:0] clus_i,
-    input  dtau_pkg::dtau_xing_t                              xing_i,
-    input  win_req_t                                          cal_win_req_i,
-    output win_rsp_t                                          cal_win_rsp_o,
-    input  win_req_t                                          iso_win_req_i,
-    output win_rsp_t                                          iso_win_rsp_o,
-    input  win_req_t                                          eg_shape_win_req_i,
-    output win_rsp_t                                          eg_shape_win_rsp_o,
-    input  win_req_t                                          eg_hoe_win_req_i,
-    output win_rsp_t                                          eg_hoe_win_rsp_o,
-    input  logic                                              pu_init_done_i,
-    input  logic                            [PuEventBits-1:0] pu_sec_count_i,
-    input  logic                            [PuEventBits-1:0] pu_ded_count_i,
-    input  logic                                              pu_cap_valid_i,
-    input  logic                                              pu_cap_bank_i,
-    input  logic                            [           10:0] pu_cap_addr_i,
-    input  dtau_cand_pkg::dtau_lut_report_t                   jet_lut_i,
-    output dtau_pkg::dtau_link_t                              link_tx_o         [4],
-    output dtau_pkg::dtau_lut_status_t                        lut_status_o,
-    output dtau_pkg::dtau_drop_t                              drop_o,
-    output dtau_pkg::dtau_drop_t                              eg_drop_o
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    active_bank_i,
+    input  logic                                                    row_valid_i,
+    input  logic                            [            2:0]       row_index_i,
+    input  dtau_pkg::dtau_cluster_t         [Cfg.RowKeep-1:0]       clus_i,
+    input  dtau_pkg::dtau_xing_t                                    xing_i,
+    input  win_req_t                                                cal_win_req_i,
+    output win_rsp_t                                                cal_win_rsp_o,
+    input  win_req_t                                                iso_win_req_i,
+    output win_rsp_t                                                iso_win_rsp_o,
+    input  win_req_t                                                eg_shape_win_req_i,
+    output win_rsp_t                                                eg_shape_win_rsp_o,
+    input  win_req_t                                                eg_hoe_win_req_i,
+    output win_rsp_t                                                eg_hoe_win_rsp_o,
+    input  logic                                                    pu_init_done_i,
+    input  logic                            [PuEventBits-1:0]       pu_sec_count_i,
+    input  logic                            [PuEventBits-1:0]       pu_ded_count_i,
+    input  logic                                                    pu_cap_valid_i,
+    input  logic                                                    pu_cap_bank_i,
+    input  logic                            [           10:0]       pu_cap_addr_i,
+    input  dtau_cand_pkg::dtau_lut_report_t                         jet_lut_i,
+    output dtau_pkg::dtau_link_t                                    link_tx_o         [4],
+    output dtau_pkg::dtau_lut_status_t                              lut_status_o,
+    output dtau_pkg::dtau_drop_t                                    drop_o,
+    output dtau_pkg::dtau_drop_t                                    eg_drop_o,
+    output logic                                                    frame_start_o,
+    output dtau_pkg::dtau_xing_t                                    frame_xing_o,
+    output logic                            [            4:0]       sort_overflow_o,
+    output logic                                                    tau_valid_o,
+    output logic                            [   PairBits-1:0]       tau_index_o,
+    output logic                            [            1:0][31:0] tau_word_o
 );
 
   import dtau_pkg::*;
@@ -38,7 +45,6 @@ module dtau_cand_path #(
 
   localparam int unsigned Keep = Cfg.RowKeep;
   localparam int unsigned NumOut = Cfg.NumOut;
-  localparam int unsigned PairBits = $clog2(NumOut / 2);
   localparam int unsigned CalAddrBits = cal_addr_bits(Cfg);
   localparam int unsigned IsoAddrBits = iso_addr_bits(Cfg);
   localparam int unsigned IsoDataBits = 2 * IsoThrBits;
@@ -507,10 +513,18 @@ module dtau_cand_path #(
       .link_tx_o      (eg_tx)
   );
 
-  assign link_tx_o[0] = tau_tx[0];
-  assign link_tx_o[1] = tau_tx[1];
-  assign link_tx_o[2] = eg_tx[0];
-  assign link_tx_o[3] = eg_tx[1];
+  assign link_tx_o[0]    = tau_tx[0];
+  assign link_tx_o[1]    = tau_tx[1];
+  assign link_tx_o[2]    = eg_tx[0];
+  assign link_tx_o[3]    = eg_tx[1];
+
+  // TAU FRAME TO THE EXCHANGE
+  assign frame_start_o   = start_pipe_q[FrameStartDelay-1];
+  assign frame_xing_o    = sorted_xing;
+  assign sort_overflow_o = sort_overflow;
+  assign tau_valid_o     = cand_valid;
+  assign tau_index_o     = cand_index;
+  assign tau_word_o      = cand_word;
 
   // LUT STATUS
   // Each LUT sits at its capture code, calibration at 0 and jets at 5.

@@ -60,32 +60,38 @@ module tb_cand_path;
   } drop_t;
 
   // DUT
-  logic                                       clk;
-  logic                                       rst_n;
-  logic                                       active_bank;
-  logic                                       row_valid;
-  logic                            [     2:0] row_index;
-  dtau_cluster_t                   [Keep-1:0] clus;
-  dtau_xing_t                                 xing;
-  dtau_win_req_t                              cal_req;
-  dtau_win_rsp_t                              cal_rsp;
-  dtau_win_req_t                              iso_req;
-  dtau_win_rsp_t                              iso_rsp;
-  dtau_win_req_t                              shape_req;
-  dtau_win_rsp_t                              shape_rsp;
-  dtau_win_req_t                              hoe_req;
-  dtau_win_rsp_t                              hoe_rsp;
-  dtau_link_t                                 link_tx      [4];
-  dtau_lut_status_t                           lut_status;
-  dtau_drop_t                                 drop;
-  dtau_drop_t                                 eg_drop;
-  logic                                       pu_init_done;
-  logic                            [     4:0] pu_sec_count;
-  logic                            [     4:0] pu_ded_count;
-  logic                                       pu_cap_valid;
-  logic                                       pu_cap_bank;
-  logic                            [    10:0] pu_cap_addr;
-  dtau_cand_pkg::dtau_lut_report_t            jet_lut;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             active_bank;
+  logic                                             row_valid;
+  logic                            [     2:0]       row_index;
+  dtau_cluster_t                   [Keep-1:0]       clus;
+  dtau_xing_t                                       xing;
+  dtau_win_req_t                                    cal_req;
+  dtau_win_rsp_t                                    cal_rsp;
+  dtau_win_req_t                                    iso_req;
+  dtau_win_rsp_t                                    iso_rsp;
+  dtau_win_req_t                                    shape_req;
+  dtau_win_rsp_t                                    shape_rsp;
+  dtau_win_req_t                                    hoe_req;
+  dtau_win_rsp_t                                    hoe_rsp;
+  dtau_link_t                                       link_tx       [4];
+  dtau_lut_status_t                                 lut_status;
+  dtau_drop_t                                       drop;
+  dtau_drop_t                                       eg_drop;
+  logic                                             pu_init_done;
+  logic                            [     4:0]       pu_sec_count;
+  logic                            [     4:0]       pu_ded_count;
+  logic                                             pu_cap_valid;
+  logic                                             pu_cap_bank;
+  logic                            [    10:0]       pu_cap_addr;
+  dtau_cand_pkg::dtau_lut_report_t                  jet_lut;
+  logic                                             frame_start;
+  dtau_xing_t                                       frame_xing;
+  logic                            [     4:0]       sort_overflow;
+  logic                                             tau_valid;
+  logic                            [     2:0]       tau_index;
+  logic                            [     1:0][31:0] tau_word;
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -115,24 +121,33 @@ module tb_cand_path;
       .link_tx_o         (link_tx),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
-      .eg_drop_o         (eg_drop)
+      .eg_drop_o         (eg_drop),
+      .frame_start_o     (frame_start),
+      .frame_xing_o      (frame_xing),
+      .sort_overflow_o   (sort_overflow),
+      .tau_valid_o       (tau_valid),
+      .tau_index_o       (tau_index[$clog2(Pairs)-1:0]),
+      .tau_word_o        (tau_word)
   );
 
   // CLOCK AND BOOKKEEPING
-  int        cycle;
-  int        errors;
-  int        frames_checked;
-  int        words_checked;
-  int        crossings_sent;
-  int        win_accesses;
-  out_word_t expected        [int];
-  drop_t     expected_drop   [int];
-  drop_t     expected_eg_drop[int];
-  int        cal_ref         [       2][  CalWords];  // per bank
-  int        iso_ref         [       2][  IsoWords];
-  int        shape_ref       [       2][ShapeWords];
-  int        hoe_ref         [       2][  HoeWords];
-  ref_cand_t clusters        [CoreRows][      Keep];  // crossing being driven
+  int cycle;
+  int errors;
+  int frames_checked;
+  int words_checked;
+  int crossings_sent;
+  int win_accesses;
+  out_word_t expected[int];
+  drop_t expected_drop[int];
+  drop_t expected_eg_drop[int];
+  dtau_xing_t word0_xing[int];  // crossing info by the cycle its word 0 leaves
+  int word0_sort[int];
+  int exports_checked;
+  int cal_ref[2][CalWords];  // per bank
+  int iso_ref[2][IsoWords];
+  int shape_ref[2][ShapeWords];
+  int hoe_ref[2][HoeWords];
+  ref_cand_t clusters[CoreRows][Keep];  // crossing being driven
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -319,6 +334,8 @@ module tb_cand_path;
       words[link][0][19] = info.tag.bank;
       words[link][0][20] = info.tag.lut_ready;
       words[link][0][21] = (invalid != 0);
+      words[link][0][30:25] = info.tag.region_id;
+      words[link][0][31] = info.tag.playback;
       words[link][1] = link_valid[31:0];
       for (int pair = 0; pair < 6; pair++) begin
         int rank;
@@ -366,6 +383,8 @@ module tb_cand_path;
       expected[row0_cycle+RowToWord0+index] = word;
     end
     expected_drop[row0_cycle+RowToDrop] = '{presort: info.presort_overflow, sort: sort_over};
+    word0_xing[row0_cycle+RowToWord0] = info;
+    word0_sort[row0_cycle+RowToWord0] = sort_over;
     expected_eg_drop[row0_cycle+RowToDrop] = '{
         presort: info.presort_overflow,
         sort: eg_sort_over
@@ -428,6 +447,9 @@ module tb_cand_path;
     info.tag.orbit = $urandom;
     info.tag.bank = 1'($urandom);
     info.tag.lut_ready = lut_ready;
+    info.tag.playback = 1'($urandom);
+    info.tag.region_id = RegionIdBits'($urandom);
+    info.tag.exch_mask = NumExchLanes'($urandom);
     info.ntt = NttBits'($urandom);
     info.ntt_comp = (info.ntt >> Cfg.NttShift) > 7 ? 3'd7 : CompNttBits'(info.ntt >> Cfg.NttShift);
     info.presort_overflow = SeedCountBits'($urandom_range(12));
@@ -989,6 +1011,54 @@ module tb_cand_path;
     end
   end
 
+  // EXPORTS TO THE EXCHANGE
+  // The frame start comes one cycle before word 0, and own pair k comes in
+  // the cycle of word k, two cycles ahead of its words 2 + k on links 0 and 1.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int word0;
+      word0 = -1;
+      for (int back = 0; back < Pairs; back++) begin
+        if (word0_xing.exists(cycle - back)) word0 = cycle - back;
+      end
+      if (frame_start !== word0_xing.exists(cycle + 1)) begin
+        fail($sformatf("frame_start_o %0d out of its cycle", frame_start));
+      end else if (frame_start) begin
+        if (frame_xing !== word0_xing[cycle+1]) begin
+          fail($sformatf("frame_xing_o expected %h seen %h", word0_xing[cycle+1], frame_xing));
+        end
+        if (int'(sort_overflow) != word0_sort[cycle+1]) begin
+          fail($sformatf("sort_overflow_o expected %0d seen %0d", word0_sort[cycle+1], sort_overflow
+               ));
+        end
+        exports_checked++;
+      end
+      if (tau_valid !== (word0 >= 0)) begin
+        fail($sformatf("tau_valid_o %0d out of its cycle", tau_valid));
+      end else if (tau_valid) begin
+        if (int'(tau_index) != cycle - word0) begin
+          fail($sformatf("tau_index_o expected %0d seen %0d", cycle - word0, tau_index));
+        end
+        for (int link = 0; link < 2; link++) begin
+          if (!expected.exists(cycle + 2) || tau_word[link] !== expected[cycle+2].data[link]) begin
+            fail($sformatf(
+                 "tau_word_o[%0d] %h is not word %0d of link %0d",
+                 link,
+                 tau_word[link],
+                 2 + cycle - word0,
+                 link
+                 ));
+          end
+        end
+        exports_checked++;
+      end
+      if (word0_xing.exists(cycle - Pairs)) begin
+        word0_xing.delete(cycle - Pairs);
+        word0_sort.delete(cycle - Pairs);
+      end
+    end
+  end
+
   // SEQUENCE
   initial begin
     int seed;
@@ -998,6 +1068,7 @@ module tb_cand_path;
     errors = 0;
     frames_checked = 0;
     words_checked = 0;
+    exports_checked = 0;
     crossings_sent = 0;
     win_accesses = 0;
     sec_lookups = 0;
@@ -1205,8 +1276,11 @@ module tb_cand_path;
 
     repeat (40) @(negedge clk);
     if (expected.size() != 0) fail($sformatf("%0d expected words never seen", expected.size()));
-    $display("cand_path: %0d crossings, %0d frames, %0d words, %0d window accesses",
-             crossings_sent, frames_checked, words_checked, win_accesses);
+    $display("cand_path: %0d crossings, %0d frames, %0d words, %0d exports, %0d window accesses",
+             crossings_sent, frames_checked, words_checked, exports_checked, win_accesses);
+    if (exports_checked != frames_checked * (1 + Pairs)) begin
+      fail($sformatf("%0d exports checked for %0d frames", exports_checked, frames_checked));
+    end
     if (errors == 0 && frames_checked == crossings_sent && frames_checked > 0) begin
       $display("TEST PASSED");
     end else begin
