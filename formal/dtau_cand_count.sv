@@ -42,7 +42,13 @@ module dtau_cand_count #(
       .link_tx_o         (link_tx),
       .lut_status_o      (),
       .drop_o            (),
-      .eg_drop_o         ()
+      .eg_drop_o         (),
+      .frame_start_o     (),
+      .frame_xing_o      (),
+      .sort_overflow_o   (),
+      .tau_valid_o       (),
+      .tau_index_o       (),
+      .tau_word_o        ()
   );
 
   // ENVIRONMENT AND PROPERTIES

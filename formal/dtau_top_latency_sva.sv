@@ -10,6 +10,8 @@ module dtau_top_latency_sva #(
   localparam int unsigned Offset = dtau_pkg::OutputOffset;
   localparam int unsigned SumsOffset = dtau_pkg::SumsOffset;
   localparam int unsigned SumsLink = dtau_pkg::SumsLink;
+  localparam int unsigned DitauOffset = dtau_pkg::DitauOffset;
+  localparam int unsigned DitauLink = dtau_pkg::DitauLink;
 
   word0_after_release :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -33,5 +35,13 @@ module dtau_top_latency_sva #(
       link_tx_o[SumsLink].sof |-> $past(
       rel.start, SumsOffset
   ));
+
+  ditau_word0_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      rel.start |-> ##DitauOffset link_tx_o[DitauLink].sof);
+
+  no_other_ditau_word0 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      link_tx_o[DitauLink].sof |-> $past(rel.start, DitauOffset));
 
 endmodule

@@ -10,6 +10,7 @@ module dtau_top
     input  logic       rst_ni,
     input  logic       bc0_i,
     input  dtau_link_t link_rx_i [Cfg.NumLinks],
+    input  dtau_link_t exch_rx_i [NumExchLanes],
     output dtau_link_t link_tx_o [  NumTxLinks],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
@@ -33,6 +34,8 @@ module dtau_top
   logic                [    LaneGroups-1:0] drop_lanes;
   dtau_timing_status_t                      timing_status;
   dtau_lut_status_t                         lut_status;
+  logic                [  RegionIdBits-1:0] region_id;
+  logic                [  NumExchLanes-1:0] exch_mask;
 
   dtau_rst_sync #(
       .Cfg(Cfg)
@@ -54,6 +57,8 @@ module dtau_top
       .commit_valid_i (commit_valid),
       .commit_orbit_i (commit_orbit),
       .lut_init_done_i(lut_status.init_done),
+      .region_id_i    (region_id),
+      .exch_mask_i    (exch_mask),
       .rel_o          (rel),
       .lane_rel_o     (lane_rel),
       .drop_lanes_o   (drop_lanes),
@@ -103,6 +108,7 @@ module dtau_top
   dtau_win_req_t                          spy_win_req;
   // verilator lint_on UNUSEDSIGNAL
   dtau_win_rsp_t                          spy_win_rsp;
+  logic                                   playback;
 
   if (Cfg.HasSpy) begin : gen_spy
     dtau_spy #(
@@ -118,12 +124,14 @@ module dtau_top
         .col_valid_strobe_i(lane_col_valid_strobe[0]),
         .word_o            (grid_word),
         .col_valid_o       (grid_col_valid),
+        .playback_o        (playback),
         .win_req_i         (spy_win_req),
         .win_rsp_o         (spy_win_rsp)
     );
   end else begin : gen_no_spy
     assign grid_word      = lane_word;
     assign grid_col_valid = lane_col_valid;
+    assign playback       = 1'b0;
     assign spy_win_rsp    = '{done: spy_win_req.valid, error: 1'b1, rdata: '0};
   end
 
@@ -178,6 +186,7 @@ module dtau_top
       .word_index_i      (lane_word_index[0]),
       .col_valid_i       (grid_col_valid),
       .col_valid_strobe_i(lane_col_valid_strobe[0]),
+      .playback_i        (playback),
       .ntt_thr_i         (ntt_thr),
       .et_o              (grid_et),
       .valid_o           (grid_valid),
@@ -240,7 +249,7 @@ module dtau_top
   // ---------------------------------------------------------------------------
 
   localparam int unsigned JetSlots = jet_slots(Cfg);
-  localparam int unsigned JetPairBits = $clog2(Cfg.NumOut / 2);
+  localparam int unsigned PairBits = $clog2(Cfg.NumOut / 2);
 
   logic                      jet_row_valid;
   logic       [         2:0] jet_row_index;
@@ -268,29 +277,35 @@ module dtau_top
   // CANDIDATE PATH
   // ---------------------------------------------------------------------------
 
-  dtau_win_req_t                                           cal_win_req;
-  dtau_win_rsp_t                                           cal_win_rsp;
-  dtau_win_req_t                                           iso_win_req;
-  dtau_win_rsp_t                                           iso_win_rsp;
-  dtau_win_req_t                                           eg_shape_win_req;
-  dtau_win_rsp_t                                           eg_shape_win_rsp;
-  dtau_win_req_t                                           eg_hoe_win_req;
-  dtau_win_rsp_t                                           eg_hoe_win_rsp;
-  dtau_drop_t                                              drop;
-  dtau_drop_t                                              eg_drop;
-  dtau_link_t                                              cand_tx          [4];
-  dtau_link_t                                              jet_tx           [2];
-  dtau_win_req_t                                           jet_win_req;
-  dtau_win_rsp_t                                           jet_win_rsp;
-  dtau_drop_t                                              jet_drop;
-  dtau_cand_pkg::dtau_lut_report_t                         jet_lut;
-  logic                                                    jet_valid;
-  logic                            [JetPairBits-1:0]       jet_index;
-  logic                            [            1:0][31:0] jet_word;
-  logic                                                    jet_start;
-  dtau_xing_t                                              jet_start_xing;
-  logic                            [            4:0]       jet_overflow;
-  dtau_cand_pkg::dtau_lut_events_t                         jet_events;
+  dtau_win_req_t                                        cal_win_req;
+  dtau_win_rsp_t                                        cal_win_rsp;
+  dtau_win_req_t                                        iso_win_req;
+  dtau_win_rsp_t                                        iso_win_rsp;
+  dtau_win_req_t                                        eg_shape_win_req;
+  dtau_win_rsp_t                                        eg_shape_win_rsp;
+  dtau_win_req_t                                        eg_hoe_win_req;
+  dtau_win_rsp_t                                        eg_hoe_win_rsp;
+  dtau_drop_t                                           drop;
+  dtau_drop_t                                           eg_drop;
+  dtau_link_t                                           cand_tx          [4];
+  dtau_link_t                                           jet_tx           [2];
+  dtau_win_req_t                                        jet_win_req;
+  dtau_win_rsp_t                                        jet_win_rsp;
+  dtau_drop_t                                           jet_drop;
+  dtau_cand_pkg::dtau_lut_report_t                      jet_lut;
+  logic                                                 jet_valid;
+  logic                            [PairBits-1:0]       jet_index;
+  logic                            [         1:0][31:0] jet_word;
+  logic                                                 jet_start;
+  dtau_xing_t                                           jet_start_xing;
+  logic                            [         4:0]       jet_overflow;
+  dtau_cand_pkg::dtau_lut_events_t                      jet_events;
+  logic                                                 tau_start;
+  dtau_xing_t                                           tau_start_xing;
+  logic                            [         4:0]       tau_overflow;
+  logic                                                 tau_valid;
+  logic                            [PairBits-1:0]       tau_index;
+  logic                            [         1:0][31:0] tau_word;
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -320,7 +335,13 @@ module dtau_top
       .link_tx_o         (cand_tx),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
-      .eg_drop_o         (eg_drop)
+      .eg_drop_o         (eg_drop),
+      .frame_start_o     (tau_start),
+      .frame_xing_o      (tau_start_xing),
+      .sort_overflow_o   (tau_overflow),
+      .tau_valid_o       (tau_valid),
+      .tau_index_o       (tau_index),
+      .tau_word_o        (tau_word)
   );
 
   dtau_jet_path #(
@@ -381,6 +402,34 @@ module dtau_top
   );
 
   // ---------------------------------------------------------------------------
+  // DI-TAU EXCHANGE
+  // ---------------------------------------------------------------------------
+
+  logic              [             1:0][RegionIdBits-1:0] exch_id;
+  dtau_pair_rule_t   [             1:0]                   ditau_rule;
+  dtau_exch_status_t [NumExchLanes-1:0]                   exch_status;
+
+  // The exchange lanes relock with the input lanes of group 0
+  dtau_exchange #(
+      .Cfg(Cfg)
+  ) u_exchange (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .exch_rx_i      (exch_rx_i),
+      .drop_i         (drop_lanes[0]),
+      .frame_start_i  (tau_start),
+      .frame_xing_i   (tau_start_xing),
+      .sort_overflow_i(tau_overflow),
+      .tau_valid_i    (tau_valid),
+      .tau_index_i    (tau_index),
+      .tau_word_i     (tau_word),
+      .exch_id_i      (exch_id),
+      .rule_i         (ditau_rule),
+      .status_o       (exch_status),
+      .link_tx_o      (link_tx_o[DitauLink])
+  );
+
+  // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
 
@@ -407,6 +456,11 @@ module dtau_top
       .ht_thr_o          (ht_thr),
       .sum_coef_o        (sum_coef),
       .link_mask_o       (link_mask),
+      .region_id_o       (region_id),
+      .exch_id_o         (exch_id),
+      .exch_mask_o       (exch_mask),
+      .ditau_rule_o      (ditau_rule),
+      .exch_status_i     (exch_status),
       .lane_status_i     (lane_status),
       .cal_win_req_o     (cal_win_req),
       .cal_win_rsp_i     (cal_win_rsp),
@@ -462,6 +516,24 @@ module dtau_top
   sums_frame_only_after_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     sums_sof |-> $past(tau_sof, SumsOffset - OutputOffset));
+
+  logic ditau_sof;
+  logic ditau_valid;
+
+  assign ditau_sof   = link_tx_o[DitauLink].sof;
+  assign ditau_valid = link_tx_o[DitauLink].valid;
+
+  ditau_frame_after_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    tau_sof |-> ##(DitauOffset - OutputOffset) ditau_sof && ditau_valid);
+
+  ditau_frame_only_after_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    ditau_sof |-> $past(tau_sof, DitauOffset - OutputOffset));
+
+  ditau_valid_follows_the_others :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    ditau_valid |-> $past(link_tx_o[0].valid, DitauOffset - OutputOffset));
 
   // verilator lint_on SYNCASYNCNET
 

@@ -7,12 +7,15 @@ module dtau_gate_reset_tb;
   localparam int ResetCycles = 8;
   localparam int ReleaseCycles = 2;  // the synchronizer releases on the second edge
   localparam int IdleCycles = 64;
+  localparam int AxiControls = 5;
+  localparam int Controls = NumTxLinks + AxiControls + 1;
 
   logic           clk;
   logic           rst_ni;
   logic           bc0;
-  dtau_link_t     link_rx  [  NumLinks];
-  dtau_link_t     link_tx  [NumTxLinks];
+  dtau_link_t     link_rx  [    NumLinks];
+  dtau_link_t     exch_rx  [NumExchLanes];
+  dtau_link_t     link_tx  [  NumTxLinks];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
@@ -25,6 +28,7 @@ module dtau_gate_reset_tb;
       .rst_ni    (rst_ni),
       .bc0_i     (bc0),
       .link_rx_i (link_rx),
+      .exch_rx_i (exch_rx),
       .link_tx_o (link_tx),
       .axil_req_i(axil_req),
       .axil_rsp_o(axil_rsp),
@@ -37,15 +41,13 @@ module dtau_gate_reset_tb;
   end
 
   // CONTROL OUTPUTS
-  function automatic logic [12:0] controls();
+  function automatic logic [Controls-1:0] controls();
+    logic [NumTxLinks-1:0] tx_valid;
+    for (int link = 0; link < NumTxLinks; link++) begin
+      tx_valid[NumTxLinks-1-link] = link_tx[link].valid;
+    end
     return {
-      link_tx[0].valid,
-      link_tx[1].valid,
-      link_tx[2].valid,
-      link_tx[3].valid,
-      link_tx[4].valid,
-      link_tx[5].valid,
-      link_tx[6].valid,
+      tx_valid,
       axil_rsp.awready,
       axil_rsp.wready,
       axil_rsp.bvalid,
@@ -56,7 +58,7 @@ module dtau_gate_reset_tb;
   endfunction
 
   task automatic check(string phase, int cycle, bit in_reset);
-    logic [12:0] value = controls();
+    logic [Controls-1:0] value = controls();
     if ($isunknown(value)) begin
       errors++;
       $error("%s cycle %0d: control outputs unknown (%b)", phase, cycle, value);
@@ -76,6 +78,9 @@ module dtau_gate_reset_tb;
     axil_req = '0;
     for (int link = 0; link < NumLinks; link++) begin
       link_rx[link] = '0;
+    end
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      exch_rx[lane] = '0;
     end
 
     for (int cycle = 0; cycle < ResetCycles; cycle++) begin

@@ -10,6 +10,7 @@ module dtau_top
     input  logic       rst_ni,
     input  logic       bc0_i,
     input  dtau_link_t link_rx_i [Cfg.NumLinks],
+    input  dtau_link_t exch_rx_i [NumExchLanes],
     output dtau_link_t link_tx_o [  NumTxLinks],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
@@ -23,11 +24,16 @@ module dtau_top
   // PORT MAPPING
   // Synthesis flattens an unpacked array port with element 0 in the top bits.
   logic [NumLinks*LinkBits-1:0] link_rx;
+  logic [NumExchLanes*LinkBits-1:0] exch_rx;
   logic [OutLinks*LinkBits-1:0] link_tx;
   logic [$bits(axil_rsp_t)-1:0] axil_rsp;
 
   for (genvar link = 0; link < NumLinks; link++) begin : gen_rx
     assign link_rx[(NumLinks-1-link)*LinkBits+:LinkBits] = link_rx_i[link];
+  end
+
+  for (genvar lane = 0; lane < NumExchLanes; lane++) begin : gen_exch_rx
+    assign exch_rx[(NumExchLanes-1-lane)*LinkBits+:LinkBits] = exch_rx_i[lane];
   end
 
   for (genvar link = 0; link < OutLinks; link++) begin : gen_tx
@@ -42,6 +48,7 @@ module dtau_top
       .rst_ni    (rst_ni),
       .bc0_i     (bc0_i),
       .link_rx_i (link_rx),
+      .exch_rx_i (exch_rx),
       .link_tx_o (link_tx),
       .axil_req_i(axil_req_i),
       .axil_rsp_o(axil_rsp),
