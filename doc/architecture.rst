@@ -16,6 +16,7 @@ stalls. Only the AXI4-Lite slave has backpressure.
                                                     -> link_tx_o[4:5]
    dtau_pileup, dtau_jet_path -> dtau_energy_sums: dtau_tower_sums, dtau_jet_sums
                                  -> dtau_sums_framer -> link_tx_o[6]
+   exch_rx_i[4], dtau_cand_path -> dtau_exchange -> link_tx_o[7]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
    dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
 
@@ -162,8 +163,9 @@ the unit is unlocked or the timeline is stopped:
 - the sampled orbit length, the lead to the first release, BX and phase of
   local time,
 - the tag register of the timeline, which holds the tag of a first release
-  (BX 0, BC0, orbit, bank after a pending commit, LUT ready). ``rel_o``
-  shows the last released tag while the timeline is stopped.
+  (BX 0, BC0, orbit, bank after a pending commit, LUT ready, region ID and
+  exchange mask). ``rel_o`` shows the last released tag while the timeline
+  is stopped.
 
 The orbit number of the next BX 0 release counts up in the cycle after such
 a release starts, because nothing reads it before the next crossing
@@ -179,6 +181,49 @@ Two pieces of lane logic were shaped by the same path:
   registered from the pins in four kept copies of eight loads each, in step
   with the input register.
 
+Crossing tag
+------------
+
+The tag (``dtau_tag_t``) is loaded in two places. The timing unit loads
+every field but the playback bit into ``rel_q`` on the edge that ends cycle
+R - 1, from register outputs alone, so a crossing boundary samples REGION_ID
+and EXCH_MASK in the same cycle as the LUT init flag. The grid copies the tag
+from ``rel_o`` in cycle R and replaces the playback bit with ``playback_o``
+of the spy, which is the spy's playback decision for the crossing in that
+cycle. Every later stage takes the tag from the grid through ``dtau_xing_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Loaded by
+     - Source
+   * - ``bx``, ``bc0``, ``orbit``
+     - ``dtau_timing``
+     - release timeline
+   * - ``bank``
+     - ``dtau_timing``
+     - active bank, or the new bank at a swapping BX 0 release
+   * - ``lut_ready``
+     - ``dtau_timing``
+     - LUT init-done flag in cycle R - 1
+   * - ``region_id``, ``exch_mask``
+     - ``dtau_timing``
+     - REGION_ID and EXCH_MASK in cycle R - 1
+   * - ``playback``
+     - ``dtau_grid``
+     - ``playback_o`` of the spy in cycle R, 0 without the spy
+
+The timing unit never sets the playback bit, and an assertion there checks
+it. We left the decision in the spy because the spy already makes it in
+cycle R from its own PLAYBACK state, and the grid samples the tag in that
+cycle anyway, so the spy timing stays as it was.
+
+``out_header`` in ``dtau_cand_pkg`` builds word 0 of every output frame
+from the tag. It writes the kind in [24:22], the region ID in [30:25] and
+the playback bit in [31], so the eight links of a crossing show the same
+tag.
+
 Unit boundaries
 ---------------
 
@@ -186,7 +231,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 
 ``dtau_timing``
   Inputs ``bc0_i``, the orbit length and release latency, a relock pulse, a
-  commit request (valid and orbit), and the LUT init-done flag. Outputs
+  commit request (valid and orbit), the LUT init-done flag, and the region
+  ID and exchange mask (``region_id_i``, ``exch_mask_i``). Outputs
   ``rel_o`` (``dtau_rel_t``, one cycle per release cycle, with ``start`` at
   phase 0 and the tag of the crossing), ``lane_rel_o`` (the same timeline,
   one copy per group of lanes), ``drop_lanes_o`` (one cycle, every lane to
@@ -205,12 +251,14 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
 ``dtau_spy``
   Built where ``Cfg.HasSpy`` is set. Inputs ``rel_i``, the lanes' words and
   validity with their strobes, and the spy window request from the register
-  block. Outputs the words and validity for the grid and the window
-  response. Without the spy the top connects the lanes to the grid directly
-  and the window answers with an error.
+  block. Outputs the words and validity for the grid, ``playback_o`` and the
+  window response. ``playback_o`` is high in the release cycle of a crossing
+  that is played back. Without the spy the top connects the lanes to the
+  grid directly, ties the playback input of the grid to 0 and answers the
+  window with an error.
 
 ``dtau_grid``
-  Inputs ``rel_i``, the words and validity from the spy, and
+  Inputs ``rel_i``, the words and validity from the spy, ``playback_i``, and
   ``ntt_thr_i[2]``. Each buffer holds the ET, H/E code and fine-grain bit of
   every tower. Outputs ``et_o``, ``hoe_o``, ``fg_o`` and ``valid_o``, each
   ``[GridRows][GridCols]`` and gated by validity, and ``xing_valid_o`` with
@@ -264,7 +312,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   LUT status and the jet LUT report (``jet_lut_i``). Outputs
   ``link_tx_o[4]`` (links 0 to 3 of the top), the window responses,
   ``lut_status_o`` (``dtau_lut_status_t``), ``drop_o`` and ``eg_drop_o``
-  (``dtau_drop_t``). The LUT status sums the events of all six LUTs, and its
+  (``dtau_drop_t``), and the tau frame for the exchange (see below). The
+  LUT status sums the events of all six LUTs, and its
   capture takes calibration first, then isolation, pile-up, shower shape,
   H/E and jet. Both decisions set the LUT quality bit of every candidate of a
   crossing with ``pu_ded``, and both framers copy ``pu_sec`` and ``pu_ded``
@@ -299,11 +348,34 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   last configuration read of a crossing stays at R + 48 and inside the
   commit hold. It tells both LUTs the bank one cycle ahead, as calibration
   and isolation do. ``dtau_out_framer`` takes the frame kind as a parameter
-  (``Kind``, a ``dtau_out_kind_e``). The kind goes into header bits [23:22].
+  (``Kind``, a ``dtau_out_kind_e``). The kind goes into header bits [24:22].
   Only the tau kind carries nTT and the unmerged count in its summaries, and
   the jet kind leaves the pre-sort count out of header bit 18 and summary
   bits [13:7]. The shape and H/E events take the calibration and isolation
   places of the summary on link 3.
+
+  The tau frame leaves the candidate path for the exchange as the tau
+  framer sees it:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Port
+       - Cycle
+       - Content
+     * - ``frame_start_o``
+       - R + 45
+       - the tau framer forms word 0
+     * - ``frame_xing_o``
+       - R + 45
+       - crossing info that the framer samples, with the tag
+     * - ``sort_overflow_o``
+       - R + 45
+       - tau sort overflow
+     * - ``tau_valid_o``, ``tau_index_o``, ``tau_word_o[2]``
+       - R + 46 + k
+       - own tau pair k (ranks k and k + NumOut/2) from the isolation
+         decision, the words that leave as words 2 + k of links 0 and 1
 
   ``dtau_lut_status`` merges the init flags, event counts and captures of
   the six LUTs into ``lut_status_o``, each LUT at its capture code.
@@ -390,6 +462,42 @@ The register block decodes every window to one of seven ports.
 
 The active-bank windows set ``active`` in the request. Addresses past the
 build's LUT size answer SLVERR without a request.
+
+The top connects the exchange to the rest of the block as below. The
+exchange lanes take the drop of lane group 0, so they go DOWN in the same
+cycle as the input lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+   * - ``exch_rx_i[4]``
+     - top port
+     - ``dtau_exchange``
+   * - ``drop_lanes_o[0]``
+     - ``dtau_timing``
+     - ``dtau_exchange`` (``drop_i``)
+   * - tau frame exports
+     - ``dtau_cand_path``
+     - ``dtau_exchange``
+   * - ``exch_id_o``, ``ditau_rule_o``
+     - ``dtau_csr``
+     - ``dtau_exchange``
+   * - ``region_id_o``, ``exch_mask_o``
+     - ``dtau_csr``
+     - ``dtau_timing``
+   * - ``status_o``
+     - ``dtau_exchange``
+     - ``dtau_csr`` (``exch_status_i``)
+   * - ``link_tx_o``
+     - ``dtau_exchange``
+     - ``link_tx_o[7]``
+
+Assertions in the top check that link 7 has ``valid`` and ``sof`` exactly
+DitauOffset - OutputOffset (8) cycles after link 0 has them, and never
+without link 0 having them 8 cycles before.
 
 Jet finder
 ----------
