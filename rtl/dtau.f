@@ -37,7 +37,9 @@ rtl/dtau_jet_sums.sv
 rtl/dtau_energy_sums.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_cand_path.sv
+rtl/dtau_csr_pkg.sv
 rtl/dtau_csr_link_count.sv
+rtl/dtau_csr_exch.sv
 rtl/dtau_csr_counters.sv
 rtl/dtau_csr_regs.sv
 rtl/dtau_csr_window.sv

@@ -1,6 +1,7 @@
 // AXI4-Lite register block with counters, sticky errors and LUT window forwarding.
 module dtau_csr
   import dtau_pkg::*;
+  import dtau_csr_pkg::*;
 #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter type axil_req_t = dtau_pkg::dtau_axil_req_t,
@@ -8,47 +9,52 @@ module dtau_csr
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Protection bits are ignored.
-    input  axil_req_t                                                 axil_req_i,
+    input  axil_req_t                                                  axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output axil_rsp_t                                                 axil_rsp_o,
-    output logic                [  OrbitLenBits-1:0]                  orbit_len_o,
-    output logic                [ReleaseLatBits-1:0]                  release_lat_o,
-    output logic                                                      relock_o,
-    output logic                                                      commit_valid_o,
-    output logic                [     OrbitBits-1:0]                  commit_orbit_o,
-    input  dtau_timing_status_t                                       timing_status_i,
-    output logic                [               1:0][    ThrBits-1:0] seed_thr_o,
-    output logic                [               1:0][    ThrBits-1:0] ntt_thr_o,
-    output logic                [               1:0][    ThrBits-1:0] eg_thr_o,
-    output logic                [               1:0][    ThrBits-1:0] jet_thr_o,
-    output logic                [               1:0][    ThrBits-1:0] sum_thr_o,
-    output logic                [               1:0][  HtThrBits-1:0] ht_thr_o,
-    output dtau_coef_t          [               1:0][MaxCoreRows-1:0] sum_coef_o,
-    output logic                [               1:0][   MaxLinks-1:0] link_mask_o,
-    input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]                  lane_status_i,
-    output win_req_t                                                  cal_win_req_o,
-    input  win_rsp_t                                                  cal_win_rsp_i,
-    output win_req_t                                                  iso_win_req_o,
-    input  win_rsp_t                                                  iso_win_rsp_i,
-    output win_req_t                                                  pu_win_req_o,
-    input  win_rsp_t                                                  pu_win_rsp_i,
-    output win_req_t                                                  spy_win_req_o,
-    input  win_rsp_t                                                  spy_win_rsp_i,
-    output win_req_t                                                  eg_shape_win_req_o,
-    input  win_rsp_t                                                  eg_shape_win_rsp_i,
-    output win_req_t                                                  eg_hoe_win_req_o,
-    input  win_rsp_t                                                  eg_hoe_win_rsp_i,
-    output win_req_t                                                  jet_win_req_o,
-    input  win_rsp_t                                                  jet_win_rsp_i,
-    input  dtau_lut_status_t                                          lut_status_i,
-    input  dtau_drop_t                                                drop_i,
-    input  dtau_drop_t                                                eg_drop_i,
-    input  dtau_drop_t                                                jet_drop_i,
-    output logic                                                      irq_o
+    output axil_rsp_t                                                  axil_rsp_o,
+    output logic                [  OrbitLenBits-1:0]                   orbit_len_o,
+    output logic                [ReleaseLatBits-1:0]                   release_lat_o,
+    output logic                                                       relock_o,
+    output logic                                                       commit_valid_o,
+    output logic                [     OrbitBits-1:0]                   commit_orbit_o,
+    input  dtau_timing_status_t                                        timing_status_i,
+    output logic                [               1:0][     ThrBits-1:0] seed_thr_o,
+    output logic                [               1:0][     ThrBits-1:0] ntt_thr_o,
+    output logic                [               1:0][     ThrBits-1:0] eg_thr_o,
+    output logic                [               1:0][     ThrBits-1:0] jet_thr_o,
+    output logic                [               1:0][     ThrBits-1:0] sum_thr_o,
+    output logic                [               1:0][   HtThrBits-1:0] ht_thr_o,
+    output dtau_coef_t          [               1:0][ MaxCoreRows-1:0] sum_coef_o,
+    output logic                [               1:0][    MaxLinks-1:0] link_mask_o,
+    output logic                [  RegionIdBits-1:0]                   region_id_o,
+    output logic                [               1:0][RegionIdBits-1:0] exch_id_o,
+    output logic                [  NumExchLanes-1:0]                   exch_mask_o,
+    output dtau_pair_rule_t     [               1:0]                   ditau_rule_o,
+    input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]                   lane_status_i,
+    input  dtau_exch_status_t   [  NumExchLanes-1:0]                   exch_status_i,
+    output win_req_t                                                   cal_win_req_o,
+    input  win_rsp_t                                                   cal_win_rsp_i,
+    output win_req_t                                                   iso_win_req_o,
+    input  win_rsp_t                                                   iso_win_rsp_i,
+    output win_req_t                                                   pu_win_req_o,
+    input  win_rsp_t                                                   pu_win_rsp_i,
+    output win_req_t                                                   spy_win_req_o,
+    input  win_rsp_t                                                   spy_win_rsp_i,
+    output win_req_t                                                   eg_shape_win_req_o,
+    input  win_rsp_t                                                   eg_shape_win_rsp_i,
+    output win_req_t                                                   eg_hoe_win_req_o,
+    input  win_rsp_t                                                   eg_hoe_win_rsp_i,
+    output win_req_t                                                   jet_win_req_o,
+    input  win_rsp_t                                                   jet_win_rsp_i,
+    input  dtau_lut_status_t                                           lut_status_i,
+    input  dtau_drop_t                                                 drop_i,
+    input  dtau_drop_t                                                 eg_drop_i,
+    input  dtau_drop_t                                                 jet_drop_i,
+    output logic                                                       irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -72,64 +78,14 @@ module dtau_csr
     5'(Cfg.GridRows),
     2'b0,
     6'(Cfg.NumLinks),
-    3'b0,
+    2'b0,
+    1'b1,  // di-tau exchange
     1'b1,  // energy sums
     1'b1,  // jets
     1'b1,  // e/gamma
     Cfg.HasPileup,
     Cfg.HasSpy
   };
-
-  typedef enum logic [4:0] {
-    SelNone,
-    SelId,
-    SelCaps,
-    SelCtrl,
-    SelStatus,
-    SelOrbitLen,
-    SelReleaseLat,
-    SelSeedThr,
-    SelNttThr,
-    SelLinkMask0,
-    SelLinkMask1,
-    SelOrbitCount,
-    SelErrSticky,
-    SelIrqEnable,
-    SelLutStatus,
-    SelLutCommit,
-    SelLutErrCount,
-    SelLutErrCapture,
-    SelDropCount,
-    SelEgThr,
-    SelEgDropCount,
-    SelJetThr,
-    SelJetDropCount,
-    SelSumThr,
-    SelHtThr,
-    SelSumCoef,
-    SelLinkStatus,
-    SelWindow
-  } sel_e;
-
-  typedef enum logic [2:0] {
-    TargetCal,
-    TargetIso,
-    TargetPileup,
-    TargetSpy,
-    TargetEgShape,
-    TargetEgHoe,
-    TargetJet
-  } win_e;
-
-  localparam int unsigned NumTargets = 7;
-
-  typedef struct packed {
-    sel_e        sel;
-    logic [5:0]  index;   // link or core row
-    win_e        win;
-    logic        active;  // active-bank window, read only
-    logic [15:0] word;
-  } decode_t;
 
   function automatic decode_t decode(logic [AddrBits-1:0] addr);
     decode_t result;
@@ -160,6 +116,12 @@ module dtau_csr
         RegJetDropCount[7:0]: result.sel = SelJetDropCount;
         RegSumThr[7:0]: result.sel = SelSumThr;
         RegHtThr[7:0]: result.sel = SelHtThr;
+        RegRegionId[7:0]: result.sel = SelRegionId;
+        RegExchId[7:0]: result.sel = SelExchId;
+        RegExchMask[7:0]: result.sel = SelExchMask;
+        RegDitauThr[7:0]: result.sel = SelDitauThr;
+        RegDitauWp[7:0]: result.sel = SelDitauWp;
+        RegDitauDr2[7:0]: result.sel = SelDitauDr2;
         RegSpyCtrl[7:0]: begin
           if (Cfg.HasSpy) begin
             result.sel  = SelWindow;
@@ -175,6 +137,9 @@ module dtau_csr
       endcase
     end else if (addr[AddrBits-1:8] == RegLinkStatus[AddrBits-1:8]) begin
       if (32'(addr[7:2]) < Cfg.NumLinks) result.sel = SelLinkStatus;
+    end else if (addr[AddrBits-1:8] == RegExchStatus[AddrBits-1:8]) begin
+      result.index = 6'(addr[4:3]);
+      if (32'(addr[7:3]) < NumExchLanes) result.sel = addr[2] ? SelExchCount : SelExchStatus;
     end else if (addr[AddrBits-1:12] == WinCalShadow[AddrBits-1:12] ||
                  addr[AddrBits-1:12] == WinCalActive[AddrBits-1:12]) begin
       result.win = TargetCal;
@@ -266,7 +231,7 @@ module dtau_csr
         end
       end
       SelSeedThr, SelNttThr, SelEgThr, SelJetThr, SelSumThr, SelHtThr, SelSumCoef, SelLinkMask0,
-          SelLinkMask1, SelLutCommit: begin
+          SelLinkMask1, SelDitauThr, SelDitauWp, SelDitauDr2, SelLutCommit: begin
         if (commit_busy) write_error = 1'b1;
       end
       SelWindow: begin
@@ -492,9 +457,13 @@ module dtau_csr
       .sum_coef_row_i     (write_decode_q.index[$clog2(MaxCoreRows)-1:0]),
       .link_mask0_write_i (write_accepted && write_decode_q.sel == SelLinkMask0),
       .link_mask1_write_i (write_accepted && write_decode_q.sel == SelLinkMask1),
+      .ditau_thr_write_i  (write_accepted && write_decode_q.sel == SelDitauThr),
+      .ditau_wp_write_i   (write_accepted && write_decode_q.sel == SelDitauWp),
+      .ditau_dr2_write_i  (write_accepted && write_decode_q.sel == SelDitauDr2),
       .shadow_i           (shadow),
       .timing_status_i    (timing_status_i),
       .lane_status_i      (lane_status_i),
+      .exch_status_i      (exch_status_i),
       .lut_status_i       (lut_status_i),
       .drop_i             (drop_i),
       .eg_drop_i          (eg_drop_i),
@@ -514,6 +483,7 @@ module dtau_csr
       .ht_thr_o           (ht_thr_o),
       .sum_coef_o         (sum_coef_o),
       .link_mask_o        (link_mask_o),
+      .ditau_rule_o       (ditau_rule_o),
       .irq_o              (irq_o)
   );
 
@@ -567,6 +537,33 @@ module dtau_csr
   end
 
   // ---------------------------------------------------------------------------
+  // EXCHANGE REGISTERS AND LANE STATUS
+  // ---------------------------------------------------------------------------
+
+  logic [NumExchLanes-1:0][31:0] exch_status;
+  logic [NumExchLanes-1:0][31:0] exch_count;
+
+  dtau_csr_exch #(
+      .Cfg(Cfg)
+  ) u_exch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_data_i     (write_data_q),
+      .region_id_write_i(write_accepted && write_decode_q.sel == SelRegionId),
+      .exch_id_write_i  (write_accepted && write_decode_q.sel == SelExchId),
+      .exch_mask_write_i(write_accepted && write_decode_q.sel == SelExchMask),
+      .status_clear_i   (clear_taken && write_decode_q.sel == SelExchStatus),
+      .count_clear_i    (clear_taken && write_decode_q.sel == SelExchCount),
+      .clear_lane_i     (write_decode_q.index[$clog2(NumExchLanes)-1:0]),
+      .exch_status_i    (exch_status_i),
+      .region_id_o      (region_id_o),
+      .exch_id_o        (exch_id_o),
+      .exch_mask_o      (exch_mask_o),
+      .status_o         (exch_status),
+      .count_o          (exch_count)
+  );
+
+  // ---------------------------------------------------------------------------
   // READ MUX
   // ---------------------------------------------------------------------------
 
@@ -598,8 +595,18 @@ module dtau_csr
       SelJetDropCount: read_value = jet_drop_count;
       SelSumThr: read_value = 32'(sum_thr_o[shadow]);
       SelHtThr: read_value = 32'(ht_thr_o[shadow]);
+      SelRegionId: read_value = 32'(region_id_o);
+      SelExchId: read_value = {18'b0, exch_id_o[1], 2'b0, exch_id_o[0]};
+      SelExchMask: read_value = 32'(exch_mask_o);
+      SelDitauThr: read_value = 32'(ditau_rule_o[shadow].thr);
+      SelDitauWp: read_value = {28'b0, ditau_rule_o[shadow].wp_sub, ditau_rule_o[shadow].wp_lead};
+      SelDitauDr2: begin
+        read_value = {6'b0, ditau_rule_o[shadow].dr2_max, 6'b0, ditau_rule_o[shadow].dr2_min};
+      end
       SelSumCoef: read_value = sum_coef_o[shadow][read_decode_q.index[$clog2(MaxCoreRows)-1:0]];
       SelLinkStatus: read_value = link_status[read_decode_q.index[$clog2(Cfg.NumLinks)-1:0]];
+      SelExchStatus: read_value = exch_status[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
+      SelExchCount: read_value = exch_count[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
       default: read_value = '0;
     endcase
   end

@@ -23,11 +23,15 @@ module dtau_csr_regs
     input logic [$clog2(MaxCoreRows)-1:0] sum_coef_row_i,
     input logic link_mask0_write_i,
     input logic link_mask1_write_i,
+    input logic ditau_thr_write_i,
+    input logic ditau_wp_write_i,
+    input logic ditau_dr2_write_i,
     input logic shadow_i,  // bank software writes
     // verilator lint_off UNUSEDSIGNAL
     // Only the error events are used here.
     input dtau_timing_status_t timing_status_i,
     input dtau_lane_status_t [Cfg.NumLinks-1:0] lane_status_i,
+    input dtau_exch_status_t [NumExchLanes-1:0] exch_status_i,
     input dtau_lut_status_t lut_status_i,
     // verilator lint_on UNUSEDSIGNAL
     input dtau_drop_t drop_i,
@@ -51,6 +55,7 @@ module dtau_csr_regs
     output logic [1:0][HtThrBits-1:0] ht_thr_o,
     output dtau_coef_t [1:0][MaxCoreRows-1:0] sum_coef_o,
     output logic [1:0][MaxLinks-1:0] link_mask_o,
+    output dtau_pair_rule_t [1:0] ditau_rule_o,
     output logic irq_o
 );
 
@@ -151,6 +156,34 @@ module dtau_csr_regs
     end
   end
 
+  // Di-tau pair rule, DR2 max at 1,023 after reset
+  localparam int unsigned Dr2MaxLsb = 16;  // DITAU_DR2 [25:16]
+  localparam dtau_pair_rule_t RuleReset = '{
+      thr: '0,
+      wp_lead: '0,
+      wp_sub: '0,
+      dr2_min: '0,
+      dr2_max: '1
+  };
+
+  dtau_pair_rule_t [1:0] ditau_rule_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ditau_rule_q <= {RuleReset, RuleReset};
+    end else begin
+      if (ditau_thr_write_i) ditau_rule_q[shadow_i].thr <= write_data_i[CalEtBits-1:0];
+      if (ditau_wp_write_i) begin
+        ditau_rule_q[shadow_i].wp_lead <= write_data_i[1:0];
+        ditau_rule_q[shadow_i].wp_sub  <= write_data_i[3:2];
+      end
+      if (ditau_dr2_write_i) begin
+        ditau_rule_q[shadow_i].dr2_min <= write_data_i[Dr2LimitBits-1:0];
+        ditau_rule_q[shadow_i].dr2_max <= write_data_i[Dr2MaxLsb+:Dr2LimitBits];
+      end
+    end
+  end
+
   assign seed_thr_o = seed_thr_q;
   assign ntt_thr_o = ntt_thr_q;
   assign eg_thr_o = eg_thr_q;
@@ -158,6 +191,7 @@ module dtau_csr_regs
   assign link_mask_o = link_mask_q;
   assign sum_thr_o = sum_thr_q;
   assign ht_thr_o = ht_thr_q;
+  assign ditau_rule_o = ditau_rule_q;
 
   // ---------------------------------------------------------------------------
   // STICKY ERRORS AND INTERRUPT
@@ -181,6 +215,18 @@ module dtau_csr_regs
         sticky_set[ErrLinkDown] |= lane_status_i[link].ev_down;
       end
     end
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      if (!exch_status_i[lane].masked) begin
+        sticky_set[ErrExchCrc] |= exch_status_i[lane].ev_crc;
+        sticky_set[ErrExchFraming] |= exch_status_i[lane].ev_framing;
+        sticky_set[ErrExchId] |= exch_status_i[lane].ev_id;
+        sticky_set[ErrExchBx] |= exch_status_i[lane].ev_bx;
+        sticky_set[ErrExchWindow] |= exch_status_i[lane].ev_window;
+        sticky_set[ErrExchDown] |= exch_status_i[lane].ev_down;
+        sticky_set[ErrExchUnusable] |= exch_status_i[lane].ev_playback ||
+            exch_status_i[lane].ev_bank;
+      end
+    end
     sticky_set[ErrLutDed] = lut_status_i.ev_ded;
     sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0) ||
         eg_drop_i.valid && eg_drop_i.sort != '0 || jet_drop_i.valid && jet_drop_i.sort != '0;
@@ -201,7 +247,11 @@ module dtau_csr_regs
   assign sticky_o = sticky_q;
   assign irq_o = irq_q;
 
-  logic [5*ThrBits+HtThrBits+MaxLinks+2*CoefBits*CoreRows-1:0] active_config;  // checked only
+  localparam int unsigned RuleBits = $bits(dtau_pair_rule_t);
+  localparam int unsigned ConfigBits =
+      5 * ThrBits + HtThrBits + MaxLinks + 2 * CoefBits * CoreRows + RuleBits;
+
+  logic [ConfigBits-1:0] active_config;  // checked only
 
   assign active_config = {
     seed_thr_q[!shadow_i],
@@ -211,7 +261,8 @@ module dtau_csr_regs
     sum_thr_q[!shadow_i],
     ht_thr_q[!shadow_i],
     sum_coef_q[!shadow_i],
-    link_mask_q[!shadow_i]
+    link_mask_q[!shadow_i],
+    ditau_rule_q[!shadow_i]
   };
 
   // ---------------------------------------------------------------------------
@@ -238,7 +289,10 @@ module dtau_csr_regs
         ht_thr_write_i,
         sum_coef_write_i,
         link_mask0_write_i,
-        link_mask1_write_i
+        link_mask1_write_i,
+        ditau_thr_write_i,
+        ditau_wp_write_i,
+        ditau_dr2_write_i
       }
   ));
 
