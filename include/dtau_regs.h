@@ -27,8 +27,16 @@
 #define DTAU_JET_DROP_COUNT     0x0005Cu
 #define DTAU_SUM_THR            0x00060u
 #define DTAU_HT_THR             0x00064u
+#define DTAU_REGION_ID          0x00068u
+#define DTAU_EXCH_ID            0x0006Cu
+#define DTAU_EXCH_MASK          0x00070u
+#define DTAU_DITAU_THR          0x00074u
+#define DTAU_DITAU_WP           0x00078u
+#define DTAU_DITAU_DR2          0x0007Cu
 #define DTAU_SUM_COEF(i)        (0x00080u + 4u * (unsigned)(i))
 #define DTAU_LINK_STATUS(k)     (0x00100u + 4u * (unsigned)(k))
+#define DTAU_EXCH_STATUS(l)     (0x00200u + 8u * (unsigned)(l))
+#define DTAU_EXCH_COUNT(l)      (0x00204u + 8u * (unsigned)(l))
 
 /* Windows, one 32-bit word per entry */
 #define DTAU_CAL_SHADOW(a)      (0x01000u + 4u * (unsigned)(a))
@@ -62,6 +70,7 @@
 #define DTAU_SPY_CROSSINGS      64u
 #define DTAU_SUM_COEF_ROWS      8u
 #define DTAU_SUM_COEF_ROWS_REDUCED 4u
+#define DTAU_EXCH_LANES         4u
 
 /* CAPS */
 #define DTAU_CAPS_SPY_SHIFT         0
@@ -74,6 +83,8 @@
 #define DTAU_CAPS_JET_MASK          0x00000008u
 #define DTAU_CAPS_SUMS_SHIFT        4
 #define DTAU_CAPS_SUMS_MASK         0x00000010u
+#define DTAU_CAPS_DITAU_SHIFT       5
+#define DTAU_CAPS_DITAU_MASK        0x00000020u
 #define DTAU_CAPS_LINKS_SHIFT       8
 #define DTAU_CAPS_LINKS_MASK        0x00003F00u
 #define DTAU_CAPS_ROWS_SHIFT        16
@@ -129,7 +140,39 @@
 #define DTAU_ERR_LINK_DOWN          (1u << 6)
 #define DTAU_ERR_LUT_DED            (1u << 7)
 #define DTAU_ERR_OVERFLOW           (1u << 8)
-#define DTAU_ERR_ALL                0x000001FFu
+#define DTAU_ERR_EXCH_CRC           (1u << 9)
+#define DTAU_ERR_EXCH_FRAMING       (1u << 10)
+#define DTAU_ERR_EXCH_ID            (1u << 11)
+#define DTAU_ERR_EXCH_BX            (1u << 12)
+#define DTAU_ERR_EXCH_WINDOW        (1u << 13)
+#define DTAU_ERR_EXCH_DOWN          (1u << 14)
+#define DTAU_ERR_EXCH_UNUSABLE      (1u << 15)
+#define DTAU_ERR_ALL                0x0000FFFFu
+
+/* REGION_ID, EXCH_ID and EXCH_MASK */
+#define DTAU_REGION_ID_SHIFT        0
+#define DTAU_REGION_ID_MASK         0x0000003Fu
+#define DTAU_EXCH_ID_BELOW_SHIFT    0
+#define DTAU_EXCH_ID_BELOW_MASK     0x0000003Fu
+#define DTAU_EXCH_ID_ABOVE_SHIFT    8
+#define DTAU_EXCH_ID_ABOVE_MASK     0x00003F00u
+#define DTAU_EXCH_MASK_SHIFT        0
+#define DTAU_EXCH_MASK_MASK         0x0000000Fu
+
+/* DITAU_THR, DITAU_WP and DITAU_DR2 */
+#define DTAU_DITAU_THR_SHIFT        0
+#define DTAU_DITAU_THR_MASK         0x00000FFFu
+#define DTAU_DITAU_WP_LEAD_SHIFT    0
+#define DTAU_DITAU_WP_LEAD_MASK     0x00000003u
+#define DTAU_DITAU_WP_SUB_SHIFT     2
+#define DTAU_DITAU_WP_SUB_MASK      0x0000000Cu
+#define DTAU_DITAU_WP_LOOSE         1u
+#define DTAU_DITAU_WP_TIGHT         2u
+#define DTAU_DITAU_DR2_MIN_SHIFT    0
+#define DTAU_DITAU_DR2_MIN_MASK     0x000003FFu
+#define DTAU_DITAU_DR2_MAX_SHIFT    16
+#define DTAU_DITAU_DR2_MAX_MASK     0x03FF0000u
+#define DTAU_DITAU_DR2_RESET        0x03FF0000u
 
 /* LUT_STATUS */
 #define DTAU_LUT_STATUS_INIT_DONE_SHIFT      0
@@ -208,6 +251,38 @@
 #define DTAU_LINK_ID_SHIFT          28
 #define DTAU_LINK_ID_MASK           0xF0000000u
 
+/* EXCH_STATUS, state codes as LINK_STATUS */
+#define DTAU_EXCH_STATE_SHIFT       0
+#define DTAU_EXCH_STATE_MASK        0x00000003u
+#define DTAU_EXCH_CLASS_SHIFT       4
+#define DTAU_EXCH_CLASS_MASK        0x00000070u
+#define DTAU_EXCH_CRC_SHIFT         8
+#define DTAU_EXCH_CRC_MASK          0x0000FF00u
+#define DTAU_EXCH_FRAMING_SHIFT     16
+#define DTAU_EXCH_FRAMING_MASK      0x00FF0000u
+#define DTAU_EXCH_WINDOW_SHIFT      24
+#define DTAU_EXCH_WINDOW_MASK       0xFF000000u
+
+/* Exchange frame class codes */
+#define DTAU_EXCH_CLASS_GOOD        0u
+#define DTAU_EXCH_CLASS_WINDOW      1u
+#define DTAU_EXCH_CLASS_FRAMING     2u
+#define DTAU_EXCH_CLASS_CRC         3u
+#define DTAU_EXCH_CLASS_ID          4u
+#define DTAU_EXCH_CLASS_BX          5u
+#define DTAU_EXCH_CLASS_PLAYBACK    6u
+#define DTAU_EXCH_CLASS_BANK        7u
+
+/* EXCH_COUNT */
+#define DTAU_EXCH_ID_ERR_SHIFT      0
+#define DTAU_EXCH_ID_ERR_MASK       0x000000FFu
+#define DTAU_EXCH_BX_SHIFT          8
+#define DTAU_EXCH_BX_MASK           0x0000FF00u
+#define DTAU_EXCH_PLAYBACK_SHIFT    16
+#define DTAU_EXCH_PLAYBACK_MASK     0x00FF0000u
+#define DTAU_EXCH_BANK_SHIFT        24
+#define DTAU_EXCH_BANK_MASK         0xFF000000u
+
 /* Window entries */
 #define DTAU_CAL_FACTOR_MASK        0x000003FFu
 #define DTAU_CAL_FACTOR_ONE         256u
@@ -233,10 +308,15 @@
 
 /* Output frame header */
 #define DTAU_OUT_HDR_KIND_SHIFT     22
-#define DTAU_OUT_HDR_KIND_MASK      0x00C00000u
+#define DTAU_OUT_HDR_KIND_MASK      0x01C00000u
 #define DTAU_OUT_HDR_KIND_TAU       0u
 #define DTAU_OUT_HDR_KIND_EG        1u
 #define DTAU_OUT_HDR_KIND_JET       2u
+#define DTAU_OUT_HDR_KIND_SUMS      3u
+#define DTAU_OUT_HDR_KIND_DITAU     4u
+#define DTAU_OUT_HDR_REGION_SHIFT   25
+#define DTAU_OUT_HDR_REGION_MASK    0x7E000000u
+#define DTAU_OUT_HDR_PLAYBACK       (1u << 31)
 
 /* E/gamma candidate word, links 2 and 3 */
 #define DTAU_EG_CAND_VALID_SHIFT    31
