@@ -22,47 +22,52 @@ module tb_csr;
   localparam int unsigned EgHoeWords = 64;
   localparam int unsigned JetWords = 64;
   localparam int unsigned SumCoefRows = 4;
-  localparam logic [31:0] CapsExpected = 32'h0806_041F;
+  localparam logic [31:0] CapsExpected = 32'h0806_043F;
 `elsif DTAU_BUILD_MIN
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
   localparam int unsigned SumCoefRows = 8;
-  localparam logic [31:0] CapsExpected = 32'h2410_241C;
+  localparam logic [31:0] CapsExpected = 32'h2410_243C;
 `else
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
   localparam int unsigned SumCoefRows = 8;
-  localparam logic [31:0] CapsExpected = 32'h2410_241F;
+  localparam logic [31:0] CapsExpected = 32'h2410_243F;
 `endif
 
-  logic                                                      clk;
-  logic                                                      rst_n;
-  dtau_axil_req_t                                            axil_req;
-  dtau_axil_rsp_t                                            axil_rsp;
-  logic                [  OrbitLenBits-1:0]                  orbit_len;
-  logic                [ReleaseLatBits-1:0]                  release_lat;
-  logic                                                      relock;
-  logic                                                      commit_valid;
-  logic                [     OrbitBits-1:0]                  commit_orbit;
-  dtau_timing_status_t                                       timing_status;
-  logic                [               1:0][    ThrBits-1:0] seed_thr;
-  logic                [               1:0][    ThrBits-1:0] ntt_thr;
-  logic                [               1:0][    ThrBits-1:0] eg_thr;
-  logic                [               1:0][    ThrBits-1:0] jet_thr;
-  logic                [               1:0][    ThrBits-1:0] sum_thr;
-  logic                [               1:0][  HtThrBits-1:0] ht_thr;
-  dtau_coef_t          [               1:0][MaxCoreRows-1:0] sum_coef;
-  logic                [               1:0][   MaxLinks-1:0] link_mask;
-  dtau_lane_status_t   [      NumLinks-1:0]                  lane_status;
-  dtau_win_req_t                                             win_req       [NumWindows];
-  dtau_win_rsp_t                                             win_rsp       [NumWindows];
-  dtau_lut_status_t                                          lut_status;
-  dtau_drop_t                                                drop;
-  dtau_drop_t                                                eg_drop;
-  dtau_drop_t                                                jet_drop;
-  logic                                                      irq;
+  logic                                                       clk;
+  logic                                                       rst_n;
+  dtau_axil_req_t                                             axil_req;
+  dtau_axil_rsp_t                                             axil_rsp;
+  logic                [  OrbitLenBits-1:0]                   orbit_len;
+  logic                [ReleaseLatBits-1:0]                   release_lat;
+  logic                                                       relock;
+  logic                                                       commit_valid;
+  logic                [     OrbitBits-1:0]                   commit_orbit;
+  dtau_timing_status_t                                        timing_status;
+  logic                [               1:0][     ThrBits-1:0] seed_thr;
+  logic                [               1:0][     ThrBits-1:0] ntt_thr;
+  logic                [               1:0][     ThrBits-1:0] eg_thr;
+  logic                [               1:0][     ThrBits-1:0] jet_thr;
+  logic                [               1:0][     ThrBits-1:0] sum_thr;
+  logic                [               1:0][   HtThrBits-1:0] ht_thr;
+  dtau_coef_t          [               1:0][ MaxCoreRows-1:0] sum_coef;
+  logic                [               1:0][    MaxLinks-1:0] link_mask;
+  logic                [  RegionIdBits-1:0]                   region_id;
+  logic                [               1:0][RegionIdBits-1:0] exch_id;
+  logic                [  NumExchLanes-1:0]                   exch_mask;
+  dtau_pair_rule_t     [               1:0]                   ditau_rule;
+  dtau_lane_status_t   [      NumLinks-1:0]                   lane_status;
+  dtau_exch_status_t   [  NumExchLanes-1:0]                   exch_status;
+  dtau_win_req_t                                              win_req       [NumWindows];
+  dtau_win_rsp_t                                              win_rsp       [NumWindows];
+  dtau_lut_status_t                                           lut_status;
+  dtau_drop_t                                                 drop;
+  dtau_drop_t                                                 eg_drop;
+  dtau_drop_t                                                 jet_drop;
+  logic                                                       irq;
 
   dtau_csr #(
       .Cfg(Cfg)
@@ -85,7 +90,12 @@ module tb_csr;
       .ht_thr_o          (ht_thr),
       .sum_coef_o        (sum_coef),
       .link_mask_o       (link_mask),
+      .region_id_o       (region_id),
+      .exch_id_o         (exch_id),
+      .exch_mask_o       (exch_mask),
+      .ditau_rule_o      (ditau_rule),
       .lane_status_i     (lane_status),
+      .exch_status_i     (exch_status),
       .cal_win_req_o     (win_req[CalWin]),
       .cal_win_rsp_i     (win_rsp[CalWin]),
       .iso_win_req_o     (win_req[IsoWin]),
@@ -311,13 +321,19 @@ module tb_csr;
     regs.push_back('{32'h00020, 32'h0, 32'hFFFF_FFFF, 0});
     regs.push_back('{32'h00024, 32'h0, 32'h0000_000F, 0});
     regs.push_back('{32'h00028, 32'h0, 32'h0, 1});
-    regs.push_back('{32'h00034, 32'h0, 32'h0000_01FF, 0});
+    regs.push_back('{32'h00034, 32'h0, 32'h0000_FFFF, 0});
     regs.push_back('{32'h00038, 32'h0, 32'h0, 1});
     regs.push_back('{32'h0003C, 32'h0, 32'hFFFF_FFFF, 0});
     regs.push_back('{32'h00050, 32'h0, 32'h0000_01FF, 0});
     regs.push_back('{32'h00058, 32'h0, 32'h0000_01FF, 0});
     regs.push_back('{32'h00060, 32'h0, 32'h0000_01FF, 0});
     regs.push_back('{32'h00064, 32'h0, 32'h0000_1FFF, 0});
+    regs.push_back('{32'h00068, 32'h0, 32'h0000_003F, 0});
+    regs.push_back('{32'h0006C, 32'h0, 32'h0000_3F3F, 0});
+    regs.push_back('{32'h00070, 32'h0, 32'h0000_000F, 0});
+    regs.push_back('{32'h00074, 32'h0, 32'h0000_0FFF, 0});
+    regs.push_back('{32'h00078, 32'h0, 32'h0000_000F, 0});
+    regs.push_back('{32'h0007C, 32'h03FF_0000, 32'h03FF_03FF, 0});
     for (int row = 0; row < SumCoefRows; row++) begin
       regs.push_back('{32'h00080 + 4 * row, 32'h0, 32'hFFFF_FFFF, 0});
     end
@@ -331,6 +347,7 @@ module tb_csr;
     axil_req = '0;
     timing_status = '0;
     lane_status = '0;
+    exch_status = '0;
     lut_status = '0;
     drop = '0;
     eg_drop = '0;
@@ -344,6 +361,10 @@ module tb_csr;
     write_expect(32'h00048, 32'h0, AxiOkay);
     write_expect(32'h00054, 32'h0, AxiOkay);
     write_expect(32'h0005C, 32'h0, AxiOkay);
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      write_expect(32'h00200 + 8 * lane, 32'h0, AxiOkay);
+      write_expect(32'h00204 + 8 * lane, 32'h0, AxiOkay);
+    end
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
   endtask
 
@@ -356,6 +377,19 @@ module tb_csr;
     read_expect(32'h00054, 32'h0);
     read_expect(32'h0005C, 32'h0);
     for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      read_expect(32'h00200 + 8 * lane, 32'h0);
+      read_expect(32'h00204 + 8 * lane, 32'h0);
+    end
+    if (region_id !== '0 || exch_id !== '0 || exch_mask !== '0)
+      fail("exchange outputs after reset");
+    for (int bank = 0; bank < 2; bank++) begin
+      if (ditau_rule[bank] !== dtau_pair_rule_t
+'{thr: 12'h0, wp_lead: 2'h0, wp_sub: 2'h0, dr2_min: 10'h0, dr2_max: 10'h3FF}
+          ) begin
+        fail($sformatf("ditau_rule_o[%0d] after reset", bank));
+      end
+    end
     if (eg_thr !== '0) fail("eg_thr_o after reset");
     if (jet_thr !== '0) fail("jet_thr_o after reset");
     if (sum_thr !== '0 || ht_thr !== '0 || sum_coef !== '0) fail("sums outputs after reset");
@@ -376,6 +410,7 @@ module tb_csr;
         read_expect(regs[i].addr, regs[i].writable);
         write_expect(regs[i].addr, 32'h0, AxiOkay);
         read_expect(regs[i].addr, 32'h0);
+        if (regs[i].reset != 32'h0) write_expect(regs[i].addr, regs[i].reset, AxiOkay);
       end
     end
 
@@ -436,13 +471,21 @@ module tb_csr;
   task automatic test_slverr();
     logic [31:0] unmapped[$] = '{
         32'h0000_002C,
-        32'h0000_0068,
-        32'h0000_007C,
+        32'h0000_0069,
+        32'h0000_006E,
+        32'h0000_007F,
         32'h0000_00A0,
         32'h0000_00FC,
         32'h0000_0100 + 4 * NumLinks,
         32'h0000_01FC,
-        32'h0000_0200,
+        32'h0000_0201,
+        32'h0000_0206,
+        32'h0000_021B,
+        32'h0000_0220,
+        32'h0000_0224,
+        32'h0000_0228,
+        32'h0000_02FC,
+        32'h0000_0300,
         32'h0000_0FFC,
         32'h0000_9000,
         32'h0001_2000,
@@ -555,6 +598,9 @@ module tb_csr;
     write_expect(32'h0000_E004, 32'h11, AxiSlvErr);
     write_expect(32'h00058, 32'h11, AxiSlvErr);
     write_expect(32'h0001_0004, 32'h11, AxiSlvErr);
+    write_expect(32'h00074, 32'h11, AxiSlvErr);
+    write_expect(32'h00078, 32'h5, AxiSlvErr);
+    write_expect(32'h0007C, 32'h0010_0002, AxiSlvErr);
     if (shadow_mem[EgShapeWin].exists(1) || shadow_mem[EgHoeWin].exists(1)) begin
       fail("e/gamma shadow write during a pending commit");
     end
@@ -573,6 +619,9 @@ module tb_csr;
     read_expect(32'h00018, 32'h0);
     read_expect(32'h00050, 32'h0);
     read_expect(32'h00058, 32'h0);
+    read_expect(32'h00074, 32'h0);
+    read_expect(32'h00078, 32'h0);
+    read_expect(32'h0007C, 32'h03FF_0000);
     read_expect(32'h0003C, 32'h1234_5678);
 
     // Pending raised by the timing unit after a commit refuses the next one
@@ -1260,6 +1309,422 @@ module tb_csr;
     check_sums_bank(1, 9'h0, 13'h0, zero_coef, "cleared");
   endtask
 
+  // Returns in the cycle of the next read handshake
+  task automatic wait_read_handshake();
+    @(negedge clk);
+    while (!(axil_rsp.arready && axil_req.arvalid)) @(negedge clk);
+  endtask
+
+  task automatic check_rule(int bank, dtau_pair_rule_t expected, string what);
+    checks++;
+    if (ditau_rule[bank] !== expected) begin
+      fail($sformatf(
+           "ditau_rule_o[%0d] %s: expected %09h seen %09h", bank, what, expected, ditau_rule[bank]
+           ));
+    end
+  endtask
+
+  task automatic test_exchange_registers();
+    logic            [31:0]               data;
+    logic            [ 1:0]               rresp;
+    logic            [ 1:0]               bresp;
+    logic            [ 1:0][ ThrBits-1:0] seed_before;
+    logic            [ 1:0][ ThrBits-1:0] sum_before;
+    logic            [ 1:0][MaxLinks-1:0] mask_before;
+    dtau_pair_rule_t [ 1:0]               rule_before;
+    seed_before = seed_thr;
+    sum_before  = sum_thr;
+    mask_before = link_mask;
+    rule_before = ditau_rule;
+
+    // Reserved bits drop, EXCH_ID splits into below and above
+    write_expect(32'h00068, 32'hFFFF_FFEA, AxiOkay);
+    write_expect(32'h0006C, 32'hA5A5_DB25, AxiOkay);
+    write_expect(32'h00070, 32'hFFFF_FFF6, AxiOkay);
+    read_expect(32'h00068, 32'h0000_002A);
+    read_expect(32'h0006C, 32'h0000_1B25);
+    read_expect(32'h00070, 32'h0000_0006);
+    checks++;
+    if (region_id !== 6'h2A || exch_id[0] !== 6'h25 || exch_id[1] !== 6'h1B ||
+        exch_mask !== 4'h6) begin
+      fail($sformatf("exchange outputs %h %h %h %h", region_id, exch_id[0], exch_id[1], exch_mask));
+    end
+    if (seed_thr !== seed_before || sum_thr !== sum_before || link_mask !== mask_before ||
+        ditau_rule !== rule_before) begin
+      fail("exchange write reached another register");
+    end
+
+    // Not shadowed: written during a pending commit and the same in both banks
+    @(negedge clk);
+    timing_status.commit_pending = 1'b1;
+    write_expect(32'h00068, 32'h15, AxiOkay);
+    write_expect(32'h0006C, 32'h0C00, AxiOkay);
+    write_expect(32'h00070, 32'h9, AxiOkay);
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+    timing_status.active_bank = 1'b1;
+    read_expect(32'h00068, 32'h15);
+    read_expect(32'h0006C, 32'h0C00);
+    read_expect(32'h00070, 32'h9);
+    checks++;
+    if (region_id !== 6'h15 || exch_id[0] !== 6'h00 || exch_id[1] !== 6'h0C ||
+        exch_mask !== 4'h9) begin
+      fail("exchange outputs after a commit and a swap");
+    end
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    read_expect(32'h00068, 32'h15);
+
+    // A read taken with a write returns the old value
+    fork
+      axi_write(32'h0006C, 32'h3F3F, 4'hF, bresp);
+      axi_read(32'h0006C, data, rresp);
+    join
+    checks++;
+    if (data !== 32'h0C00 || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle EXCH_ID read %08h", data));
+    end
+    read_expect(32'h0006C, 32'h3F3F);
+
+    // Strobes other than 0xF change nothing
+    write_expect(32'h00068, 32'h3F, AxiSlvErr, 4'h1);
+    write_expect(32'h00070, 32'hF, AxiSlvErr, 4'hE);
+    read_expect(32'h00068, 32'h15);
+    read_expect(32'h00070, 32'h9);
+
+    write_expect(32'h00068, 32'h0, AxiOkay);
+    write_expect(32'h0006C, 32'h0, AxiOkay);
+    write_expect(32'h00070, 32'h0, AxiOkay);
+    if (region_id !== '0 || exch_id !== '0 || exch_mask !== '0) fail("exchange outputs cleared");
+  endtask
+
+  task automatic test_ditau_banks();
+    dtau_pair_rule_t reset_rule;
+    dtau_pair_rule_t bank1_rule;
+    dtau_pair_rule_t bank0_rule;
+    logic [1:0][ThrBits-1:0] sum_before;
+    logic [1:0][HtThrBits-1:0] ht_before;
+    logic [1:0][ThrBits-1:0] seed_before;
+    sum_before  = sum_thr;
+    ht_before   = ht_thr;
+    seed_before = seed_thr;
+    reset_rule  = '{thr: 12'h0, wp_lead: 2'h0, wp_sub: 2'h0, dr2_min: 10'h0, dr2_max: 10'h3FF};
+    bank1_rule  = '{thr: 12'hABC, wp_lead: 2'h1, wp_sub: 2'h2, dr2_min: 10'h2AA, dr2_max: 10'h155};
+    bank0_rule  = '{thr: 12'h001, wp_lead: 2'h2, wp_sub: 2'h1, dr2_min: 10'h000, dr2_max: 10'h001};
+
+    // Bank 0 active: writes fill bank 1, reserved bits read zero
+    check_rule(0, reset_rule, "before writes");
+    check_rule(1, reset_rule, "before writes");
+    write_expect(32'h00074, 32'hFFFF_FABC, AxiOkay);
+    write_expect(32'h00078, 32'hFFFF_FFF9, AxiOkay);
+    write_expect(32'h0007C, 32'hFD55_FEAA, AxiOkay);
+    read_expect(32'h00074, 32'h0000_0ABC);
+    read_expect(32'h00078, 32'h0000_0009);
+    read_expect(32'h0007C, 32'h0155_02AA);
+    check_rule(1, bank1_rule, "written");
+    check_rule(0, reset_rule, "not written");
+    if (sum_thr !== sum_before || ht_thr !== ht_before || seed_thr !== seed_before) begin
+      fail("DITAU write reached another register");
+    end
+
+    // A pending commit refuses all three and leaves both banks
+    @(negedge clk);
+    timing_status.commit_pending = 1'b1;
+    write_expect(32'h00074, 32'h0, AxiSlvErr);
+    write_expect(32'h00078, 32'h0, AxiSlvErr);
+    write_expect(32'h0007C, 32'h0, AxiSlvErr);
+    read_expect(32'h00074, 32'h0000_0ABC);
+    read_expect(32'h0007C, 32'h0155_02AA);
+    check_rule(1, bank1_rule, "during a pending commit");
+    check_rule(0, reset_rule, "during a pending commit");
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+
+    // And right after a commit write, before the timing unit raises pending
+    write_expect(32'h0003C, 32'h80, AxiOkay);
+    fork
+      write_expect(32'h00078, 32'h0, AxiSlvErr);
+      begin
+        @(negedge clk);
+        timing_status.commit_pending = 1'b1;
+      end
+    join
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+    read_expect(32'h00078, 32'h0000_0009);
+
+    // After the swap software sees bank 0 at its reset values
+    @(negedge clk);
+    timing_status.active_bank = 1'b1;
+    read_expect(32'h00074, 32'h0);
+    read_expect(32'h00078, 32'h0);
+    read_expect(32'h0007C, 32'h03FF_0000);
+    write_expect(32'h00074, 32'h001, AxiOkay);
+    write_expect(32'h00078, 32'h6, AxiOkay);
+    write_expect(32'h0007C, 32'h0001_0000, AxiOkay);
+    read_expect(32'h0007C, 32'h0001_0000);
+    check_rule(0, bank0_rule, "after swap");
+    check_rule(1, bank1_rule, "active after swap");
+
+    // Swap back
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    read_expect(32'h00074, 32'h0000_0ABC);
+    read_expect(32'h00078, 32'h0000_0009);
+    read_expect(32'h0007C, 32'h0155_02AA);
+    check_rule(0, bank0_rule, "after swap back");
+
+    // Both banks back to the reset values
+    for (int bank = 0; bank < 2; bank++) begin
+      @(negedge clk);
+      timing_status.active_bank = bank == 0 ? 1'b0 : 1'b1;
+      write_expect(32'h00074, 32'h0, AxiOkay);
+      write_expect(32'h00078, 32'h0, AxiOkay);
+      write_expect(32'h0007C, 32'h03FF_0000, AxiOkay);
+    end
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+    check_rule(0, reset_rule, "restored");
+    check_rule(1, reset_rule, "restored");
+  endtask
+
+  task automatic test_exch_counters();
+    logic [31:0] data;
+    logic [ 1:0] rresp;
+    clear_counts();
+
+    // Every count of one lane, with saturation at 255
+    @(negedge clk);
+    for (int i = 0; i < 300; i++) begin
+      exch_status[1].ev_crc = 1'b1;
+      exch_status[1].ev_framing = i < 7;
+      exch_status[1].ev_window = i < 254;
+      exch_status[1].ev_id = i < 256;
+      exch_status[1].ev_bx = i < 3;
+      exch_status[1].ev_playback = i < 100;
+      exch_status[1].ev_bank = i < 255;
+      @(negedge clk);
+    end
+    exch_status[1] = '0;
+    exch_status[1].state = LinkAligning;
+    exch_status[1].last_cls = ExchBank;
+    read_expect(32'h00208, {8'd254, 8'd7, 8'd255, 8'h71});
+    read_expect(32'h0020C, {8'd255, 8'd100, 8'd3, 8'd255});
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      if (lane == 1) continue;
+      read_expect(32'h00200 + 8 * lane, 32'h0);
+      read_expect(32'h00204 + 8 * lane, 32'h0);
+    end
+
+    // The state follows the lane, a clear leaves state and class
+    exch_status[1].state = LinkUp;
+    read_expect(32'h00208, {8'd254, 8'd7, 8'd255, 8'h72});
+    write_expect(32'h00208, 32'h0, AxiOkay);
+    read_expect(32'h00208, 32'h72);
+    read_expect(32'h0020C, {8'd255, 8'd100, 8'd3, 8'd255});
+
+    // Increments in the cycle of a clear win and read 1, the other register counts on
+    fork
+      write_expect(32'h0020C, 32'hFFFF_FFFF, AxiOkay);
+      begin
+        wait_write_handshake();
+        exch_status[1].ev_id   = 1'b1;
+        exch_status[1].ev_bank = 1'b1;
+        exch_status[1].ev_crc  = 1'b1;
+        @(negedge clk);
+        exch_status[1].ev_id   = 1'b0;
+        exch_status[1].ev_bank = 1'b0;
+        exch_status[1].ev_crc  = 1'b0;
+      end
+    join
+    read_expect(32'h0020C, {8'd1, 8'd0, 8'd0, 8'd1});
+    read_expect(32'h00208, {8'd0, 8'd0, 8'd1, 8'h72});
+    fork
+      write_expect(32'h00208, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        exch_status[1].ev_window = 1'b1;
+        @(negedge clk);
+        exch_status[1].ev_window = 1'b0;
+      end
+    join
+    read_expect(32'h00208, {8'd1, 8'd0, 8'd0, 8'h72});
+
+    // A strobe other than 0xF clears nothing
+    write_expect(32'h00208, 32'h0, AxiSlvErr, 4'h7);
+    write_expect(32'h0020C, 32'h0, AxiSlvErr, 4'h0);
+    read_expect(32'h00208, {8'd1, 8'd0, 8'd0, 8'h72});
+    read_expect(32'h0020C, {8'd1, 8'd0, 8'd0, 8'd1});
+    write_expect(32'h00208, 32'h0, AxiOkay);
+    write_expect(32'h0020C, 32'h0, AxiOkay);
+
+    // Count and class of a frame move together: a read taken in the cycle
+    // that shows them returns the old ones, the next read the new ones
+    fork
+      axi_read(32'h00208, data, rresp);
+      begin
+        wait_read_handshake();
+        exch_status[1].last_cls = ExchCrc;
+        exch_status[1].ev_crc   = 1'b1;
+        @(negedge clk);
+        exch_status[1].ev_crc = 1'b0;
+      end
+    join
+    checks++;
+    if (data !== 32'h72 || rresp !== AxiOkay)
+      fail($sformatf("EXCH_STATUS read with its event %08h", data));
+    read_expect(32'h00208, {8'd0, 8'd0, 8'd1, 8'h32});
+    exch_status[1] = '0;
+    write_expect(32'h00208, 32'h0, AxiOkay);
+    read_expect(32'h00208, 32'h0);
+
+    // Each lane at its own pair of addresses
+    @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      for (int lane = 0; lane < NumExchLanes; lane++) begin
+        exch_status[lane].ev_framing = i < lane + 1;
+        exch_status[lane].ev_playback = i < lane + 5;
+        exch_status[lane].state = dtau_link_state_e'(lane % 3);
+        exch_status[lane].last_cls = dtau_exch_class_e'(lane + 2);
+      end
+      @(negedge clk);
+    end
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      exch_status[lane].ev_framing  = 1'b0;
+      exch_status[lane].ev_playback = 1'b0;
+    end
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      read_expect(32'h00200 + 8 * lane, {
+                  8'd0, 8'(lane + 1), 8'd0, 1'b0, 3'(lane + 2), 2'b0, 2'(lane % 3)});
+      read_expect(32'h00204 + 8 * lane, {8'd0, 8'(lane + 5), 16'd0});
+    end
+
+    // A clear of one lane leaves the others
+    write_expect(32'h00200 + 8 * 2, 32'h0, AxiOkay);
+    write_expect(32'h00204 + 8 * 3, 32'h0, AxiOkay);
+    read_expect(32'h00200 + 8 * 2, {24'h0, 1'b0, 3'd4, 2'b0, 2'd2});
+    read_expect(32'h00204 + 8 * 2, {8'd0, 8'd7, 16'd0});
+    read_expect(32'h00200 + 8 * 3, {8'd0, 8'd4, 8'd0, 1'b0, 3'd5, 2'b0, 2'd0});
+    read_expect(32'h00204 + 8 * 3, 32'h0);
+    read_expect(32'h00200, {8'd0, 8'd1, 8'd0, 1'b0, 3'd2, 2'b0, 2'd0});
+    read_expect(32'h00204 + 8 * 1, {8'd0, 8'd6, 16'd0});
+
+    // Exchange events leave the input link counts alone
+    for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
+
+    exch_status = '0;
+    clear_counts();
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      read_expect(32'h00200 + 8 * lane, 32'h0);
+      read_expect(32'h00204 + 8 * lane, 32'h0);
+    end
+  endtask
+
+  task automatic test_exch_sticky();
+    // Every exchange event of an unmasked lane sets its own bit
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    @(negedge clk);
+    exch_status[0].ev_crc = 1'b1;
+    exch_status[1].ev_framing = 1'b1;
+    exch_status[2].ev_id = 1'b1;
+    exch_status[3].ev_bx = 1'b1;
+    exch_status[0].ev_window = 1'b1;
+    exch_status[1].ev_down = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    read_expect(32'h00030, 32'h0000_7E00);
+    write_expect(32'h00030, 32'h0000_7E00, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+    @(negedge clk);
+    exch_status[2].ev_playback = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    read_expect(32'h00030, 32'h0000_8000);
+    write_expect(32'h00030, 32'h0000_8000, AxiOkay);
+    @(negedge clk);
+    exch_status[3].ev_bank = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    read_expect(32'h00030, 32'h0000_8000);
+    write_expect(32'h00030, 32'h0000_8000, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+
+    // Masked lanes count but set nothing, an unmasked one beside them does
+    clear_counts();
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      @(negedge clk);
+      exch_status[lane].masked = 1'b1;
+      exch_status[lane].ev_crc = 1'b1;
+      exch_status[lane].ev_framing = 1'b1;
+      exch_status[lane].ev_id = 1'b1;
+      exch_status[lane].ev_bx = 1'b1;
+      exch_status[lane].ev_window = 1'b1;
+      exch_status[lane].ev_playback = 1'b1;
+      exch_status[lane].ev_bank = 1'b1;
+      exch_status[lane].ev_down = 1'b1;
+      @(negedge clk);
+      exch_status = '0;
+      read_expect(32'h00030, 32'h0);
+      read_expect(32'h00200 + 8 * lane, {8'd1, 8'd1, 8'd1, 8'h00});
+      read_expect(32'h00204 + 8 * lane, {8'd1, 8'd1, 8'd1, 8'd1});
+    end
+    @(negedge clk);
+    exch_status[0].masked = 1'b1;
+    exch_status[0].ev_bx  = 1'b1;
+    exch_status[3].ev_bx  = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    read_expect(32'h00030, 32'h0000_1000);
+    write_expect(32'h00030, 32'h0000_1000, AxiOkay);
+
+    // A set in the cycle of its clear wins
+    fork
+      write_expect(32'h00030, 32'h0000_2000, AxiOkay);
+      begin
+        wait_write_handshake();
+        exch_status[2].ev_window = 1'b1;
+        @(negedge clk);
+        exch_status[2].ev_window = 1'b0;
+      end
+    join
+    read_expect(32'h00030, 32'h0000_2000);
+    write_expect(32'h00030, 32'h0000_2000, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+
+    // Interrupt from an enabled exchange bit only
+    write_expect(32'h00034, 32'h0000_4000, AxiOkay);
+    read_expect(32'h00034, 32'h0000_4000);
+    @(negedge clk);
+    exch_status[1].masked  = 1'b1;
+    exch_status[1].ev_down = 1'b1;
+    exch_status[2].ev_crc  = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    wait_cycles(3);
+    if (irq !== 1'b0) fail("irq from a masked lane or a disabled bit");
+    read_expect(32'h00030, 32'h0000_0200);
+    @(negedge clk);
+    exch_status[3].ev_down = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq not raised by an exchange lane going down");
+    write_expect(32'h00034, 32'h0000_8000, AxiOkay);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq with the exchange down enable off");
+    @(negedge clk);
+    exch_status[0].ev_bank = 1'b1;
+    @(negedge clk);
+    exch_status = '0;
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq not raised by a bank frame");
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq after clearing the exchange bits");
+    write_expect(32'h00034, 32'h0, AxiOkay);
+    clear_counts();
+  endtask
+
   task automatic test_same_cycle();
     logic [31:0] data;
     logic [ 1:0] rresp;
@@ -1490,6 +1955,10 @@ module tb_csr;
     test_counters();
     test_shadow_banks();
     test_energy_sums();
+    test_exchange_registers();
+    test_ditau_banks();
+    test_exch_counters();
+    test_exch_sticky();
     test_same_cycle();
     test_windows();
     test_reset_mid_transaction();
