@@ -333,16 +333,31 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   multiplexer, and drives ``irq_o``. The thresholds leave per bank on
   ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
   link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
-  ``dtau_csr_window``, ``dtau_csr_counters`` and one
+  ``dtau_csr_exch``, ``dtau_csr_window``, ``dtau_csr_counters`` and one
   ``dtau_csr_link_count`` per link. Counter clears check the write strobes
   only, since the commit check applies to shadowed registers, so the
-  commit pending input does not reach the link counters.
+  commit pending input does not reach the link counters. The decode types
+  (``sel_e``, ``win_e`` and ``decode_t``) are kept in ``dtau_csr_pkg``.
 
 ``dtau_csr_regs``
   The control registers, both banks of the shadowed configuration group
-  (SEED_THR, NTT_THR, EG_THR, JET_THR and the link masks), the sticky
-  errors and the interrupt flop. The register block passes it one write
-  strobe per register and the bank that software writes.
+  (SEED_THR, NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF, the link
+  masks and the di-tau pair rule), the sticky errors and the interrupt
+  flop. The register block passes it one write strobe per register and the
+  bank that software writes. The sticky bits of the exchange (9 to 15) are
+  set here from the events of the exchange lanes whose ``masked`` bit is
+  clear, as the input lanes set bits 1 to 6.
+
+``dtau_csr_exch``
+  REGION_ID, EXCH_ID and EXCH_MASK, and the counts of EXCH_STATUS and
+  EXCH_COUNT for each exchange lane. The counts are 8 bits, saturating,
+  and an event in the cycle of a clear leaves the count at 1. A write
+  clears only the counts of the register it names. The lane state is
+  passed straight through, as in LINK_STATUS, but the class of the last
+  frame is registered. The lane drives the class and the events of crossing
+  n together in R + 59, so the class and the counts both change on the edge
+  that ends that cycle, and a read with its AR handshake in R + 60 or later
+  sees both.
 
 ``dtau_csr_window``
   Forwards one window access at a time to the unit that owns the window, in
@@ -357,6 +372,34 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   only the e/gamma sort overflow (``eg_drop_i.sort``) is summed, and the
   pre-sort count of ``eg_drop_i`` is ignored. Jets have no pre-sort, and
   only ``jet_drop_i.sort`` is summed.
+
+The exchange adds these ports to ``dtau_csr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Content
+   * - ``region_id_o``
+     - ``logic [RegionIdBits-1:0]``
+     - REGION_ID [5:0], sampled into the tag by the timing unit
+   * - ``exch_id_o``
+     - ``logic [1:0][RegionIdBits-1:0]``
+     - [0] EXCH_ID [5:0] (region below), [1] EXCH_ID [13:8] (region above)
+   * - ``exch_mask_o``
+     - ``logic [NumExchLanes-1:0]``
+     - EXCH_MASK [3:0], sampled into the tag by the timing unit
+   * - ``ditau_rule_o``
+     - ``dtau_pair_rule_t [1:0]``
+     - DITAU_THR, DITAU_WP and DITAU_DR2 of bank 0 and bank 1
+   * - ``exch_status_i``
+     - ``dtau_exch_status_t [NumExchLanes-1:0]``
+     - state, last class, mask bit and event pulses of each exchange lane
+
+REGION_ID, EXCH_ID and EXCH_MASK are not shadowed, so software can write
+them during a pending commit. The pair rule follows the other shadowed
+registers. Both banks reset with DR2 max at 1,023.
 
 The register block decodes every window to one of seven ports.
 
