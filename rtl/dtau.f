@@ -5,6 +5,7 @@ rtl/dtau_timing.sv
 rtl/dtau_crc32.sv
 rtl/dtau_link_rx.sv
 rtl/dtau_deskew.sv
+rtl/dtau_lane_state.sv
 rtl/dtau_link_fsm.sv
 rtl/dtau_link_lane.sv
 rtl/dtau_ram_1p.sv

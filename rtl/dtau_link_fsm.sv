@@ -26,10 +26,6 @@ module dtau_link_fsm #(
   import dtau_pkg::*;
 
   localparam logic [3:0] LastPhase = 4'(FrameWords - 1);
-  localparam int unsigned GoodBits = $clog2(AlignGoodFrames);
-  localparam int unsigned BadBits = $clog2(DownBadFrames);
-  localparam logic [GoodBits-1:0] GoodToUp = GoodBits'(AlignGoodFrames - 1);
-  localparam logic [BadBits-1:0] BadToDown = BadBits'(DownBadFrames - 1);
 
   // RELEASE TIMELINE
   logic start;
@@ -82,104 +78,54 @@ module dtau_link_fsm #(
   assign frame_good = frame_class == FrameGood;
 
   // STATE MACHINE
-  dtau_link_state_e                state_q;
-  dtau_link_state_e                state_d;
-  logic             [GoodBits-1:0] good_q;
-  logic             [GoodBits-1:0] good_d;
-  logic             [ BadBits-1:0] bad_q;
-  logic             [ BadBits-1:0] bad_d;
-  logic                            window_fail_q;
-  logic                            window_fail_d;
-  logic                            down_event;
+  dtau_link_state_e state_q;
+  dtau_link_state_e state_d;
+  dtau_link_state_e state_aligned;
+  logic             window_fail_q;
+  logic             window_fail_d;
+  logic             counted;
+  logic             down_event;
 
-  assign load_o = align_check && in_window_i && ((state_q == LinkDown) || !at_anchor_i);
+  dtau_lane_state #(
+      .Cfg(Cfg)
+  ) u_state (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drop_i       (drop_i),
+      .align_i      (align_check),
+      .align_found_i(in_window_i),
+      .align_moved_i(!at_anchor_i),
+      .align_lost_i (!in_window_i),
+      .update_i     (last),
+      .good_i       (frame_good),
+      .bad_i        (!frame_good),
+      .fatal_i      (frame_class == FrameBx),
+      .load_o       (load_o),
+      .state_o      (state_q),
+      .aligned_o    (state_aligned),
+      .next_o       (state_d),
+      .counted_o    (counted),
+      .down_o       (down_event)
+  );
 
-  always_comb begin
-    state_d       = state_q;
-    good_d        = good_q;
-    bad_d         = bad_q;
-    window_fail_d = window_fail_q;
-    down_event    = 1'b0;
-
-    // Step 1, alignment at BX 0
-    if (align_check) begin
-      window_fail_d = !in_window_i;
-      if (!in_window_i) begin
-        state_d    = LinkDown;
-        down_event = state_q == LinkUp;
-      end else if (load_o) begin
-        state_d = LinkAligning;
-        good_d  = '0;
-      end
-    end
-
-    // Step 4, update on the released frame
-    if (last) begin
-      unique case (state_q)
-        LinkAligning: begin
-          if (!frame_good) begin
-            state_d = LinkDown;
-          end else if (good_q == GoodToUp) begin
-            state_d = LinkUp;
-            bad_d   = '0;
-          end else begin
-            good_d = good_q + GoodBits'(1);
-          end
-        end
-        LinkUp: begin
-          if (frame_good) begin
-            bad_d = '0;
-          end else if ((frame_class == FrameBx) || (bad_q == BadToDown)) begin
-            state_d    = LinkDown;
-            down_event = 1'b1;
-          end else begin
-            bad_d = bad_q + BadBits'(1);
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    if (state_d == LinkDown) begin
-      good_d = '0;
-      bad_d  = '0;
-    end
-
-    // Relock takes the lane down without a down event
-    if (drop_i) begin
-      state_d    = LinkDown;
-      good_d     = '0;
-      bad_d      = '0;
-      down_event = 1'b0;
-    end
-  end
+  assign window_fail_d = align_check ? !in_window_i : window_fail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= LinkDown;
-      good_q        <= '0;
-      bad_q         <= '0;
       window_fail_q <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      good_q        <= good_d;
-      bad_q         <= bad_d;
       window_fail_q <= window_fail_d;
     end
   end
 
   // OUTPUTS
-  logic counted;
-
-  assign counted = last && (state_q != LinkDown);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       col_valid_o        <= 1'b0;
       col_valid_strobe_o <= 1'b0;
       status_o           <= '0;
     end else begin
-      col_valid_o            <= last && (state_q == LinkUp) && frame_good && !mask_q;
+      col_valid_o            <= last && (state_aligned == LinkUp) && frame_good && !mask_q;
       col_valid_strobe_o     <= last;
       status_o.state         <= state_d;
       status_o.out_of_window <= window_fail_d;
@@ -206,29 +152,11 @@ module dtau_link_fsm #(
 
   // The reset only disables the checks below, it is not sampled as data.
   // verilator lint_off SYNCASYNCNET
-  a_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q inside {LinkDown, LinkAligning, LinkUp});
-
-  a_up_from_aligning :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == LinkUp) && ($past(
-      state_q
-  ) != LinkUp) |-> $past(
-      state_q
-  ) == LinkAligning);
-
-  a_aligning_only_at_bx0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == LinkAligning) && ($past(
-      state_q
-  ) != LinkAligning) |-> $past(
-      load_o
-  ));
-
-  a_load_at_bx0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_o |-> align_check);
-
   a_valid_with_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_o |-> col_valid_strobe_o);
+
+  a_valid_from_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_o |-> $past(state_q == LinkUp));
 
   a_good_frame_framed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
