@@ -8,6 +8,7 @@ rtl/dtau_deskew.sv
 rtl/dtau_lane_state.sv
 rtl/dtau_link_fsm.sv
 rtl/dtau_link_lane.sv
+rtl/dtau_exch_lane.sv
 rtl/dtau_ram_1p.sv
 rtl/dtau_spy.sv
 rtl/dtau_grid.sv

@@ -1,0 +1,350 @@
+// Checks of one exchange lane: neighbour tau frame, class, use and lane state.
+module dtau_exch_lane #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    parameter int unsigned LaneIndex = 0,  // 0 and 1 below, 2 and 3 above
+    localparam int unsigned Pairs = Cfg.NumOut / 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input dtau_pkg::dtau_link_t link_i,  // raw pins
+    input logic drop_i,  // relock
+    input logic xing_start_i,  // R + 45
+    // verilator lint_off UNUSEDSIGNAL
+    // Only BX, BC0, bank, playback and the lane's mask bit are read.
+    input dtau_pkg::dtau_tag_t xing_tag_i,  // sampled with xing_start_i
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [dtau_pkg::RegionIdBits-1:0] expect_id_i,  // read in R + 49
+    output logic [Pairs-1:0][31:0] tau_o,  // word 2 + k, R + 52 + k to R + 61 + k
+    output logic result_valid_o,  // R + 58
+    output dtau_pkg::dtau_exch_result_t result_o,
+    output dtau_pkg::dtau_exch_status_t status_o  // events in R + 59
+);
+
+  import dtau_pkg::*;
+
+  localparam int unsigned Taps = ExchWindowLast - ExchWindowFirst + 1;
+  localparam int unsigned HeaderDelay = ExchWindowLast + 1 - (OutputOffset - 1);
+  localparam int unsigned IndexBits = 4;
+  localparam logic [IndexBits-1:0] TrailerIndex = IndexBits'(FrameWords - 1);
+  localparam int unsigned FirstTauWord = 2;
+  localparam logic LinkBit = 1'(LaneIndex % 2);
+  localparam logic [WordBits-1:0] CrcInit = '1;
+
+  // INPUT REGISTER AND DELAY
+  // Tap i shows the pins of i + 1 cycles ago, so in R + 49 taps 0, 1 and 2
+  // hold the window cycles R + 48, R + 47 and R + 46.
+  dtau_link_t [Taps-1:0] tap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_q <= '0;
+    end else begin
+      tap_q <= {tap_q[Taps-2:0], link_i};
+    end
+  end
+
+  // CROSSING TIMELINE
+  logic [HeaderDelay-1:0] start_q;  // bit i: xing_start_i i + 1 cycles ago
+  logic [     BxBits-1:0] tag_bx_q;
+  logic                   tag_bc0_q;
+  logic                   tag_bank_q;
+  logic                   tag_mask_q;
+  logic                   tag_playback_q;
+  logic                   header;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q <= {start_q[HeaderDelay-2:0], xing_start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_bx_q       <= '0;
+      tag_bc0_q      <= 1'b0;
+      tag_bank_q     <= 1'b0;
+      tag_mask_q     <= 1'b0;
+      tag_playback_q <= 1'b0;
+    end else if (xing_start_i) begin
+      tag_bx_q       <= xing_tag_i.bx;
+      tag_bc0_q      <= xing_tag_i.bc0;
+      tag_bank_q     <= xing_tag_i.bank;
+      tag_mask_q     <= xing_tag_i.exch_mask[LaneIndex];
+      tag_playback_q <= xing_tag_i.playback;
+    end
+  end
+
+  assign header = start_q[HeaderDelay-1];
+
+  // HEADER CHOICE
+  // The latest cycle of the window with a start of frame wins.
+  logic [Taps-1:0] starts;
+  logic [Taps-1:0] first_start;
+  logic [Taps-1:0] sel_q;
+  logic [Taps-1:0] pick;
+  logic            window_miss;
+
+  always_comb begin
+    first_start = '0;
+    for (int i = Taps - 1; i >= 0; i--) begin
+      starts[i] = tap_q[i].valid && tap_q[i].sof;
+      if (starts[i]) begin
+        first_start    = '0;
+        first_start[i] = 1'b1;
+      end
+    end
+  end
+
+  assign window_miss = !(|starts);
+  assign pick        = header ? first_start : sel_q;
+
+  // WORD READ
+  logic [WordBits-1:0] word;
+  logic                word_valid;
+  logic                word_sof;
+
+  always_comb begin
+    word       = '0;
+    word_valid = 1'b0;
+    word_sof   = 1'b0;
+    for (int i = 0; i < Taps; i++) begin
+      word       = word | ({WordBits{pick[i]}} & tap_q[i].data);
+      word_valid = word_valid | (pick[i] && tap_q[i].valid);
+      word_sof   = word_sof | (pick[i] && tap_q[i].sof);
+    end
+  end
+
+  // WORD SEQUENCE
+  logic                 checking_q;  // words 1 to 9 of a frame follow
+  logic [IndexBits-1:0] index_q;  // index of the word read in this cycle
+  logic                 trailer;
+
+  assign trailer = checking_q && (index_q == TrailerIndex);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checking_q <= 1'b0;
+      index_q    <= '0;
+      sel_q      <= '0;
+    end else if (header) begin
+      checking_q <= 1'b1;
+      index_q    <= IndexBits'(1);
+      sel_q      <= first_start;
+    end else if (checking_q) begin
+      checking_q <= !trailer;
+      index_q    <= trailer ? '0 : index_q + IndexBits'(1);
+    end
+  end
+
+  // HEADER CHECKS
+  logic window_q;
+  logic id_ok_q;
+  logic bx_ok_q;
+  logic playback_q;
+  logic bank_ok_q;
+  logic bc0_q;  // crossing at BX 0
+  logic mask_q;  // exch_mask bit of the crossing
+  logic replay_q;  // crossing played back
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q   <= 1'b0;
+      id_ok_q    <= 1'b0;
+      bx_ok_q    <= 1'b0;
+      playback_q <= 1'b0;
+      bank_ok_q  <= 1'b0;
+      bc0_q      <= 1'b0;
+      mask_q     <= 1'b0;
+      replay_q   <= 1'b0;
+    end else if (header) begin
+      window_q <= window_miss;
+      id_ok_q    <= (word[OutHdrKindLsb+:OutKindBits] == KindTau)
+          && (word[OutHdrLinkBit] == LinkBit)
+          && (word[OutHdrRegionLsb+:RegionIdBits] == expect_id_i);
+      bx_ok_q <= (word[HdrBxLsb+:BxBits] == tag_bx_q) && (word[HdrBc0Bit] == tag_bc0_q);
+      playback_q <= word[OutHdrPlaybackBit];
+      bank_ok_q <= word[OutHdrBankBit] == tag_bank_q;
+      bc0_q <= tag_bc0_q;
+      mask_q <= tag_mask_q;
+      replay_q <= tag_playback_q;
+    end
+  end
+
+  // FRAMING AND CRC
+  // The CRC seed is all ones, so the header ORs into the register instead
+  // of a select in front of the XOR tree.
+  logic                framing_q;
+  logic                framing_fail;
+  logic [WordBits-1:0] crc_q;
+  logic [WordBits-1:0] crc_next;
+
+  assign framing_fail = checking_q && (!word_valid || word_sof);
+
+  dtau_crc32 #(
+      .Cfg(Cfg)
+  ) u_crc (
+      .crc_i (crc_q | {WordBits{header}}),
+      .data_i(word),
+      .crc_o (crc_next)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      framing_q <= 1'b0;
+      crc_q     <= CrcInit;
+    end else if (header) begin
+      framing_q <= 1'b0;
+      crc_q     <= crc_next;
+    end else if (checking_q && !trailer) begin
+      framing_q <= framing_q || framing_fail;
+      crc_q     <= crc_next;
+    end
+  end
+
+  // TAU CAPTURE
+  for (genvar k = 0; k < Pairs; k++) begin : gen_tau
+    always_ff @(posedge clk_i) begin
+      if (checking_q && (index_q == IndexBits'(FirstTauWord + k))) begin
+        tau_o[k] <= word;
+      end
+    end
+  end
+
+  // TRAILER CLASS
+  dtau_exch_class_e frame_class;
+
+  always_comb begin
+    if (window_q) begin
+      frame_class = ExchWindow;
+    end else if (framing_q || framing_fail) begin
+      frame_class = ExchFraming;
+    end else if (word != ~crc_q) begin
+      frame_class = ExchCrc;
+    end else if (!id_ok_q) begin
+      frame_class = ExchId;
+    end else if (!bx_ok_q) begin
+      frame_class = ExchBx;
+    end else if (playback_q) begin
+      frame_class = ExchPlayback;
+    end else if (!bank_ok_q) begin
+      frame_class = ExchBank;
+    end else begin
+      frame_class = ExchGood;
+    end
+  end
+
+  // LANE STATE
+  dtau_link_state_e state;
+  logic             load;
+  dtau_link_state_e state_aligned;
+  dtau_link_state_e state_next;
+  logic             frame_good;
+  logic             frame_bad;
+  logic             counted;
+  logic             down_event;
+
+  assign frame_good = frame_class == ExchGood;
+  assign frame_bad  = !frame_good && (frame_class != ExchPlayback) && (frame_class != ExchBank);
+
+  dtau_lane_state #(
+      .Cfg(Cfg)
+  ) u_state (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drop_i       (drop_i),
+      .align_i      (trailer && bc0_q),
+      .align_found_i(!window_q),
+      .align_moved_i(1'b0),
+      .align_lost_i (1'b0),
+      .update_i     (trailer),
+      .good_i       (frame_good),
+      .bad_i        (frame_bad),
+      .fatal_i      (frame_class == ExchBx),
+      .load_o       (load),
+      .state_o      (state),
+      .aligned_o    (state_aligned),
+      .next_o       (state_next),
+      .counted_o    (counted),
+      .down_o       (down_event)
+  );
+
+  // RESULT
+  assign result_valid_o = trailer;
+  assign result_o.state = state_aligned;
+  assign result_o.cls = frame_class;
+  assign result_o.used = trailer && (state_aligned == LinkUp) && frame_good && !mask_q && !replay_q;
+
+  // STATUS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_o <= '0;
+    end else begin
+      status_o.state       <= state_next;
+      status_o.ev_window   <= counted && (frame_class == ExchWindow);
+      status_o.ev_framing  <= counted && (frame_class == ExchFraming);
+      status_o.ev_crc      <= counted && (frame_class == ExchCrc);
+      status_o.ev_id       <= counted && (frame_class == ExchId);
+      status_o.ev_bx       <= counted && (frame_class == ExchBx);
+      status_o.ev_playback <= counted && (frame_class == ExchPlayback);
+      status_o.ev_bank     <= counted && (frame_class == ExchBank);
+      status_o.ev_down     <= down_event;
+      if (trailer) begin
+        status_o.last_cls <= frame_class;
+        status_o.masked   <= mask_q;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // The reset only disables the checks below, it is not sampled as data.
+  // verilator lint_off SYNCASYNCNET
+  a_word_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_q |-> $past(
+      header
+  ) && (index_q == IndexBits'(1)) || $past(
+      checking_q
+  ) && (index_q == $past(
+      index_q
+  ) + IndexBits'(1)));
+
+  a_header_between_frames :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header |-> !checking_q);
+
+  a_result_with_trailer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> $past(
+      header, FrameWords - 1
+  ));
+
+  a_used_when_good :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_o.used |-> result_valid_o && (result_o.cls == ExchGood)
+      && (result_o.state == LinkUp) && !mask_q && !replay_q);
+
+  a_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {
+        status_o.ev_window,
+        status_o.ev_framing,
+        status_o.ev_crc,
+        status_o.ev_id,
+        status_o.ev_bx,
+        status_o.ev_playback,
+        status_o.ev_bank
+      }
+  ));
+
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state inside {LinkDown, LinkAligning, LinkUp})
+      && (status_o.state inside {LinkDown, LinkAligning, LinkUp}));
+
+  a_align_from_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> state == LinkDown);
+
+  a_status_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) status_o.state == state);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
