@@ -79,26 +79,35 @@ module dtau_exch_lane #(
   assign header = start_q[HeaderDelay-1];
 
   // HEADER CHOICE
-  // The latest cycle of the window with a start of frame wins.
-  logic [Taps-1:0] starts;
-  logic [Taps-1:0] first_start;
-  logic [Taps-1:0] sel_q;
-  logic [Taps-1:0] pick;
-  logic            window_miss;
+  // The choice is made one cycle ahead from the taps as they will stand at
+  // the header, and the pins for tap 0, so the tap select leaves a flop and
+  // stays off the front of the CRC tree. The latest start in the window wins.
+  logic [Taps-1:0] next_starts;
+  logic [Taps-1:0] next_pick;
+  logic [Taps-1:0] pick_q;
+  logic            header_ahead;
+
+  assign header_ahead = start_q[HeaderDelay-2];
 
   always_comb begin
-    first_start = '0;
+    next_pick = '0;
     for (int i = Taps - 1; i >= 0; i--) begin
-      starts[i] = tap_q[i].valid && tap_q[i].sof;
-      if (starts[i]) begin
-        first_start    = '0;
-        first_start[i] = 1'b1;
+      next_starts[i] = (i == 0) ? (link_i.valid && link_i.sof)
+          : (tap_q[i-1].valid && tap_q[i-1].sof);
+      if (next_starts[i]) begin
+        next_pick    = '0;
+        next_pick[i] = 1'b1;
       end
     end
   end
 
-  assign window_miss = !(|starts);
-  assign pick        = header ? first_start : sel_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+    end else if (header_ahead) begin
+      pick_q <= next_pick;
+    end
+  end
 
   // WORD READ
   logic [WordBits-1:0] word;
@@ -110,9 +119,9 @@ module dtau_exch_lane #(
     word_valid = 1'b0;
     word_sof   = 1'b0;
     for (int i = 0; i < Taps; i++) begin
-      word       = word | ({WordBits{pick[i]}} & tap_q[i].data);
-      word_valid = word_valid | (pick[i] && tap_q[i].valid);
-      word_sof   = word_sof | (pick[i] && tap_q[i].sof);
+      word       = word | ({WordBits{pick_q[i]}} & tap_q[i].data);
+      word_valid = word_valid | (pick_q[i] && tap_q[i].valid);
+      word_sof   = word_sof | (pick_q[i] && tap_q[i].sof);
     end
   end
 
@@ -127,11 +136,9 @@ module dtau_exch_lane #(
     if (!rst_ni) begin
       checking_q <= 1'b0;
       index_q    <= '0;
-      sel_q      <= '0;
     end else if (header) begin
       checking_q <= 1'b1;
       index_q    <= IndexBits'(1);
-      sel_q      <= first_start;
     end else if (checking_q) begin
       checking_q <= !trailer;
       index_q    <= trailer ? '0 : index_q + IndexBits'(1);
@@ -159,7 +166,7 @@ module dtau_exch_lane #(
       mask_q     <= 1'b0;
       replay_q   <= 1'b0;
     end else if (header) begin
-      window_q <= window_miss;
+      window_q <= pick_q == '0;
       id_ok_q    <= (word[OutHdrKindLsb+:OutKindBits] == KindTau)
           && (word[OutHdrLinkBit] == LinkBit)
           && (word[OutHdrRegionLsb+:RegionIdBits] == expect_id_i);
@@ -308,6 +315,9 @@ module dtau_exch_lane #(
   ) && (index_q == $past(
       index_q
   ) + IndexBits'(1)));
+
+  a_pick_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_q));
 
   a_header_between_frames :
   assert property (@(posedge clk_i) disable iff (!rst_ni) header |-> !checking_q);
