@@ -1034,6 +1034,136 @@ start. The top checks that word 0 of link 6 leaves exactly
 SumsOffset - OutputOffset cycles after word 0 of link 0, and the latency
 proof checks it at R + 51.
 
+Exchange lanes
+--------------
+
+Each exchange input has its own ``dtau_exch_lane``, which checks the
+neighbour's tau frame of every released crossing and keeps the lane state.
+The state rules live in ``dtau_lane_state``, which the input lanes use too
+(inside ``dtau_link_fsm``), so both kinds of lane follow one copy of the
+rules.
+
+Lane state
+~~~~~~~~~~
+
+``dtau_lane_state`` holds the state, the good-frame count and the bad-frame
+count. The caller names the step and the class of the frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Input lanes
+     - Exchange lanes
+   * - ``align_i``
+     - BX 0 release (phase 0)
+     - BX 0 crossing judged (R + 58)
+   * - ``align_found_i``
+     - anchor in window
+     - class is not window
+   * - ``align_moved_i``
+     - read pointer not at the anchor
+     - 0
+   * - ``align_lost_i``
+     - no anchor in window
+     - 0
+   * - ``update_i``
+     - last word released (phase 9)
+     - crossing judged (R + 58)
+   * - ``good_i``, ``bad_i``
+     - good, any other class
+     - good, window to BX
+   * - ``fatal_i``
+     - BX frame
+     - BX frame
+
+The update acts on the state and good count after the alignment step, so
+the exchange lanes can take both steps of one crossing in one cycle. A frame
+with neither ``good_i`` nor ``bad_i`` (playback and bank) leaves the state
+and both counts alone. ``drop_i`` wins over both steps and never gives a
+down event. ``aligned_o`` is the state after step 1 and ``counted_o`` marks
+an update of a lane that is ALIGNING or UP after it. In the input lanes the
+two steps are nine cycles apart, so they behave exactly as before the split.
+We proved that with a miter of the old and new ``dtau_link_fsm`` under
+releases whose start is at phase 0.
+
+Exchange lane
+~~~~~~~~~~~~~
+
+The pins go through an input register and two more delay stages. In R + 49
+the three taps hold the pin cycles R + 48, R + 47 and R + 46, so the header
+is read there for any flight and the rest of the frame is read from the
+same tap on the next nine cycles. The latest cycle with ``valid`` and
+``sof`` wins. Without one the frame is of class window and nothing after it
+matters.
+
+The tap is chosen in R + 48 from the pins and the first two taps, as they
+will stand in R + 49, and held in a one-hot register until the trailer. The
+select of the word read then comes from a flop and not from the priority
+logic, which kept it off the front of the CRC tree. The pins reach this
+register through three gates, as the start-of-frame copies of the input
+lanes do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R + 45
+     - ``xing_start_i``: BX, BC0, bank, playback and the lane's mask bit of
+       the tag are loaded
+   * - R + 48
+     - tap chosen
+   * - R + 49
+     - header read, kind, link index, region ID (``expect_id_i``), BX,
+       BC0, playback and bank compared, CRC seeded with the header
+   * - R + 49 + w
+     - word w read (w = 1 to 9), ``valid`` high and ``sof`` low checked, CRC
+       over words 1 to 8
+   * - R + 51 + k
+     - word 2 + k loaded into ``tau_o[k]``, shown from R + 52 + k to
+       R + 61 + k
+   * - R + 58
+     - word 9 against the CRC, class, alignment and update,
+       ``result_valid_o`` with ``result_o``
+   * - R + 59
+     - ``status_o``: state, last class, mask bit and one event pulse for a
+       counted frame
+
+The next crossing's header is chosen in R + 59, one cycle after the trailer,
+so one set of check registers serves every crossing. The tag fields are
+copied from the R + 45 register at the header, because the next crossing
+loads it at R + 55.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``tau_o[k]``
+     - word 2 + k as received, whatever the class
+   * - ``result_o.state``
+     - state after step 1
+   * - ``result_o.cls``
+     - class code of the frame
+   * - ``result_o.used``
+     - UP after step 1, class good, mask bit and playback bit of the tag
+       clear
+   * - ``status_o.ev_*``
+     - one pulse per counted frame of a bad, playback or bank class, and
+       ``ev_down`` when the lane leaves UP for DOWN
+   * - ``status_o.masked``
+     - mask bit of the crossing of the last events
+
+``result_o.used`` is the only gate on the words. ``tau_o`` carries what
+arrived, and the pair finder must combine its pairs with ``used`` before
+anything reaches an output.
+
+``result_o`` is combinational in R + 58. The longest path of the lane runs
+from the tap select through the 32-bit CRC compare and the class priority to
+``used`` and the state registers. The di-tau framer reads ``result_o`` in
+the same cycle, so any logic it adds after the status word must stay short.
+
 RAMs and wrappers
 -----------------
 
