@@ -1101,8 +1101,8 @@ The tap is chosen in R + 48 from the pins and the first two taps, as they
 will stand in R + 49, and held in a one-hot register until the trailer. The
 select of the word read then comes from a flop and not from the priority
 logic, which kept it off the front of the CRC tree. The pins reach this
-register through three gates, as the start-of-frame copies of the input
-lanes do.
+register through the priority of three starts only, as they reach the
+start-of-frame copies of the input lanes.
 
 .. list-table::
    :header-rows: 1
