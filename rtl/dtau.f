@@ -39,6 +39,7 @@ rtl/dtau_jet_sums.sv
 rtl/dtau_energy_sums.sv
 rtl/dtau_ditau.sv
 rtl/dtau_ditau_framer.sv
+rtl/dtau_exchange.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_link_count.sv
