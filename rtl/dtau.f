@@ -5,8 +5,10 @@ rtl/dtau_timing.sv
 rtl/dtau_crc32.sv
 rtl/dtau_link_rx.sv
 rtl/dtau_deskew.sv
+rtl/dtau_lane_state.sv
 rtl/dtau_link_fsm.sv
 rtl/dtau_link_lane.sv
+rtl/dtau_exch_lane.sv
 rtl/dtau_ram_1p.sv
 rtl/dtau_spy.sv
 rtl/dtau_grid.sv
@@ -35,6 +37,9 @@ rtl/dtau_sums_framer.sv
 rtl/dtau_jet_path.sv
 rtl/dtau_jet_sums.sv
 rtl/dtau_energy_sums.sv
+rtl/dtau_ditau.sv
+rtl/dtau_ditau_framer.sv
+rtl/dtau_exchange.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_pkg.sv
