@@ -517,11 +517,13 @@ module dtau_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
     sums_sof |-> $past(tau_sof, SumsOffset - OutputOffset));
 
+  logic tau_tx_valid;
   logic ditau_sof;
   logic ditau_valid;
 
-  assign ditau_sof   = link_tx_o[DitauLink].sof;
-  assign ditau_valid = link_tx_o[DitauLink].valid;
+  assign tau_tx_valid = link_tx_o[0].valid;
+  assign ditau_sof    = link_tx_o[DitauLink].sof;
+  assign ditau_valid  = link_tx_o[DitauLink].valid;
 
   ditau_frame_after_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -533,7 +535,7 @@ module dtau_top
 
   ditau_valid_follows_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    ditau_valid |-> $past(link_tx_o[0].valid, DitauOffset - OutputOffset));
+    ditau_valid |-> $past(tau_tx_valid, DitauOffset - OutputOffset));
 
   // verilator lint_on SYNCASYNCNET
 
