@@ -93,9 +93,10 @@ module dtau_ditau_framer #(
   end
 
   // WORD CONTENT
-  // The CRC word never enters the CRC, so its select stays off the CRC path.
+  // The CRC runs one word behind, on the word in the output register, so the
+  // lead word goes to the output register without the CRC tree behind it.
+  // The lead comes from the used-lane choice in the same cycle.
   logic [FrameWords-1:0][WordBits-1:0] content;
-  logic [  WordBits-1:0]               crc_data;
   logic [  WordBits-1:0]               word;
   logic [  WordBits-1:0]               crc_q;
   logic [  WordBits-1:0]               crc_next;
@@ -109,16 +110,15 @@ module dtau_ditau_framer #(
     content[DitauWordSub]     = sub_q;
     content[DitauWordSummary] = summary_q;
 
-    crc_data                  = '0;
+    word                      = {WordBits{sel_q[CrcWord]}} & ~crc_next;
     for (int w = 0; w < CrcWord; w++) begin
-      crc_data = crc_data | ({WordBits{sel_q[w]}} & content[w]);
+      word = word | ({WordBits{sel_q[w]}} & content[w]);
     end
-    word = crc_data | ({WordBits{sel_q[CrcWord]}} & ~crc_q);
   end
 
   dtau_crc32 u_crc (
       .crc_i (crc_q),
-      .data_i(crc_data),
+      .data_i(link_tx_o.data),
       .crc_o (crc_next)
   );
 
@@ -131,7 +131,7 @@ module dtau_ditau_framer #(
       link_tx_o.valid <= forming;
       link_tx_o.sof   <= forming && sel_q[0];
       link_tx_o.data  <= forming ? word : '0;
-      if (forming) crc_q <= last_word ? '1 : crc_next;
+      if (forming && !sel_q[0]) crc_q <= last_word ? '1 : crc_next;
     end
   end
 
