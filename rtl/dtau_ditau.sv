@@ -268,36 +268,39 @@ module dtau_ditau #(
   end
 
   // OWN PAIR TESTERS
-  logic [OwnTesters-1:0][  Pairs-1:0][RankBits-1:0] plan_lead;
-  logic [OwnTesters-1:0][  Pairs-1:0][RankBits-1:0] plan_sub;
-  logic [OwnTesters-1:0]                            own_pass_q;
-  logic [OwnTesters-1:0][Dr2Bits-1:0]               own_dr2_q;
+  logic [OwnTesters-1:0][2*RankBits-1:0] own_order_of_q;  // sub-leading rank, leading rank
+  logic [OwnTesters-1:0]                 own_pass_q;
+  logic [OwnTesters-1:0][   Dr2Bits-1:0] own_dr2_q;
 
   for (genvar tester = 0; tester < OwnTesters; tester++) begin : gen_own_test
-    logic      [Pairs-1:0][31:0] lead_at;
-    logic      [Pairs-1:0][31:0] sub_at;
-    logic      [Pairs-1:0]       ok_at;
-    logic      [     31:0]       lead;
-    logic      [     31:0]       sub;
-    geometry_t                   geo;
+    logic      [     Pairs-1:0][          31:0] lead_at;
+    logic      [     Pairs-1:0][          31:0] sub_at;
+    logic      [     Pairs-1:0]                 ok_at;
+    logic      [     Pairs-1:0][2*RankBits-1:0] order_at;
+    logic      [          31:0]                 lead;
+    logic      [          31:0]                 sub;
+    logic      [2*RankBits-1:0]                 order;
+    geometry_t                                  geo;
 
     for (genvar cycle = 0; cycle < Pairs; cycle++) begin : gen_cycle
       localparam int unsigned LeadRank = own_plan(cycle, tester, 1'b0);
       localparam int unsigned SubRank = own_plan(cycle, tester, 1'b1);
 
-      assign plan_lead[tester][cycle] = RankBits'(LeadRank);
-      assign plan_sub[tester][cycle] = RankBits'(SubRank);
+      assign order_at[cycle] = {2 * RankBits{test_sel[cycle]}} &
+          {RankBits'(SubRank), RankBits'(LeadRank)};
       assign lead_at[cycle] = {32{test_sel[cycle]}} & own_q[LeadRank];
       assign sub_at[cycle] = {32{test_sel[cycle]}} & own_q[SubRank];
       assign ok_at[cycle] = test_sel[cycle] && own_lead_ok[LeadRank] && own_sub_ok[SubRank];
     end
 
     always_comb begin
-      lead = '0;
-      sub  = '0;
+      lead  = '0;
+      sub   = '0;
+      order = '0;
       for (int cycle = 0; cycle < Pairs; cycle++) begin
-        lead = lead | lead_at[cycle];
-        sub  = sub | sub_at[cycle];
+        lead  = lead | lead_at[cycle];
+        sub   = sub | sub_at[cycle];
+        order = order | order_at[cycle];
       end
     end
 
@@ -305,7 +308,8 @@ module dtau_ditau #(
 
     always_ff @(posedge clk_i) begin
       own_pass_q[tester] <= ok_at != '0 && geo.apart && dr2_inside(geo.dr2, rule);
-      own_dr2_q[tester]  <= geo.dr2;
+      own_dr2_q[tester] <= geo.dr2;
+      own_order_of_q[tester] <= order;
     end
   end
 
@@ -367,18 +371,11 @@ module dtau_ditau #(
     for (int tester = OwnTesters - 1; tester >= 0; tester--) begin
       if (own_pass_q[tester]) begin
         own_cand.dr2   = own_dr2_q[tester];
-        own_cand.lead  = '0;
-        own_cand.sub   = '0;
-        own_cand_order = '0;
-        for (int cycle = 0; cycle < Pairs; cycle++) begin
-          if (fold_sel[cycle]) begin
-            own_cand.lead  = own_cand.lead | own_q[plan_lead[tester][cycle]];
-            own_cand.sub   = own_cand.sub | own_q[plan_sub[tester][cycle]];
-            own_cand_order = own_cand_order | {plan_sub[tester][cycle], plan_lead[tester][cycle]};
-          end
-        end
+        own_cand_order = own_order_of_q[tester];
       end
     end
+    own_cand.lead = own_q[own_cand_order[RankBits-1:0]];
+    own_cand.sub  = own_q[own_cand_order[2*RankBits-1:RankBits]];
     own_cand.rank = own_cand_order[RankBits-1:0];
     own_cand.key  = key_of(own_cand.sub, rel_phi(own_cand.sub, 0));
     own_better    = own_cand.any && (!own_best_q.any || own_cand_order < own_order_q);
