@@ -1164,6 +1164,200 @@ from the tap select through the 32-bit CRC compare and the class priority to
 ``used`` and the state registers. The di-tau framer reads ``result_o`` in
 the same cycle, so any logic it adds after the status word must stay short.
 
+Di-tau pair finder
+------------------
+
+``dtau_exchange`` holds the four exchange lanes, the pair finder
+``dtau_ditau`` and the di-tau framer. It takes the tau frame start of
+``dtau_cand_path`` (R + 45) with its crossing info, and the own tau pairs as
+the isolation decision sends them to the tau framer. Lanes 0 and 1 check the
+region ID against ``exch_id_i[0]`` and lanes 2 and 3 against
+``exch_id_i[1]``. The result of each lane is registered at
+``result_valid_o``, so the finder sees the used bits in R + 59, while the
+framer reads ``result_o`` itself for the status word in R + 58.
+
+The finder tests every pair before the lanes have judged their frames and
+applies the used bits only to the last step. A word of a lane that is not
+used can therefore sit in a partial result, but it never reaches an output
+or the count.
+
+Pair testers
+~~~~~~~~~~~~
+
+There are 59 pair testers (19 in the reduced build), each a combinational
+test followed by a register of its pass bit and its DR2:
+
+- 48 neighbour testers (16 reduced), one for each lane and own rank. Word k
+  of every lane is shown from R + 52 + k, and in that cycle it meets all
+  own taus.
+- 11 own testers (3 reduced). The 66 own pairs (6 reduced) are spread over
+  the same NumOut / 2 cycles, NumOut - 1 in each. Cycle c takes match c of
+  every round of a round-robin over the ranks, where round r pairs rank
+  NumOut - 1 with r, and r + m with r - m modulo NumOut - 1. The testers of
+  one cycle are ordered by sub-leading rank, then leading rank, and each
+  also registers the two ranks it tested.
+
+A tester takes the relative phi of both legs, deta and dphi, and DR2 =
+deta^2 + dphi^2 in 11 bits. It checks both valid bits, the threshold, the
+working points, the merge reach, the reach of two merged legs for a
+neighbour leg, and the DR2 range. A neighbour tester also checks that the
+own key is the greater. The key is the calibrated ET above the relative phi
+(6 bits, signed, sign bit kept and the others inverted) and the inverted eta
+index, so an unsigned compare orders it. Own pairs need no key compare,
+because own taus arrive in key order and the leading leg is always the
+lower rank.
+
+The own taus of the next crossing start to arrive at R + 56, before the last
+tests. The pairs are therefore collected in one register and copied whole,
+with the last pair, into the register the testers read. That register holds
+the crossing from R + 52 (R + 48 reduced) to R + 61. The bank of the tag is
+copied in the same way at R + 51, because the next crossing loads the tag
+at R + 55.
+
+Partial results
+~~~~~~~~~~~~~~~
+
+Each tested word is folded into a partial result one cycle after its test.
+A partial holds a pass flag, the sub-leading key, the leading rank, both
+leg words, the DR2 and a count, so the result needs no tau register of its
+own.
+
+- Lane partial. Among the 12 pass bits of a word, the lowest rank is the
+  best leading leg. The pair {sub-leading key, inverted leading rank}
+  replaces the partial only when it is strictly greater, so of two words
+  with equal keys the lower word is kept. The count adds the pass bits.
+- Own partial. The lowest passing tester holds the best own pair of its
+  cycle, and it replaces the partial when its {sub-leading rank, leading
+  rank} is lower. Under key order this equals a key compare.
+
+The first fold of a crossing loads the partials instead of comparing. The
+partials are final at R + 59 (R + 55 reduced) and are held until the next
+crossing's first fold at R + 63.
+
+Result
+~~~~~~
+
+In R + 59 the own partial and the four lane partials are combined. A lane
+takes part only when its used bit is set. The ten pairwise orders are
+taken from the partial registers, and a part wins when it is ahead of every
+other part that takes part. A tie goes to the own part first and then to
+the lower lane. Between own and neighbour taus a tie can only occur in the
+reduced build with a phi field beyond the core rows. The leg words, with
+their source in bits [1:0], and the DR2 are an AND-OR of the winner. The
+count is the own count plus the counts of the used lanes, and it is zero
+exactly when no part wins. The outputs are combinational in R + 59, with
+``pair_valid_o`` from a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R + 45
+     - ``xing_start_i``, bank of the tag registered
+   * - R + 46 + k
+     - own pair k collected, all of them copied to the test register with
+       the last pair (R + 51, reduced R + 47)
+   * - R + 51
+     - bank copied for the tests
+   * - R + 52 + k
+     - word k of every lane and NumOut - 1 own pairs tested, pair rule of
+       the bank read
+   * - R + 53 + k
+     - pass bits folded into the partials
+   * - R + 57 (R + 53 reduced)
+     - last tests, last read of the pair rule
+   * - R + 59
+     - used bits applied, best pair, DR2 and count out with
+       ``pair_valid_o``
+
+The pair rule is read in every test cycle, the last time at
+R + 52 + NumOut / 2 - 1, which is LastConfigRead (R + 57) in the full and
+min builds and R + 53 in the reduced build. An elaboration check refuses a
+schedule that would read it later.
+
+Di-tau framer
+~~~~~~~~~~~~~
+
+``dtau_ditau_framer`` takes the word sequencer and header of the other
+framers. Its frame start is the tau frame start delayed by eight cycles in
+the wrapper (R + 53), and the crossing info is held in a register loaded at
+R + 45, which lasts until the next tau frame start at R + 55.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Formed
+     - Source
+   * - 0
+     - R + 53
+     - header of the held crossing info, kind 4, bit 18 from the pre-sort
+       and tau sort overflows
+   * - 1
+     - R + 54
+     - tower-valid mask
+   * - 5
+     - R + 58
+     - lane status from ``result_o`` of the four lanes
+   * - 6
+     - R + 59
+     - ``lead_o``
+   * - 7 and 8
+     - R + 60 and R + 61
+     - sub-leading leg, and count and DR2, registered with word 6
+   * - 9
+     - R + 62
+     - CRC
+
+The lead word comes from the used-lane choice in the cycle it is formed.
+With the CRC tree behind that choice (revision f4c813c) this was the worst
+path of the unit, with 79 ps to spare with ideal clocks and 7 ps by the
+estimate. The CRC therefore runs one word behind, on the word in the output
+register, and the CRC word is the inverted CRC of that register and word 8.
+
+Assertions
+~~~~~~~~~~
+
+Assertions in ``dtau_ditau`` check that:
+
+- the best pair qualifies, with the rule written out again over integers on
+  the leg words and the rule of the last test cycle, and that its DR2 is
+  right,
+- the count is at most 354 (38 in the reduced build), and it is zero exactly
+  when both leg words and the DR2 are zero,
+- a lane wins only when it is used, and a neighbour leg only with a winning
+  lane,
+- the valid own taus have strictly decreasing keys, and own pair k comes
+  in R + 46 + k,
+- crossings are at least one crossing period apart.
+
+The framer checks the CRC seed between frames, ten-word frames, known
+crossing info, and that the lane results and the best pair are shown when
+words 5 and 6 are formed. The wrapper checks that word 0 is formed exactly
+eight cycles after the tau frame start and leaves in the next cycle, and
+that the four lanes judge a crossing in the same cycle.
+
+Synthesis of ``dtau_exchange`` alone in the full build (the synthesis
+script run on ``dtau_exchange``, revision a11907a) gave these figures at the
+slow corner with a 2.5 ns clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Slack, estimate (ps)
+     - Slack, ideal (ps)
+   * - 20,372
+     - 3,698
+     - +57
+     - +33
+
+The worst path with ideal clocks is an own pair test, and by the estimate
+it is a lane CRC. Synthesis reports that a build for speed would leave
+about 800 ps, so the small slack is area that it traded for the spare time.
+
 RAMs and wrappers
 -----------------
 
