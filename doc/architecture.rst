@@ -1338,25 +1338,33 @@ words 5 and 6 are formed. The wrapper checks that word 0 is formed exactly
 eight cycles after the tau frame start and leaves in the next cycle, and
 that the four lanes judge a crossing in the same cycle.
 
-Synthesis of ``dtau_exchange`` alone in the full build (the synthesis
-script run on ``dtau_exchange``, revision a11907a) gave these figures at the
-slow corner with a 2.5 ns clock:
+Synthesis of ``dtau_exchange`` alone (the synthesis script run on
+``dtau_exchange``, revision a11907a) gave these figures at the slow corner
+with a 2.5 ns clock:
 
 .. list-table::
    :header-rows: 1
 
-   * - Cells
+   * - Build
+     - Cells
      - Registers
      - Slack, estimate (ps)
      - Slack, ideal (ps)
-   * - 20,372
+   * - full
+     - 20,372
      - 3,698
      - +57
      - +33
+   * - reduced
+     - 11,011
+     - 2,123
+     - +42
+     - +155
 
-The worst path with ideal clocks is an own pair test, and by the estimate
-it is a lane CRC. Synthesis reports that a build for speed would leave
-about 800 ps, so the small slack is area that it traded for the spare time.
+In the full build the worst path with ideal clocks is an own pair test, and
+by the estimate it is a lane CRC. In the reduced build both are lane CRCs.
+Synthesis reports that a build for speed would leave about 800 ps, so the
+small slack is area that it traded for the spare time.
 
 RAMs and wrappers
 -----------------
