@@ -1,4 +1,4 @@
-// Checks of one exchange lane: neighbour tau frame, class, use and lane state.
+// Check of the neighbour tau frames on one exchange lane, with its lane state.
 module dtau_exch_lane #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     parameter int unsigned LaneIndex = 0,  // 0 and 1 below, 2 and 3 above
@@ -23,7 +23,7 @@ module dtau_exch_lane #(
   import dtau_pkg::*;
 
   localparam int unsigned Taps = ExchWindowLast - ExchWindowFirst + 1;
-  localparam int unsigned HeaderDelay = ExchWindowLast + 1 - (OutputOffset - 1);
+  localparam int unsigned HeaderDelay = ExchWindowLast + 2 - OutputOffset;  // from the tau frame start
   localparam int unsigned IndexBits = 4;
   localparam logic [IndexBits-1:0] TrailerIndex = IndexBits'(FrameWords - 1);
   localparam int unsigned FirstTauWord = 2;
@@ -307,12 +307,13 @@ module dtau_exch_lane #(
   // ASSERTIONS
   // The reset only disables the checks below, it is not sampled as data.
   // verilator lint_off SYNCASYNCNET
+  a_first_word_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header |=> checking_q && (index_q == IndexBits'(1)));
+
   a_word_follows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_q |-> $past(
-      header
-  ) && (index_q == IndexBits'(1)) || $past(
-      checking_q
-  ) && (index_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checking_q && !trailer |=> checking_q && (index_q == $past(
       index_q
   ) + IndexBits'(1)));
 
