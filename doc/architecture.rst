@@ -1084,8 +1084,9 @@ and both counts alone. ``drop_i`` wins over both steps and never gives a
 down event. ``aligned_o`` is the state after step 1 and ``counted_o`` marks
 an update of a lane that is ALIGNING or UP after it. In the input lanes the
 two steps are nine cycles apart, so they behave exactly as before the split.
-We proved that with a miter of the old and new ``dtau_link_fsm`` under
-releases whose start is at phase 0.
+Before the old state machine was removed, a miter of the old and new
+``dtau_link_fsm`` proved them equivalent for every release whose start is at
+phase 0.
 
 Exchange lane
 ~~~~~~~~~~~~~
@@ -1101,8 +1102,7 @@ The tap is chosen in R + 48 from the pins and the first two taps, as they
 will stand in R + 49, and held in a one-hot register until the trailer. The
 select of the word read then comes from a flop and not from the priority
 logic, which kept it off the front of the CRC tree. The pins reach this
-register through the priority of three starts only, as they reach the
-start-of-frame copies of the input lanes.
+register through the start priority alone, a few gates.
 
 .. list-table::
    :header-rows: 1
