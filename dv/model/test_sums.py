@@ -347,7 +347,7 @@ def test_sums_registers():
     reads = [sc.read(REG_SUM_THR), sc.read(REG_HT_THR), sc.read(REG_SUM_COEF),
              sc.read(REG_SUM_COEF + 4 * 7), sc.read(REG_SUM_COEF + 4)]
     unmapped = [sc.read(REG_SUM_COEF + 4 * 8), sc.write(REG_SUM_COEF + 4 * 8, 1),
-                sc.read(REG_SUM_COEF + 2), sc.read(0x68)]
+                sc.read(REG_SUM_COEF + 2), sc.read(0x2C)]
     sc.commit(5)
     refused = [sc.write(REG_SUM_THR, 1), sc.write(REG_HT_THR, 1), sc.write(REG_SUM_COEF, 1)]
     kept = sc.read(REG_SUM_COEF)

@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import algorithm, sums
+from . import algorithm, ditau, exchange, sums
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, jet_frames, output_frames, payload_slots, tower_position
 from .lut_errors import KIND_OF, LutErrors
@@ -62,6 +62,9 @@ class Stimulus:
     bc0: set
     resets: list
     axi: list
+    exch_data: np.ndarray = None   # exchange pins, cycle x lane
+    exch_valid: np.ndarray = None
+    exch_sof: np.ndarray = None
 
 
 @dataclass
@@ -100,6 +103,13 @@ class Crossing:
     lane_payload: list = None     # released payload words per link, None where not read
     spy_slot: int = None          # RAM crossing it was captured into
     playback_slot: int = None     # RAM crossing it was replaced by
+    region_id: int = 0
+    exch_mask: int = 0
+    playback: bool = False
+    exch_id: int = None           # EXCH_ID seen by the header check
+    rule: object = None           # pair rule of the crossing's bank
+    exch: list = None             # LaneResult per exchange lane
+    pair: object = None           # DitauResult
 
     @property
     def link_valid_mask(self):
@@ -125,6 +135,13 @@ class Block:
         self.data = np.pad(stim.data, pad)
         self.valid = np.pad(stim.valid, pad)
         self.sof = np.pad(stim.sof, pad)
+        lanes = (stim.data.shape[0], NUM_EXCH_LANES)
+        self.exch_data = np.pad(stim.exch_data if stim.exch_data is not None
+                                else np.zeros(lanes, dtype=np.uint32), pad)
+        self.exch_valid = np.pad(stim.exch_valid if stim.exch_valid is not None
+                                 else np.zeros(lanes, dtype=bool), pad)
+        self.exch_sof = np.pad(stim.exch_sof if stim.exch_sof is not None
+                               else np.zeros(lanes, dtype=bool), pad)
         self.errors = []
         self.cycle = 0
         self.spy = {}                 # RAM contents survive reset
@@ -166,7 +183,13 @@ class Block:
         self.regs = {
             REG_ORBIT_LEN: ORBIT_LEN_RESET, REG_RELEASE_LAT: RELEASE_LAT_RESET,
             REG_IRQ_ENABLE: 0, REG_ERR_STICKY: 0, REG_LUT_COMMIT: 0, REG_SPY_CTRL: 0,
+            REG_REGION_ID: 0, REG_EXCH_ID: 0, REG_EXCH_MASK: 0,
         }
+        self.ditau_thr = [0, 0]
+        self.ditau_wp = [0, 0]
+        self.ditau_dr2 = [DITAU_DR2_RESET, DITAU_DR2_RESET]
+        self.exch_lanes = [exchange.ExchLane(lane) for lane in range(NUM_EXCH_LANES)]
+        self.exch_pending = []        # crossings released and not yet judged, in order
         self.seed_thr = [0, 0]
         self.ntt_thr = [0, 0]
         self.eg_thr = [0, 0]
@@ -275,8 +298,12 @@ class Block:
             self._init_pass(cycle)
             self.lut_errors.step(cycle)
             self._timing(cycle)
+            self._exchange(cycle)
             self._commit_timer(cycle)
             self._axi(cycle)
+        # Crossings judged after END still complete their link 7 frames.
+        while self.exch_pending:
+            self._judge(self.exch_pending.pop(0))
         self.lut_errors.finish(stim.end)
         if self.axi_index < len(stim.axi):
             op = stim.axi[self.axi_index]
@@ -372,6 +399,10 @@ class Block:
                 self.touch(REG_LINK_STATUS + 4 * lane.index, 3, 3, cycle - 2, cycle + 4, "relock")
             lane.state, lane.good, lane.bad = DOWN, 0, 0
             lane.offset = None
+        for lane in self.exch_lanes:
+            if lane.state != exchange.DOWN:
+                self.touch(exchange.status_reg(lane.index), 3, 0, cycle - 2, cycle + 4, "relock")
+            lane.drop()
         for bc0 in self.stim.bc0:
             if cycle - 3 <= bc0 <= cycle + 2:
                 self.fail(f"bc0_i at {bc0} too close to the relock at {cycle}")
@@ -409,7 +440,14 @@ class Block:
         xing = Crossing(self.lock_count, number, cycle, bx, orbit, bank, lut_ready,
                         states, classes, valids)
         xing.lane_payload = [lane.payload for lane in self.lanes]
+        xing.region_id = self.regs[REG_REGION_ID]
+        xing.exch_mask = self.regs[REG_EXCH_MASK]
+        self.hw_reads.append((REG_REGION_ID, cycle - 1, cycle - 1, f"tag at {cycle}"))
+        self.hw_reads.append((REG_EXCH_MASK, cycle - 1, cycle - 1, f"tag at {cycle}"))
+        xing.rule = ditau.PairRule.from_registers(self.ditau_thr[bank], self.ditau_wp[bank],
+                                                  self.ditau_dr2[bank])
         slots_by_link = self._spy_release(xing, slots_by_link)
+        xing.playback = xing.playback_slot is not None
         valids = xing.lane_valid
         shape = (cfg.grid_rows, cfg.grid_cols)
         et = np.zeros(shape, dtype=np.int64)
@@ -466,12 +504,72 @@ class Block:
             return
         xing.frames = output_frames(cfg, xing, result) + jet_frames(cfg, xing, result)
         xing.frames.append(sums.sums_frame(cfg, xing, result, xing.tower_sums, xing.jet_sums))
-        for link in range(OUTPUT_LINKS):
+        for link in range(DITAU_LINK):
             start = cycle + (SUMS_OFFSET if link == SUMS_LINK else OUTPUT_OFFSET)
             for word in range(FRAME_WORDS):
                 slot = self.outputs.setdefault(start + word, {})
                 slot[link] = (xing.frames[link][word], int(word == 0))
         self.x_lines.append((first_word, bx, cycle + LAST_WORD_OFFSET))
+
+        # The head of the di-tau frame does not wait for the lanes, so it is listed now and a
+        # reset before the judgement still leaves it on the pins.
+        head = exchange.ditau_frame(cfg, xing, [], ditau.NO_PAIR)
+        for word in range(exchange.STATUS_WORD):
+            slot = self.outputs.setdefault(cycle + DITAU_OFFSET + word, {})
+            slot[DITAU_LINK] = (head[word], int(word == 0))
+        self.exch_pending.append(xing)
+
+    # DI-TAU EXCHANGE
+
+    def _exchange(self, cycle):
+        for xing in self.exch_pending:
+            if xing.release + EXCH_ID_READ == cycle:
+                xing.exch_id = self.regs[REG_EXCH_ID]
+                self.hw_reads.append((REG_EXCH_ID, cycle - 1, cycle, f"header check at {cycle}"))
+        while self.exch_pending and self.exch_pending[0].release + EXCH_JUDGED <= cycle:
+            self._judge(self.exch_pending.pop(0))
+
+    def _judge(self, xing):
+        cfg = self.cfg
+        release = xing.release
+        if xing.exch_id is None:
+            xing.exch_id = self.regs[REG_EXCH_ID]
+        lo, hi = release + EXCH_JUDGED, release + EXCH_JUDGED + 1
+        results = []
+        for lane in self.exch_lanes:
+            cls, words, start = exchange.classify(self.exch_data, self.exch_valid, self.exch_sof,
+                                                  lane.index, release, xing.bx, xing.bank,
+                                                  xing.exch_id)
+            masked = bool(xing.exch_mask >> lane.index & 1)
+            status_before, count_before = lane.status_word(), lane.count_word()
+            state, used, counted, down = exchange.lane_step(lane, cls, xing.bx, masked,
+                                                            xing.playback)
+            results.append(exchange.LaneResult(cls, state, used, words, start))
+
+            source = f"exchange lane {lane.index} at {release}"
+            status_event = count_event = 0
+            if counted and cls in exchange.STATUS_FIELDS:
+                status_event = 0xFF << exchange.STATUS_FIELDS[cls]
+            if counted and cls in exchange.COUNT_FIELDS:
+                count_event = 0xFF << exchange.COUNT_FIELDS[cls]
+            self.touch(exchange.status_reg(lane.index), status_before ^ lane.status_word(),
+                       status_event, lo, hi, source)
+            self.touch(exchange.count_reg(lane.index), count_before ^ lane.count_word(),
+                       count_event, lo, hi, source)
+            if counted and cls != exchange.GOOD and not masked:
+                self.set_sticky(exchange.STICKY_OF[cls], lo, hi, source)
+            if down and not masked:
+                self.set_sticky(ERR_EXCH_DOWN, lo, hi, source)
+
+        xing.exch = results
+        lane_words = [exchange.lane_taus(cfg, result) for result in results]
+        xing.pair = ditau.pair_result(cfg, xing.rule, exchange.own_taus(cfg, xing), lane_words,
+                                      [result.used for result in results])
+        frame = exchange.ditau_frame(cfg, xing, results, xing.pair)
+        xing.frames.append(frame)
+        for word in range(exchange.STATUS_WORD, FRAME_WORDS):
+            slot = self.outputs.setdefault(release + DITAU_OFFSET + word, {})
+            slot[DITAU_LINK] = (frame[word], 0)
 
     def _open_sums_summary(self, release):
         # The sums summary repeats the LUT flags of link 5, so it is open where that one is.
@@ -490,7 +588,8 @@ class Block:
         self.touch(REG_LUT_STATUS, 4, 4, cycle - 2, cycle + 4, "bank swap")
         coefs = [REG_SUM_COEF + 4 * row for row in range(self.cfg.core_rows)]
         for key in [REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_SUM_THR, REG_HT_THR,
-                    REG_LINK_MASK0, REG_LINK_MASK1] + coefs:
+                    REG_LINK_MASK0, REG_LINK_MASK1, REG_DITAU_THR, REG_DITAU_WP,
+                    REG_DITAU_DR2] + coefs:
             self.touch(key, 0xFFFFFFFF, 0, cycle - 2, cycle + 4, "bank swap")
 
     def _lane_step(self, lane, release, bx, masked):
@@ -860,6 +959,12 @@ class Block:
             REG_JET_DROP_COUNT: self.jet_drops,
             REG_SUM_THR: self.sum_thr[shadow],
             REG_HT_THR: self.ht_thr[shadow],
+            REG_REGION_ID: regs[REG_REGION_ID],
+            REG_EXCH_ID: regs[REG_EXCH_ID],
+            REG_EXCH_MASK: regs[REG_EXCH_MASK],
+            REG_DITAU_THR: self.ditau_thr[shadow],
+            REG_DITAU_WP: self.ditau_wp[shadow],
+            REG_DITAU_DR2: self.ditau_dr2[shadow],
         }
         if addr in simple:
             return simple[addr], OKAY
@@ -870,6 +975,11 @@ class Block:
             return self._spy_control_value(), OKAY
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
             return self.lanes[(addr - REG_LINK_STATUS) // 4].status_word(), OKAY
+        lane = self._exch_lane(addr)
+        if lane is not None:
+            if addr & 4:
+                return lane.count_word(), OKAY
+            return lane.status_word(), OKAY
         win = self._window(addr)
         if win is None:
             return 0, SLVERR
@@ -954,6 +1064,22 @@ class Block:
                 return SLVERR
             self.sum_coef[shadow][row] = data
             return OKAY
+        if addr in (REG_REGION_ID, REG_EXCH_ID, REG_EXCH_MASK):
+            bits = {REG_REGION_ID: REGION_ID_MASK, REG_EXCH_ID: REGION_ID_MASK * 0x101,
+                    REG_EXCH_MASK: (1 << NUM_EXCH_LANES) - 1}[addr]
+            regs[addr] = data & bits
+            self.touch(addr, 0, bits, lo, hi, source)
+            return OKAY
+        if addr in (REG_DITAU_THR, REG_DITAU_WP, REG_DITAU_DR2):
+            if self._pending(lo, hi, source):
+                return SLVERR
+            if addr == REG_DITAU_THR:
+                self.ditau_thr[shadow] = data & DITAU_THR_MASK
+            elif addr == REG_DITAU_WP:
+                self.ditau_wp[shadow] = data & DITAU_WP_MASK
+            else:
+                self.ditau_dr2[shadow] = data & DITAU_DR2_MASK
+            return OKAY
         if addr in (REG_SEED_THR, REG_NTT_THR, REG_EG_THR, REG_JET_THR, REG_SUM_THR, REG_HT_THR,
                     REG_LINK_MASK0, REG_LINK_MASK1):
             if self._pending(lo, hi, source):
@@ -978,10 +1104,10 @@ class Block:
         if addr == REG_ERR_STICKY:
             self.lut_errors.clear_sticky(lo, hi, data)
             regs[addr] &= ~data
-            clear(addr, data & 0x1FF)
+            clear(addr, data & ERR_MASK)
             return OKAY
         if addr == REG_IRQ_ENABLE:
-            regs[addr] = data & 0x1FF
+            regs[addr] = data & ERR_MASK
             return OKAY
         if addr == REG_LUT_COMMIT:
             if self._pending(lo, hi, source):
@@ -1016,6 +1142,15 @@ class Block:
             lane.crc = lane.bx = lane.framing = lane.link_id = 0
             clear(addr, 0xFFFFFFF0)
             return OKAY
+        lane = self._exch_lane(addr)
+        if lane is not None:
+            if addr & 4:
+                lane.clear_count()
+                clear(addr, 0xFFFFFFFF)
+            else:
+                lane.clear_status()
+                clear(addr, 0xFFFFFF00)
+            return OKAY
         win = self._window(addr)
         if win is None:
             return SLVERR
@@ -1043,6 +1178,12 @@ class Block:
             self.pileup[bank][index // 32, index % 32] = data & 0xFF
         self.lut_errors.window_write(op, kind, bank, index)
         return OKAY
+
+    def _exch_lane(self, addr):
+        index = (addr - REG_EXCH_STATUS) // 8
+        if addr & 3 or not 0 <= index < NUM_EXCH_LANES:
+            return None
+        return self.exch_lanes[index]
 
     def _pending(self, lo, hi, source):
         """Commit pending for a write taken in [lo, hi], which must not meet its end."""

@@ -107,11 +107,17 @@ RAW_ET_MAX = 4095
 HOE_LSB = 9
 HOE_MASK = 7
 FINE_GRAIN_BIT = 12
-OUTPUT_LINKS = 7
-KIND_TAU = 0                  # frame kind in header bits [23:22]
+OUTPUT_LINKS = 8
+KIND_TAU = 0                  # frame kind in header bits [24:22]
 KIND_EG = 1
 KIND_JET = 2
 KIND_SUMS = 3
+KIND_DITAU = 4
+KIND_LSB = 22
+KIND_MASK = 7
+REGION_ID_LSB = 25
+REGION_ID_MASK = 0x3F
+PLAYBACK_BIT = 31
 
 # E/gamma
 EG_SHAPE_BITS = 8
@@ -136,6 +142,20 @@ COEF_FRAC_BITS = 14
 SUM_THR_BITS = 9
 HT_THR_BITS = 13
 HT_COUNT_MAX = 127
+
+# Di-tau exchange
+NUM_EXCH_LANES = 4
+DITAU_LINK = 7
+DITAU_OFFSET = 54             # word 0 on link 7, after the neighbours' frames
+EXCH_WINDOW_FIRST = 46        # word 0 on exch_rx_i, earliest
+EXCH_WINDOW_LAST = 48
+EXCH_ID_READ = 49             # EXCH_ID read by the header check
+EXCH_JUDGED = 59              # lane result, counters and sticky bits
+EXCH_FLIGHT_MAX = 2
+DITAU_THR_MASK = 0xFFF
+DITAU_WP_MASK = 0xF
+DITAU_DR2_MASK = 0x03FF03FF
+DITAU_DR2_RESET = 0x03FF0000
 
 # REGISTER MAP
 REG_ID = 0x00000
@@ -163,8 +183,16 @@ REG_JET_THR = 0x00058
 REG_JET_DROP_COUNT = 0x0005C
 REG_SUM_THR = 0x00060
 REG_HT_THR = 0x00064
+REG_REGION_ID = 0x00068
+REG_EXCH_ID = 0x0006C
+REG_EXCH_MASK = 0x00070
+REG_DITAU_THR = 0x00074
+REG_DITAU_WP = 0x00078
+REG_DITAU_DR2 = 0x0007C
 REG_SUM_COEF = 0x00080
 REG_LINK_STATUS = 0x00100
+REG_EXCH_STATUS = 0x00200     # + 8 per exchange lane
+REG_EXCH_COUNT = 0x00204
 WIN_CAL_SHADOW = 0x01000
 WIN_ISO_SHADOW = 0x02000
 WIN_PU_SHADOW = 0x04000
@@ -200,7 +228,15 @@ ERR_WINDOW = 5
 ERR_LINK_DOWN = 6
 ERR_LUT_DED = 7
 ERR_OVERFLOW = 8
-ERR_BITS = 9
+ERR_EXCH_CRC = 9
+ERR_EXCH_FRAMING = 10
+ERR_EXCH_ID = 11
+ERR_EXCH_BX = 12
+ERR_EXCH_WINDOW = 13
+ERR_EXCH_DOWN = 14
+ERR_EXCH_UNUSABLE = 15
+ERR_BITS = 16
+ERR_MASK = (1 << ERR_BITS) - 1
 
 OKAY = 0
 SLVERR = 2
@@ -215,5 +251,6 @@ def spy_valid_addr(crossing, high=False):
 
 
 def caps_value(cfg):
-    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | 1 << 4 | cfg.num_links << 8
+    return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | 1 << 4 | 1 << 5
+            | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)

@@ -2,7 +2,8 @@ import zlib
 
 import numpy as np
 
-from .config import FRAME_WORDS, KIND_EG, KIND_JET, KIND_TAU, TOWER_SLOTS
+from .config import (FRAME_WORDS, KIND_EG, KIND_JET, KIND_LSB, KIND_TAU, PLAYBACK_BIT, REGION_ID_LSB,
+                     REGION_ID_MASK, TOWER_SLOTS)
 
 
 def crc32_words(words):
@@ -68,9 +69,12 @@ def frame_header(cfg, xing, index, overflow, kind):
     """Word 0 of an output frame, shared by every kind."""
     mask = xing.link_valid_mask
     any_invalid = mask != (1 << cfg.num_links) - 1
+    region_id = getattr(xing, "region_id", 0)
+    playback = getattr(xing, "playback", False)
     return ((xing.bx & 0xFFF) | int(xing.bx == 0) << 12 | index << 13
             | (mask >> 32 & 0xF) << 14 | int(overflow) << 18 | xing.bank << 19
-            | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | kind << 22)
+            | int(xing.lut_ready) << 20 | int(any_invalid) << 21 | kind << KIND_LSB
+            | (region_id & REGION_ID_MASK) << REGION_ID_LSB | int(playback) << PLAYBACK_BIT)
 
 
 def candidate_word(cand):

@@ -3,7 +3,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import algorithm, generators, jets, lut_errors, sums
+from . import algorithm, exchange, generators, jets, lut_errors, sums
 from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
                     Stimulus)
 from .config import *  # noqa: F401,F403
@@ -44,6 +44,8 @@ class Scenario:
         self.stops = {k: [] for k in range(self.cfg.num_links)}
         self.faults = {}
         self.content = {}
+        self.neighbours = {}
+        self.exch_pins = {}
 
     def _default_skews(self):
         ages = [int(a) for a in self.rng.integers(ANCHOR_AGE_MIN, ANCHOR_AGE_MAX + 1,
@@ -370,6 +372,52 @@ class Scenario:
             if 0 <= row < cfg.grid_rows:
                 self.deposit(number, row, col, et)
 
+    # NEIGHBOURS
+
+    def neighbour(self, side, **settings):
+        """Sends the tau links of the region below or above on its two exchange lanes.
+
+        settings: region_id, bank, playback, bx_offset, flight (cycles per lane, 0 to 2),
+        first and last crossing sent, seed_thr and ntt_thr of its region model.
+        """
+        try:
+            neighbour = exchange.Neighbour(self.cfg, side, **settings)
+        except ValueError as error:
+            raise ScenarioError(str(error)) from error
+        self.neighbours[side] = neighbour
+        return neighbour
+
+    def exch_fault(self, lane, number, kind, **params):
+        """Fault on exchange lane lane in crossing number: crc (word, bit), gap (word),
+        early_sof (word), kind (value), link, region (value), bx (value), bc0, playback,
+        bank, early, late or missing."""
+        side = exchange.LANE_SIDE[lane]
+        if side not in self.neighbours:
+            raise ScenarioError(f"no neighbour {side} for a fault on lane {lane}")
+        try:
+            self.neighbours[side].fault(lane, number, kind, **params)
+        except ValueError as error:
+            raise ScenarioError(str(error)) from error
+
+    def exchange_pins(self, lane, pins):
+        """Pin words of one exchange lane as {cycle: (data, valid, sof)}, in place of any
+        neighbour frames on that lane, for benches that model the neighbours themselves."""
+        self.exch_pins[lane] = dict(pins)
+
+    def shared_strip(self, number, towers):
+        """Places towers (phi from the first core row of our region, column, ET) into our
+        grid and into the grids of the neighbours, so each region sees its part."""
+        self.deposit_strip(number, towers)
+        cfg = self.cfg
+        for side, region in (("below", -1), ("above", 1)):
+            neighbour = self.neighbours.get(side)
+            if neighbour is None:
+                continue
+            for phi, col, et in towers:
+                row = phi - region * cfg.core_rows + cfg.halo_rows
+                if 0 <= row < cfg.grid_rows:
+                    neighbour.deposit(number, row, col, et)
+
     # STIMULUS
 
     def check(self, function):
@@ -404,11 +452,21 @@ class Scenario:
                 silent = [number for number, word, until in self.stops[link] if until is None]
                 for number in range(self.first_crossing, min([last] + [n + 1 for n in silent])):
                     self._render_frame(link, number, data, valid, sof)
+        exch = exchange.render_neighbours(
+            list(self.neighbours.values()), self.release if self.link_origin is not None else None,
+            self.orbit_len, self.first_crossing, size)
+        for lane, pins in self.exch_pins.items():
+            for array in exch:
+                array[:, lane] = 0
+            for cycle, (word, word_valid, word_sof) in pins.items():
+                if 0 <= cycle < size:
+                    exch[0][cycle, lane] = word
+                    exch[1][cycle, lane] = word_valid
+                    exch[2][cycle, lane] = word_sof
         for start, length in self.resets:
-            data[start:start + length] = 0
-            valid[start:start + length] = False
-            sof[start:start + length] = False
-        return data, valid, sof
+            for array in (data, valid, sof) + exch:
+                array[start:start + length] = 0
+        return (data, valid, sof) + exch
 
     def _render_frame(self, link, number, data, valid, sof):
         cfg = self.cfg
@@ -465,9 +523,9 @@ class Scenario:
     def finish(self):
         if self.end_cycle is None:
             self.end()
-        data, valid, sof = self._render()
+        data, valid, sof, exch_data, exch_valid, exch_sof = self._render()
         stim = Stimulus(self.cfg, self.end_cycle, data, valid, sof, self._bc0_cycles(),
-                        self.resets, self.axi)
+                        self.resets, self.axi, exch_data, exch_valid, exch_sof)
         lut_errors.attach(self, stim)
         self.stim = stim
         self.model = Block(stim).run()
@@ -486,6 +544,8 @@ class Scenario:
             busy.append("END comes first")
         if stim.valid[quiet:].any() or stim.sof[quiet:].any() or stim.data[quiet:].any():
             busy.append("link words")
+        if stim.exch_valid[quiet:].any() or stim.exch_sof[quiet:].any() or stim.exch_data[quiet:].any():
+            busy.append("exchange words")
         if any(cycle >= quiet for cycle in stim.bc0):
             busy.append("bc0_i")
         if any(start + length >= quiet for start, length in self.resets):
@@ -509,6 +569,11 @@ class Scenario:
         for cycle, link in zip(*np.nonzero(stim.valid | stim.sof | (stim.data != 0))):
             events.append((int(cycle), 1, f"{cycle} L {link} {int(stim.data[cycle, link]):08x} "
                                           f"{int(stim.valid[cycle, link])} {int(stim.sof[cycle, link])}"))
+        pins = stim.exch_valid | stim.exch_sof | (stim.exch_data != 0)
+        for cycle, lane in zip(*np.nonzero(pins)):
+            events.append((int(cycle), 1, f"{cycle} E {lane} {int(stim.exch_data[cycle, lane]):08x} "
+                                          f"{int(stim.exch_valid[cycle, lane])} "
+                                          f"{int(stim.exch_sof[cycle, lane])}"))
         for cycle in sorted(stim.bc0):
             events.append((cycle, 0, f"{cycle} B"))
         for start, length in self.resets[1:]:
