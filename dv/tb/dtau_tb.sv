@@ -3,13 +3,16 @@ module dtau_tb;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int NumLinks = int'(Cfg.NumLinks);
-  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5, sums 6
+  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5, sums 6, di-tau 7
+  localparam int NumExch = int'(NumExchLanes);
   localparam int ResetCycles = 10;
   localparam int WatchdogCycles = 1000;
   localparam int MaxMismatches = 20;
   localparam int LatencyTarget = int'(OutputLatency);
   localparam int SumsLatencyTarget = int'(SumsLatency);
   localparam int SumsDelay = int'(SumsOffset) - int'(OutputOffset);  // link 6 after the others
+  localparam int DitauLatencyTarget = int'(DitauLatency);
+  localparam int DitauDelay = int'(DitauOffset) - int'(OutputOffset);  // link 7 after link 6
   localparam int LatencyLimit = 48;
   localparam int MatchWindow = 100;  // cycles searched around the expected word 0
 
@@ -98,6 +101,7 @@ module dtau_tb;
   logic           rst_ni;
   logic           bc0;
   dtau_link_t     link_rx        [NumLinks];
+  dtau_link_t     exch_rx        [NumExch];
   dtau_link_t     link_tx        [NumTx];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
@@ -110,6 +114,7 @@ module dtau_tb;
       .rst_ni    (rst_ni),
       .bc0_i     (bc0),
       .link_rx_i (link_rx),
+      .exch_rx_i (exch_rx),
       .link_tx_o (link_tx),
       .axil_req_i(axil_req),
       .axil_rsp_o(axil_rsp),
@@ -141,6 +146,7 @@ module dtau_tb;
   // ---------------------------------------------------------------------------
 
   link_word_t   link_words [$];
+  link_word_t   exch_words [$];  // link field holds the exchange lane
   int           bc0_cycles [$];
   reset_pulse_t resets     [$];
   axi_cmd_t     axi_cmds   [$];
@@ -285,6 +291,15 @@ module dtau_tb;
           return 0;
         end
         link_words.push_back('{at, link, data, valid[0], sof[0]});
+      end
+      "E": begin
+        if (tokens.size() != 6 || !parse_dec(tokens[2], link) || !parse_hex(tokens[3], data) ||
+            !parse_dec(tokens[4], valid) || !parse_dec(tokens[5], sof) || link >= NumExch ||
+            valid > 1 || sof > 1) begin
+          why = "bad exchange line";
+          return 0;
+        end
+        exch_words.push_back('{at, link, data, valid[0], sof[0]});
       end
       "B": begin
         if (tokens.size() != 2) begin
@@ -753,6 +768,7 @@ module dtau_tb;
   endfunction
 
   int link_index;
+  int exch_index;
   int bc0_index;
 
   function automatic void drive_cycle(int at);
@@ -772,6 +788,14 @@ module dtau_tb;
         link_rx[word.link] = '{data: word.data, valid: word.valid, sof: word.sof};
       end
       link_index++;
+    end
+    for (int l = 0; l < NumExch; l++) exch_rx[l] = '0;
+    while (exch_index < exch_words.size() && exch_words[exch_index].cycle <= at) begin
+      link_word_t word = exch_words[exch_index];
+      if (word.cycle == at && !in_reset) begin
+        exch_rx[word.link] = '{data: word.data, valid: word.valid, sof: word.sof};
+      end
+      exch_index++;
     end
   endfunction
 
@@ -1086,22 +1110,25 @@ module dtau_tb;
 
   // Word 0 of a crossing is matched by BX number to the nearest frame start of each link,
   // so a frame that leaves a few cycles early or late still gives a latency figure.
-  // The X line gives word 0 of links 0 to 5, and the sums link follows SumsDelay cycles
-  // later. A sums frame that would start after END is not looked for.
+  // The X line gives word 0 of links 0 to 5, the sums link follows SumsDelay cycles later
+  // and the di-tau link DitauDelay cycles later. A frame that would start after END is not
+  // looked for.
   function automatic void measure_latency();
     for (int j = 0; j < NumTx; j++) begin
       int first = 0;
       int lowest = 0;
       int highest = 0;
       int measured = 0;
-      int target = (j == SumsLink) ? SumsLatencyTarget : LatencyTarget;
+      int target = (j == SumsLink) ? SumsLatencyTarget :
+          (j == DitauLink) ? DitauLatencyTarget : LatencyTarget;
+      int delay = (j == SumsLink) ? SumsDelay : (j == DitauLink) ? DitauDelay : 0;
       foreach (crossings[i]) begin
         crossing_t xing = crossings[i];
         int best = -1;
-        if (j == SumsLink) begin
-          xing.cycle += SumsDelay;
-          if (xing.cycle > end_cycle) continue;
-        end
+        xing.cycle += delay;
+        if (xing.cycle > end_cycle) continue;
+        // A reset between word 0 of link 0 and that of a later link leaves no later frame.
+        if (delay > 0 && !expected.exists(longint'(xing.cycle) * NumTx + longint'(j))) continue;
         while (first < frame_starts[j].size() &&
                frame_starts[j][first].cycle < xing.cycle - MatchWindow)
           first++;
@@ -1257,6 +1284,7 @@ module dtau_tb;
     axi_finish_cycle = -1;
     axi_idle         = 1'b0;
     link_index       = 0;
+    exch_index       = 0;
     bc0_index        = 0;
     upset_index      = 0;
     word_check_index = 0;
@@ -1279,8 +1307,8 @@ module dtau_tb;
 
     // Run
     if (errors == 0) begin
-      $display("drive %s: %0d link words, %0d AXI commands, END at cycle %0d", drive_path,
-               link_words.size(), axi_cmds.size(), end_cycle);
+      $display("drive %s: %0d link words, %0d exchange words, %0d AXI commands, END at cycle %0d",
+               drive_path, link_words.size(), exch_words.size(), axi_cmds.size(), end_cycle);
       run_cycles(complete);
     end
     finish_test(complete);

@@ -195,4 +195,20 @@ module dtau_tb_props
     else fail($sformatf("tx%0d_continuous", j));
   end
 
+  // The di-tau frame of a crossing leaves a fixed time after its tau frame, whatever the
+  // exchange lanes carry.
+  localparam int DitauDelay = int'(DitauOffset) - int'(OutputOffset);
+
+  a_ditau_after_tau :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      link_tx_i[0].valid && link_tx_i[0].sof |-> ##DitauDelay
+      link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof)
+  else fail("ditau_after_tau");
+
+  a_ditau_from_tau :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof |->
+      $past(link_tx_i[0].valid && link_tx_i[0].sof, DitauDelay))
+  else fail("ditau_from_tau");
+
 endmodule
