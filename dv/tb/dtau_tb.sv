@@ -1,4 +1,6 @@
-module dtau_tb;
+module dtau_tb #(
+    parameter int Region = -1  // 0 and up: one region of dtau_ring_tb, files from +ring=DIR
+);
   import dtau_pkg::*;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
@@ -102,6 +104,9 @@ module dtau_tb;
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
+  dtau_link_t     ring_rx        [NumExchLanes];  // driven by dtau_ring_tb
+  logic           region_done;
+  logic           region_failed;
 
   dtau_top #(
       .Cfg(dtau_pkg::CfgBuild)
@@ -1184,7 +1189,12 @@ module dtau_tb;
     end
     $display("checked %0d of %0d expected words, %0d of %0d AXI commands done, %0d response cycles held",
              checked_words, expected_words, axi_done_count, axi_cmds.size(), axi_held_cycles);
-    if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
+    if (Region >= 0) begin
+      region_failed = errors != 0 || mismatches != 0 || assert_failures != 0;
+      $display("region %0d: %0d mismatches, %0d assertion failures, %0d other errors", Region,
+               mismatches, assert_failures, errors);
+      region_done = 1'b1;
+    end else if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
@@ -1269,10 +1279,19 @@ module dtau_tb;
     axil_idle_request();
 
     // Plusargs and files
-    if (!$value$plusargs("drive=%s", drive_path)) report_error("missing +drive=FILE");
-    else load_drive(drive_path);
-    if (!$value$plusargs("expect=%s", expect_path)) report_error("missing +expect=FILE");
-    else if (errors == 0) load_expect(expect_path);
+    region_done   = 1'b0;
+    region_failed = 1'b0;
+    if (Region >= 0) begin
+      string ring_dir;
+      if (!$value$plusargs("ring=%s", ring_dir)) report_error("missing +ring=DIR");
+      drive_path  = $sformatf("%s/drive%0d.txt", ring_dir, Region);
+      expect_path = $sformatf("%s/expect%0d.txt", ring_dir, Region);
+    end else begin
+      if (!$value$plusargs("drive=%s", drive_path)) report_error("missing +drive=FILE");
+      if (!$value$plusargs("expect=%s", expect_path)) report_error("missing +expect=FILE");
+    end
+    if (errors == 0) load_drive(drive_path);
+    if (errors == 0) load_expect(expect_path);
     void'($value$plusargs("seed=%d", seed));
     rng_state = 32'(seed) * 32'h9E37_79B9 ^ 32'h2545_F491;
     if (rng_state == 0) rng_state = 32'd1;
