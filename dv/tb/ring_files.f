@@ -1,0 +1,2 @@
+-f dv/tb/files.f
+dv/tb/dtau_ring_tb.sv
