@@ -19,6 +19,8 @@ UNIT_DIR = ROOT / "dv" / "unit"
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
 TB_LIST = ROOT / "dv" / "tb" / "files.f"
 GEN_CASE = ROOT / "dv" / "model" / "gen_case.py"
+GEN_RING = ROOT / "dv" / "model" / "gen_ring.py"
+RING_LIST = ROOT / "dv" / "tb" / "ring_files.f"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 # Concurrent copies of the proof properties. Verilator refuses some of their
 # sequences, so only the team simulator runs them.
@@ -26,6 +28,7 @@ PROOF_SVA_LIST = ROOT / "formal" / "sva.f"
 COVER_LIST = ROOT / "dv" / "coverage" / "files.f"
 
 TOP_BENCH = "dtau_tb"
+RING_BENCH = "dtau_ring_tb"   # cases named ring_* run three regions
 BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"], "reduced": ["DTAU_BUILD_REDUCED"]}
 # The model generates top-level cases for these builds only
 CASE_BUILDS = ("full", "min")
@@ -119,11 +122,13 @@ def discover(only, rtl_list, build, proof_sva=False, cover=False):
 
     top_lists = [rtl_list, PROOF_SVA_LIST, TB_LIST] if proof_sva else [rtl_list, TB_LIST]
     top_bench = Bench(TOP_BENCH, TOP_BENCH, top_lists + extra)
+    ring_bench = Bench(RING_BENCH, RING_BENCH, [rtl_list, RING_LIST] + extra)
     cases = sorted(CASE_DIR.glob("*.py"))
     if build in CASE_BUILDS:
         for case in cases:
-            benches[TOP_BENCH] = top_bench
-            tests.append(Test(case.stem, "case", top_bench, case))
+            bench = ring_bench if case.stem.startswith("ring_") else top_bench
+            benches[bench.name] = bench
+            tests.append(Test(case.stem, "case", bench, case))
     else:
         refused = [case.stem for case in cases]
 
@@ -310,8 +315,9 @@ class Runner:
 
             if test.kind == "case":
                 gen_log = run_dir / "gen.log"
+                ring = test.bench.name == RING_BENCH
                 command = [
-                    sys.executable, GEN_CASE, test.source,
+                    sys.executable, GEN_RING if ring else GEN_CASE, test.source,
                     "--build", self.args.build, "--seed", str(seed), "--out", run_dir,
                 ]
                 status = run_logged(command, gen_log, ROOT, self.args.timeout, self.slots)
@@ -319,7 +325,8 @@ class Runner:
                     test.reason = "case generation failed"
                     test.log = gen_log
                     return
-                plusargs = [f"+drive={run_dir / 'drive.txt'}", f"+expect={run_dir / 'expect.txt'}"] + plusargs
+                files = [f"+drive={run_dir / 'drive.txt'}", f"+expect={run_dir / 'expect.txt'}"]
+                plusargs = ([f"+ring={run_dir}"] if ring else files) + plusargs
 
             test.bench.done.wait()
             if test.bench.error:
