@@ -1,13 +1,16 @@
 import numpy as np
 
-from . import generators
-from .config import FRAME_WORDS
+from . import config, generators
+from .config import FRAME_WORDS, OUTPUT_OFFSET
+from .frames import crc32_words
 from .scenario import Scenario, ScenarioError
 
 NUM_REGIONS = 3
 MAX_FLIGHT = 2
 TAU_LINKS = (0, 1)
 DITAU_OFFSET = 54            # word 0 on link 7
+DITAU_LINK = 7
+FAULTS = ("crc", "gap", "early_sof", "missing", "id")
 
 
 def lane_source(region, lane, regions=NUM_REGIONS):
@@ -35,31 +38,23 @@ def feed_exchange(scenario, lane, pins):
     feed(lane, pins)
 
 
-class Ring:
-    """Three regions in a phi ring, each its own scenario on one shared timeline.
+class RegionSet:
+    """Regions on one shared timeline, each a scenario of its own.
 
-    Phi is counted from the first core row of region 0 and wraps at three cores.
-    The tau links of every region feed the exchange lanes of both neighbours
-    after the flight of each lane.
+    Phi is counted from the first core row of the first region, and a region
+    at offset k starts k cores later. With wrap set, phi wraps at that many
+    cores, as in a ring.
     """
 
-    def __init__(self, build="full", seed=1, neighbour_outputs=None):
-        self.seed = seed
-        self.rng = np.random.default_rng(seed)
-        self.regions = [Scenario(build, seed * 16 + r) for r in range(NUM_REGIONS)]
-        self.cfg = self.regions[0].cfg
-        self.flight = [[int(f) for f in self.rng.integers(0, MAX_FLIGHT + 1, size=4)]
-                       for _ in range(NUM_REGIONS)]
-        self.neighbour_outputs = neighbour_outputs
-        self.checks = []
-        self.models = None
+    def __init__(self, scenarios, offsets, wrap=None):
+        self.regions = scenarios
+        self.offsets = offsets
+        self.cfg = scenarios[0].cfg
+        self.rng = np.random.default_rng(scenarios[0].seed + 7919)
+        self.wrap_rows = None if wrap is None else wrap * self.cfg.core_rows
 
     def __getitem__(self, region):
         return self.regions[region]
-
-    @property
-    def ring_rows(self):
-        return NUM_REGIONS * self.cfg.core_rows
 
     # TIME
 
@@ -80,17 +75,24 @@ class Ring:
         self.align()
         return self.each(lambda sc: sc.run_to(number, offset))[0]
 
+    def lock(self):
+        self.align()
+        return self.each(lambda sc: sc.lock())[0]
+
     # CONTENT
 
     def grid_row(self, region, phi):
-        """Grid row of ring phi in region, or None when the region does not see it."""
+        """Grid row of phi in region, or None when the region does not see it."""
         cfg = self.cfg
-        relative = (phi - region * cfg.core_rows + self.ring_rows // 2) % self.ring_rows - self.ring_rows // 2
+        relative = phi - self.offsets[region] * cfg.core_rows
+        if self.wrap_rows is not None:
+            half = self.wrap_rows // 2
+            relative = (relative + half) % self.wrap_rows - half
         row = relative + cfg.halo_rows
         return row if 0 <= row < cfg.grid_rows else None
 
     def place(self, number, towers):
-        """Towers as (ring phi, column, ET) into every region that sees them."""
+        """Towers as (phi, column, ET) into every region that sees them."""
         for region, sc in enumerate(self.regions):
             sc.content.setdefault(number, generators.empty(self.cfg))
             for phi, col, et in towers:
@@ -98,25 +100,55 @@ class Ring:
                 if row is not None:
                     sc.deposit(number, row, col, et)
 
-    def ring_grid(self, number, towers):
-        """A whole ring of towers (ring rows x columns) sliced into the three grids."""
+    def strip(self, number, rows):
+        """Tower rows, rows[i] at phi i - halo, sliced into the grid of every region."""
+        cfg = self.cfg
         for region, sc in enumerate(self.regions):
-            grid = generators.empty(self.cfg)
-            for row in range(self.cfg.grid_rows):
-                phi = (row - self.cfg.halo_rows + region * self.cfg.core_rows) % self.ring_rows
-                grid[row] = towers[phi]
+            grid = generators.empty(cfg)
+            for row in range(cfg.grid_rows):
+                phi = row - cfg.halo_rows + self.offsets[region] * cfg.core_rows
+                if self.wrap_rows is not None:
+                    phi %= self.wrap_rows
+                index = phi + cfg.halo_rows
+                if 0 <= index < len(rows):
+                    grid[row] = rows[index]
             sc.towers(number, grid)
 
-    def random_ring(self, first, count, kind="sparse", **params):
-        """Random rings made of the core rows of random region grids."""
+    def random_strips(self, first, count, kind="sparse", **params):
+        """Random crossings made of the core rows of random region grids."""
+        cfg = self.cfg
         make = {"sparse": generators.sparse, "dense": generators.dense}[kind]
-        core = slice(self.cfg.halo_rows, self.cfg.grid_rows - self.cfg.halo_rows)
+        core = slice(cfg.halo_rows, cfg.grid_rows - cfg.halo_rows)
+        low = min(self.offsets)
+        cores = (max(self.offsets) - low + 1) if self.wrap_rows is None else self.wrap_rows // cfg.core_rows
         for number in range(first, first + count):
-            towers = np.concatenate([make(self.cfg, self.rng, **params)[core]
-                                     for _ in range(NUM_REGIONS)])
-            self.ring_grid(number, towers)
+            rows = np.concatenate([make(cfg, self.rng, **params)[core] for _ in range(cores)])
+            if self.wrap_rows is None:
+                # halo rows beyond the outer regions
+                pad = generators.empty(cfg)[:cfg.halo_rows]
+                rows = np.concatenate([pad, rows, pad])
+                shifted = [o - low for o in self.offsets]
+                saved, self.offsets = self.offsets, shifted
+                self.strip(number, rows)
+                self.offsets = saved
+            else:
+                rows = np.concatenate([rows[-cfg.halo_rows:], rows])
+                self.strip(number, rows)
 
-    # FINISH
+
+class Ring(RegionSet):
+    """Three regions in a phi ring. The tau links of every region feed the
+    exchange lanes of both neighbours after the flight of each lane."""
+
+    def __init__(self, build="full", seed=1, neighbour_outputs=None):
+        scenarios = [Scenario(build, seed * 16 + r) for r in range(NUM_REGIONS)]
+        super().__init__(scenarios, list(range(NUM_REGIONS)), wrap=NUM_REGIONS)
+        self.seed = seed
+        self.flight = [[int(f) for f in self.rng.integers(0, MAX_FLIGHT + 1, size=4)]
+                       for _ in range(NUM_REGIONS)]
+        self.neighbour_outputs = neighbour_outputs
+        self.checks = []
+        self.models = None
 
     def check(self, function):
         self.checks.append(function)
@@ -152,6 +184,113 @@ class Ring:
         return [" ".join(str(f) for f in lanes) for lanes in self.flight]
 
 
+class Neighbours(RegionSet):
+    """The region below and the region above a case scenario, as scenarios on its
+    timeline. feed() runs them and puts their tau links on the exchange lanes of
+    the case scenario. Region 0 of the set is the case scenario itself."""
+
+    def __init__(self, sc, flight=(0, 0, 0, 0), builds=(None, None)):
+        below = Scenario(builds[0] or sc.cfg.name, sc.seed * 16 + 1)
+        above = Scenario(builds[1] or sc.cfg.name, sc.seed * 16 + 2)
+        super().__init__([sc, below, above], [0, -1, 1])
+        self.flight = list(flight)
+        self.faults = {}
+        self.models = None
+
+    def fault(self, lane, number, kind):
+        """Spoils the frame of crossing number on one exchange lane."""
+        if kind not in FAULTS:
+            raise ScenarioError(f"unknown exchange fault {kind}")
+        self.faults[(lane, number)] = kind
+
+    def _spoil(self, lane, pins):
+        sc = self.regions[0]
+        for (faulted, number), kind in sorted(self.faults.items()):
+            if faulted != lane:
+                continue
+            start = sc.release(number) + OUTPUT_OFFSET + self.flight[lane]
+            if start not in pins or not pins[start][2]:
+                raise ScenarioError(f"no frame of crossing {number} on lane {lane} to spoil")
+            words = [pins[start + w][0] for w in range(FRAME_WORDS)]
+            if kind == "crc":
+                pins[start + 4] = (words[4] ^ 1 << 9, True, False)
+            elif kind == "gap":
+                pins[start + 5] = (0, False, False)
+            elif kind == "early_sof":
+                pins[start + 6] = (words[6], True, True)
+            elif kind == "missing":
+                for w in range(FRAME_WORDS):
+                    del pins[start + w]
+            else:
+                words[0] ^= 1 << 25
+                words[9] = crc32_words(words[:9])
+                pins[start] = (words[0], True, True)
+                pins[start + 9] = (words[9], True, False)
+        return pins
+
+    @property
+    def below(self):
+        return self.regions[1]
+
+    @property
+    def above(self):
+        return self.regions[2]
+
+    def feed(self, end_cycle=None):
+        """Ends the neighbours with the case scenario and feeds their tau links."""
+        sc = self.regions[0]
+        end_cycle = sc.end_cycle if end_cycle is None else end_cycle
+        if end_cycle is None:
+            raise ScenarioError("end the case scenario before feeding the neighbours")
+        for neighbour in (self.below, self.above):
+            neighbour.sync()
+            neighbour.end_cycle = end_cycle
+        self.models = [self.below.finish(), self.above.finish()]
+        for lane in range(4):
+            source = self.models[0 if lane < 2 else 1]
+            pins = exchange_pins(source, TAU_LINKS[lane % 2], self.flight[lane], end_cycle)
+            feed_exchange(sc, lane, self._spoil(lane, pins))
+        return self.models
+
+
+def set_region(sc, region_id, below_id, above_id, rule=None):
+    """Writes the region and exchange IDs and, with rule = (thr, wp, dr2), the shadow
+    pair rule."""
+    sc.write(config.REG_REGION_ID, region_id, note="REGION_ID")
+    sc.write(config.REG_EXCH_ID, below_id | above_id << 8, note="EXCH_ID")
+    if rule is not None:
+        for addr, value in zip((config.REG_DITAU_THR, config.REG_DITAU_WP, config.REG_DITAU_DR2), rule):
+            sc.write(addr, value)
+
+
+def dr2_limits(low, high):
+    return low | high << 16
+
+
+def own_taus(cfg, xing):
+    """Tau words of links 0 and 1 in rank order, empty slots included."""
+    half = cfg.num_out // 2
+    return list(xing.frames[0][2:2 + half]) + list(xing.frames[1][2:2 + half])
+
+
+def lane_taus(cfg, xing):
+    """Tau words of the two tau links of a neighbour crossing, as its exchange lanes carry them."""
+    half = cfg.num_out // 2
+    return [list(xing.frames[0][2:2 + half]), list(xing.frames[1][2:2 + half])]
+
+
+def ditau_fields(xing):
+    """Fields of the link 7 frame of a crossing."""
+    words = xing.frames[DITAU_LINK]
+    status = words[5]
+    lanes = [dict(used=status >> 8 * lane & 1, state=status >> (8 * lane + 1) & 3,
+                  cls=status >> (8 * lane + 3) & 7) for lane in range(4)]
+    assert all(status >> (8 * lane + 6) & 3 == 0 for lane in range(4)), hex(status)
+    assert list(words[2:5]) == [0, 0, 0] and words[8] & ~(0x1FF | 0x7FF << 16) == 0
+    return dict(header=words[0], lanes=lanes, used=[lane["used"] for lane in lanes],
+                lead=words[6], sub=words[7], count=words[8] & 0x1FF, dr2=words[8] >> 16 & 0x7FF)
+
+
 def generate(case_build, build="full", seed=1):
     """Builds the case twice: once for the tau links of every region, and once with
     those links on the exchange inputs of the neighbours."""
@@ -170,4 +309,5 @@ def generate(case_build, build="full", seed=1):
     return ring
 
 
-__all__ = ["Ring", "NUM_REGIONS", "MAX_FLIGHT", "lane_source", "exchange_pins", "generate"]
+__all__ = ["Ring", "Neighbours", "RegionSet", "set_region", "dr2_limits", "own_taus",
+           "lane_taus", "ditau_fields", "NUM_REGIONS", "MAX_FLIGHT", "lane_source", "exchange_pins", "generate"]
