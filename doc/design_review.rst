@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had the
 requirements and the plan only. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
-marked with a letter, and the review of the jets and energy sums added I to
-M. The table
+marked with a letter, the review of the jets and energy sums added I to
+M, and the review of the di-tau exchange added N to Q. The table
 keeps each case, the fix now in the design, and the test or run that covers
 it. "Planned" means the test is in the test plan but the part it covers is
 not yet in RTL.
@@ -243,3 +243,57 @@ not yet in RTL.
        core columns.
      - synthesis of the jet finder at 400 MHz (``make synth-unit-jet_finder``),
        latency measured on every output link in every top case
+   * - N
+     - Min build, eta column 10. S = 40 sits on our phi 7, M = 30 and X =
+       50 on phi 1 and 3 of the region above (our grid rows 13 and 15, and
+       no maximum is evaluated on row 15). We merge M into S (70) and the
+       region above merges M into X (80). With threshold 60 and DR2 in [1,
+       100] the region above reports (X, S) at dphi 4, although inside one
+       region M goes only to X and there is no pair. The pile-up limit gives
+       the same at dphi 4 and deta 2.
+     - medium (false di-tau trigger)
+     - When both legs come from two regions and both carry the merged bit,
+       the pair also needs deta > 2 or dphi > 4.
+     - top case ``ditau_finding_n`` (both crossings, our region above, the
+       region below as a second model whose tau links feed lanes 0 and 1,
+       no pair in either region), ``ditau_dense_random``
+   * - O
+     - The region above plays back with live header fields and a good CRC,
+       so our live tau (300, eta 10, phi 6) pairs with its replayed tau
+       (200, eta 12, relative phi 9) at DR2 13. With playback read live, a
+       PLAYBACK = 0 write at R(m) + 3 also makes six crossings pair replayed
+       local taus with live neighbour taus.
+     - medium
+     - The playback decision of each crossing goes into the tag and header
+       bit 31. The pair finder uses a lane only when the tag bit is clear,
+       and a neighbour frame with the bit set is unusable, in a class of its
+       own that is not a bad frame.
+     - top case ``ditau_finding_o`` (the region above replaying 16
+       crossings, our PLAYBACK switched on and off twice with the handshake
+       in R(n) + 2 to R(n) + 5, lane state, class and use checked on every
+       crossing, playback counts and sticky bit 15 read)
+   * - P
+     - Region B relocks at our orbit 400, and both get LUT_COMMIT = 1000
+       with new isolation tables and a tight sub-leading working point. We
+       swap at our orbit 1000 and B at our 1401, so for 401 orbits our new
+       rule is applied to tight bits from the old table of B.
+     - medium (crossings mix configurations)
+     - An exchange lane compares the bank bit of the neighbour header with
+       the bank of the crossing and leaves the lane unused on a mismatch,
+       in class bank, which is not a bad frame. The specification states
+       that commit orbits are local counts.
+     - top case ``ditau_finding_p`` (the region above relocked two orbits
+       behind us, one commit orbit for both, bank class and no mixed pair
+       until both have swapped)
+   * - Q
+     - REGION_ID is written to take effect at R(n) + 47. Links 0 to 5 of
+       crossing n then carry the old ID and links 6 and 7 the new one. A
+       lane mask read in different cycles by the status word and the final
+       combine has the same hazard.
+     - note
+     - The region ID and the exchange mask are sampled once per crossing
+       into the tag.
+     - top case ``ditau_finding_q`` (REGION_ID and EXCH_MASK written with
+       the handshake on both sides of the sampling cycle, eight equal
+       headers and status bits that match the pair result in every
+       crossing)
