@@ -109,8 +109,14 @@ module dtau_tb #(
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
   dtau_link_t     ring_rx        [NumExchLanes];  // driven by dtau_ring_tb
+  dtau_link_t     dut_exch       [NumExch];
   logic           region_done;
   logic           region_failed;
+
+  // In a ring the benches of the neighbours feed the exchange inputs, so E lines are ignored.
+  for (genvar l = 0; l < NumExch; l++) begin : g_exch
+    assign dut_exch[l] = (Region >= 0) ? ring_rx[l] : exch_rx[l];
+  end
 
   dtau_top #(
       .Cfg(dtau_pkg::CfgBuild)
@@ -119,7 +125,7 @@ module dtau_tb #(
       .rst_ni    (rst_ni),
       .bc0_i     (bc0),
       .link_rx_i (link_rx),
-      .exch_rx_i (exch_rx),
+      .exch_rx_i (dut_exch),
       .link_tx_o (link_tx),
       .axil_req_i(axil_req),
       .axil_rsp_o(axil_rsp),
