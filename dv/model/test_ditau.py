@@ -4,7 +4,10 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
-from dtau_model import FULL, REDUCED  # noqa: E402
+import numpy as np  # noqa: E402
+
+from dtau_model import FULL, REDUCED, exchange  # noqa: E402
+from dtau_model.frames import crc32_words  # noqa: E402
 from dtau_model.ditau import (NO_PAIR, RESET_RULE, DitauResult, PairRule, pair_result,  # noqa: E402
                               tau_word)
 
@@ -276,6 +279,116 @@ def test_source_bits_replace_low_bits():
     above = tau_word(50, 10, 6, flags=0x1)
     got = result(RESET_RULE, [tau_word(100, 10, 6)], lanes(FULL, above0=[above]))
     assert got.sub == above & ~3 | 3
+
+
+# EXCHANGE FRAMES
+
+RELEASE = 100
+
+
+def pins(starts, lane=0, header=None, bad_crc=False, gap=None, extra_sof=()):
+    """Pins of one lane with a frame of crossing BX 5, bank 0, region 7 at each start."""
+    size = 200
+    data = np.zeros((size, 4), dtype=np.uint32)
+    valid = np.zeros((size, 4), dtype=bool)
+    sof = np.zeros((size, 4), dtype=bool)
+    for start in starts:
+        words = [5 | 7 << 25 if header is None else header, 0, tau_word(10, 3, 1)] + [0] * 6
+        words.append(crc32_words(words) ^ int(bad_crc))
+        for index, word in enumerate(words):
+            data[start + index, lane] = word
+            valid[start + index, lane] = index != gap
+            sof[start + index, lane] = index == 0 or index in extra_sof
+    return data, valid, sof
+
+
+def judged(arrays, lane=0, exch_id=7):
+    return exchange.classify(*arrays, lane, RELEASE, 5, 0, exch_id)
+
+
+def test_window_takes_the_last_sof():
+    for offset in (46, 47, 48):
+        cls, words, start = judged(pins([RELEASE + offset]))
+        assert (cls, start) == (exchange.GOOD, RELEASE + offset)
+    for offset in (45, 49):
+        assert judged(pins([RELEASE + offset]))[0] == exchange.WINDOW
+    # a second sof at R + 48 starts the frame there, and the first frame is cut
+    data, valid, sof = pins([RELEASE + 46])
+    sof[RELEASE + 48, 0] = valid[RELEASE + 48, 0] = True
+    assert judged((data, valid, sof))[2] == RELEASE + 48
+
+
+def test_classes_in_priority_order():
+    start = [RELEASE + 47]
+    assert judged(pins(start, gap=9))[0] == exchange.FRAMING
+    assert judged(pins(start, extra_sof=(5,)))[0] == exchange.FRAMING
+    assert judged(pins(start, bad_crc=True))[0] == exchange.CRC
+    assert judged(pins(start, gap=9, bad_crc=True))[0] == exchange.FRAMING
+    assert judged(pins(start), exch_id=6)[0] == exchange.ID
+    assert judged(pins(start, header=5 | 7 << 25 | 1 << 13))[0] == exchange.ID
+    assert judged(pins(start, header=5 | 7 << 25 | 1 << 22))[0] == exchange.ID
+    assert judged(pins(start, header=6 | 7 << 25))[0] == exchange.BX
+    assert judged(pins(start, header=5 | 1 << 12 | 7 << 25))[0] == exchange.BX
+    assert judged(pins(start, header=6 | 7 << 25 | 1 << 31))[0] == exchange.BX
+    assert judged(pins(start, header=5 | 7 << 25 | 1 << 31 | 1 << 19))[0] == exchange.PLAYBACK
+    assert judged(pins(start, header=5 | 7 << 25 | 1 << 19))[0] == exchange.BANK
+    # lane 1 expects link index 1, lanes 2 and 3 the ID in EXCH_ID [13:8]
+    header = 5 | 7 << 25 | 1 << 13
+    assert judged(pins(start, lane=1, header=header), lane=1)[0] == exchange.GOOD
+    assert judged(pins(start, lane=2), lane=2, exch_id=7 << 8)[0] == exchange.GOOD
+    assert judged(pins(start, lane=2), lane=2, exch_id=7)[0] == exchange.ID
+
+
+def run_lane(classes, first_bx=0, masked=False, playback=False):
+    lane = exchange.ExchLane(0)
+    seen = []
+    for step, cls in enumerate(classes):
+        seen.append(exchange.lane_step(lane, cls, (first_bx + step) % 16, masked, playback))
+    return lane, seen
+
+
+def test_lane_aligns_at_bx0_and_is_up_for_bx9():
+    good = exchange.GOOD
+    lane, seen = run_lane([good] * 11, first_bx=15)
+    assert [s[0] for s in seen] == [0] + [1] * 9 + [2]
+    assert [s[1] for s in seen] == [False] * 10 + [True]
+    assert lane.state == exchange.UP
+    # a window frame at BX 0 leaves the lane DOWN, and nothing is counted
+    lane, seen = run_lane([exchange.WINDOW] + [good] * 10)
+    assert lane.state == exchange.DOWN and lane.status_word() == 0
+    assert not any(s[2] for s in seen)
+
+
+def test_lane_drops_and_counts():
+    good, crc, bx = exchange.GOOD, exchange.CRC, exchange.BX
+    up = [good] * 9
+    lane, seen = run_lane(up + [crc, crc, crc, good, crc, crc, crc, crc, good])
+    assert [s[0] for s in seen[9:]] == [2] * 8 + [0]
+    assert seen[16][3] and lane.state == exchange.DOWN
+    assert lane.counts[crc] == 7 and lane.status_word() == 7 << 8
+    lane, seen = run_lane(up + [bx, good])
+    assert seen[9][3] and lane.counts[bx] == 1 and lane.count_word() == 1 << 8
+    # an ALIGNING lane falls back at its first bad frame
+    lane, seen = run_lane([good] * 3 + [exchange.ID])
+    assert lane.state == exchange.DOWN and lane.count_word() == 1
+
+
+def test_unusable_frames_change_no_state():
+    good = exchange.GOOD
+    playback, bank = exchange.PLAYBACK, exchange.BANK
+    # the ninth good frame comes two frames late
+    lane, seen = run_lane([good] * 4 + [playback, bank] + [good] * 6)
+    assert [s[0] for s in seen] == [1] * 11 + [2]
+    lane, seen = run_lane([good] * 9 + [exchange.FRAMING] * 3 + [bank] + [exchange.FRAMING])
+    assert lane.state == exchange.DOWN
+    assert lane.count_word() == 1 << 24 and lane.status_word() >> 16 == 4
+
+
+def test_mask_and_playback_only_stop_use():
+    good = exchange.GOOD
+    for masked, playback in ((True, False), (False, True)):
+        lane, seen = run_lane([good] * 10, masked=masked, playback=playback)
+        assert lane.state == exchange.UP and not any(s[1] for s in seen)
 
 
 if __name__ == "__main__":
