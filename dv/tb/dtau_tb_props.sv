@@ -196,19 +196,23 @@ module dtau_tb_props
   end
 
   // The di-tau frame of a crossing leaves a fixed time after its tau frame, whatever the
-  // exchange lanes carry.
+  // exchange lanes carry. Verilator takes $past only of a plain signal here.
   localparam int DitauDelay = int'(DitauOffset) - int'(OutputOffset);
+
+  logic tau_start;
+  logic ditau_start;
+
+  assign tau_start   = link_tx_i[0].valid && link_tx_i[0].sof;
+  assign ditau_start = link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof;
 
   a_ditau_after_tau :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
-      link_tx_i[0].valid && link_tx_i[0].sof |-> ##DitauDelay
-      link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof)
+      tau_start |-> ##DitauDelay ditau_start)
   else fail("ditau_after_tau");
 
   a_ditau_from_tau :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
-      link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof |->
-      $past(link_tx_i[0].valid && link_tx_i[0].sof, DitauDelay))
+      ditau_start |-> $past(tau_start, DitauDelay))
   else fail("ditau_from_tau");
 
 endmodule
