@@ -1,15 +1,20 @@
-module dtau_tb;
+module dtau_tb #(
+    parameter int Region = -1  // 0 and up: one region of dtau_ring_tb, files from +ring=DIR
+);
   import dtau_pkg::*;
 
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int NumLinks = int'(Cfg.NumLinks);
-  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5, sums 6
+  localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5, sums 6, di-tau 7
+  localparam int NumExch = int'(NumExchLanes);
   localparam int ResetCycles = 10;
   localparam int WatchdogCycles = 1000;
   localparam int MaxMismatches = 20;
   localparam int LatencyTarget = int'(OutputLatency);
   localparam int SumsLatencyTarget = int'(SumsLatency);
   localparam int SumsDelay = int'(SumsOffset) - int'(OutputOffset);  // link 6 after the others
+  localparam int DitauLatencyTarget = int'(DitauLatency);
+  localparam int DitauDelay = int'(DitauOffset) - int'(OutputOffset);  // link 7 after link 6
   localparam int LatencyLimit = 48;
   localparam int MatchWindow = 100;  // cycles searched around the expected word 0
 
@@ -98,10 +103,20 @@ module dtau_tb;
   logic           rst_ni;
   logic           bc0;
   dtau_link_t     link_rx        [NumLinks];
+  dtau_link_t     exch_rx        [NumExch];
   dtau_link_t     link_tx        [NumTx];
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
+  dtau_link_t     ring_rx        [NumExchLanes];  // driven by dtau_ring_tb
+  dtau_link_t     dut_exch       [NumExch];
+  logic           region_done;
+  logic           region_failed;
+
+  // In a ring the benches of the neighbours feed the exchange inputs, so E lines are ignored.
+  for (genvar l = 0; l < NumExch; l++) begin : g_exch
+    assign dut_exch[l] = (Region >= 0) ? ring_rx[l] : exch_rx[l];
+  end
 
   dtau_top #(
       .Cfg(dtau_pkg::CfgBuild)
@@ -110,6 +125,7 @@ module dtau_tb;
       .rst_ni    (rst_ni),
       .bc0_i     (bc0),
       .link_rx_i (link_rx),
+      .exch_rx_i (dut_exch),
       .link_tx_o (link_tx),
       .axil_req_i(axil_req),
       .axil_rsp_o(axil_rsp),
@@ -141,6 +157,7 @@ module dtau_tb;
   // ---------------------------------------------------------------------------
 
   link_word_t   link_words [$];
+  link_word_t   exch_words [$];  // link field holds the exchange lane
   int           bc0_cycles [$];
   reset_pulse_t resets     [$];
   axi_cmd_t     axi_cmds   [$];
@@ -285,6 +302,15 @@ module dtau_tb;
           return 0;
         end
         link_words.push_back('{at, link, data, valid[0], sof[0]});
+      end
+      "E": begin
+        if (tokens.size() != 6 || !parse_dec(tokens[2], link) || !parse_hex(tokens[3], data) ||
+            !parse_dec(tokens[4], valid) || !parse_dec(tokens[5], sof) || link >= NumExch ||
+            valid > 1 || sof > 1) begin
+          why = "bad exchange line";
+          return 0;
+        end
+        exch_words.push_back('{at, link, data, valid[0], sof[0]});
       end
       "B": begin
         if (tokens.size() != 2) begin
@@ -753,6 +779,7 @@ module dtau_tb;
   endfunction
 
   int link_index;
+  int exch_index;
   int bc0_index;
 
   function automatic void drive_cycle(int at);
@@ -772,6 +799,14 @@ module dtau_tb;
         link_rx[word.link] = '{data: word.data, valid: word.valid, sof: word.sof};
       end
       link_index++;
+    end
+    for (int l = 0; l < NumExch; l++) exch_rx[l] = '0;
+    while (exch_index < exch_words.size() && exch_words[exch_index].cycle <= at) begin
+      link_word_t word = exch_words[exch_index];
+      if (word.cycle == at && !in_reset) begin
+        exch_rx[word.link] = '{data: word.data, valid: word.valid, sof: word.sof};
+      end
+      exch_index++;
     end
   endfunction
 
@@ -1086,22 +1121,25 @@ module dtau_tb;
 
   // Word 0 of a crossing is matched by BX number to the nearest frame start of each link,
   // so a frame that leaves a few cycles early or late still gives a latency figure.
-  // The X line gives word 0 of links 0 to 5, and the sums link follows SumsDelay cycles
-  // later. A sums frame that would start after END is not looked for.
+  // The X line gives word 0 of links 0 to 5, the sums link follows SumsDelay cycles later
+  // and the di-tau link DitauDelay cycles later. A frame that would start after END is not
+  // looked for.
   function automatic void measure_latency();
     for (int j = 0; j < NumTx; j++) begin
       int first = 0;
       int lowest = 0;
       int highest = 0;
       int measured = 0;
-      int target = (j == SumsLink) ? SumsLatencyTarget : LatencyTarget;
+      int target = (j == SumsLink) ? SumsLatencyTarget :
+          (j == DitauLink) ? DitauLatencyTarget : LatencyTarget;
+      int delay = (j == SumsLink) ? SumsDelay : (j == DitauLink) ? DitauDelay : 0;
       foreach (crossings[i]) begin
         crossing_t xing = crossings[i];
         int best = -1;
-        if (j == SumsLink) begin
-          xing.cycle += SumsDelay;
-          if (xing.cycle > end_cycle) continue;
-        end
+        xing.cycle += delay;
+        if (xing.cycle > end_cycle) continue;
+        // A reset between word 0 of link 0 and that of a later link leaves no later frame.
+        if (delay > 0 && !expected.exists(longint'(xing.cycle) * NumTx + longint'(j))) continue;
         while (first < frame_starts[j].size() &&
                frame_starts[j][first].cycle < xing.cycle - MatchWindow)
           first++;
@@ -1184,7 +1222,12 @@ module dtau_tb;
     end
     $display("checked %0d of %0d expected words, %0d of %0d AXI commands done, %0d response cycles held",
              checked_words, expected_words, axi_done_count, axi_cmds.size(), axi_held_cycles);
-    if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
+    if (Region >= 0) begin
+      region_failed = errors != 0 || mismatches != 0 || assert_failures != 0;
+      $display("region %0d: %0d mismatches, %0d assertion failures, %0d other errors", Region,
+               mismatches, assert_failures, errors);
+      region_done = 1'b1;
+    end else if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
@@ -1257,6 +1300,7 @@ module dtau_tb;
     axi_finish_cycle = -1;
     axi_idle         = 1'b0;
     link_index       = 0;
+    exch_index       = 0;
     bc0_index        = 0;
     upset_index      = 0;
     word_check_index = 0;
@@ -1269,18 +1313,27 @@ module dtau_tb;
     axil_idle_request();
 
     // Plusargs and files
-    if (!$value$plusargs("drive=%s", drive_path)) report_error("missing +drive=FILE");
-    else load_drive(drive_path);
-    if (!$value$plusargs("expect=%s", expect_path)) report_error("missing +expect=FILE");
-    else if (errors == 0) load_expect(expect_path);
+    region_done   = 1'b0;
+    region_failed = 1'b0;
+    if (Region >= 0) begin
+      string ring_dir;
+      if (!$value$plusargs("ring=%s", ring_dir)) report_error("missing +ring=DIR");
+      drive_path  = $sformatf("%s/drive%0d.txt", ring_dir, Region);
+      expect_path = $sformatf("%s/expect%0d.txt", ring_dir, Region);
+    end else begin
+      if (!$value$plusargs("drive=%s", drive_path)) report_error("missing +drive=FILE");
+      if (!$value$plusargs("expect=%s", expect_path)) report_error("missing +expect=FILE");
+    end
+    if (errors == 0) load_drive(drive_path);
+    if (errors == 0) load_expect(expect_path);
     void'($value$plusargs("seed=%d", seed));
     rng_state = 32'(seed) * 32'h9E37_79B9 ^ 32'h2545_F491;
     if (rng_state == 0) rng_state = 32'd1;
 
     // Run
     if (errors == 0) begin
-      $display("drive %s: %0d link words, %0d AXI commands, END at cycle %0d", drive_path,
-               link_words.size(), axi_cmds.size(), end_cycle);
+      $display("drive %s: %0d link words, %0d exchange words, %0d AXI commands, END at cycle %0d",
+               drive_path, link_words.size(), exch_words.size(), axi_cmds.size(), end_cycle);
       run_cycles(complete);
     end
     finish_test(complete);
