@@ -30,12 +30,45 @@ def exchange_pins(model, link, flight, end_cycle):
     return pins
 
 
-def feed_exchange(scenario, lane, pins):
-    """Gives one exchange lane of a region its pin words."""
-    feed = getattr(scenario, "exchange_pins", None)
-    if feed is None:
-        raise ScenarioError("the scenario takes no pin words on the exchange inputs")
-    feed(lane, pins)
+class PinNeighbour:
+    """Pin words of the two exchange lanes of one side, taken from another region model and
+    handed to the scenario in the form it renders its neighbours in."""
+
+    def __init__(self, side, lanes, release):
+        self.side = side
+        self.lanes = lanes
+        self.release = release
+        self.pins = {}
+        self.flight = {}
+
+    def sends(self, number):
+        return True
+
+    def lane_frame(self, lane, number, orbit_len):
+        offset = OUTPUT_OFFSET + self.flight[lane]
+        start = self.release(number) + offset
+        pins = self.pins[lane]
+        if start not in pins or not pins[start][2]:
+            return None
+        words, valid, sof = [], [], []
+        for cycle in range(start, start + FRAME_WORDS):
+            data, word_valid, word_sof = pins.get(cycle, (0, False, False))
+            words.append(data)
+            valid.append(word_valid)
+            sof.append(word_sof)
+        return words, valid, sof, offset, False
+
+
+def feed_exchange(scenario, lane, pins, flight):
+    """Gives one exchange lane of a region its pin words, frames starting at R + 46 + flight."""
+    if not hasattr(scenario, "neighbours"):
+        raise ScenarioError("the scenario takes no neighbour frames on the exchange inputs")
+    side, lanes = ("below", (0, 1)) if lane < 2 else ("above", (2, 3))
+    neighbour = scenario.neighbours.get(side)
+    if not isinstance(neighbour, PinNeighbour):
+        neighbour = scenario.neighbours[side] = PinNeighbour(side, lanes, scenario.release)
+    neighbour.pins[lane] = pins
+    neighbour.flight[lane] = flight
 
 
 class RegionSet:
@@ -171,9 +204,9 @@ class Ring(RegionSet):
             for region, sc in enumerate(self.regions):
                 for lane in range(4):
                     source = self.neighbour_outputs[lane_source(region, lane)]
-                    pins = exchange_pins(source, TAU_LINKS[lane % 2], self.flight[region][lane],
-                                         end_cycle)
-                    feed_exchange(sc, lane, pins)
+                    flight = self.flight[region][lane]
+                    pins = exchange_pins(source, TAU_LINKS[lane % 2], flight, end_cycle)
+                    feed_exchange(sc, lane, pins, flight)
         self.models = [sc.finish() for sc in self.regions]
         if self.neighbour_outputs is not None:
             for function in self.checks:
@@ -249,7 +282,7 @@ class Neighbours(RegionSet):
         for lane in range(4):
             source = self.models[0 if lane < 2 else 1]
             pins = exchange_pins(source, TAU_LINKS[lane % 2], self.flight[lane], end_cycle)
-            feed_exchange(sc, lane, self._spoil(lane, pins))
+            feed_exchange(sc, lane, self._spoil(lane, pins), self.flight[lane])
         return self.models
 
 

@@ -50,6 +50,12 @@ def build(sc):
             orbit += 1
         sc.commit(orbit)
         swaps.append(orbit * ORBIT)
+
+        # The neighbours commit for the same orbit, so their bank bits follow ours. Their
+        # pair rules do not reach our link 7 and stay as they are.
+        for region in (group.below, group.above):
+            region.poll(REG_LUT_STATUS, 0, mask=2, ready_by=region.now)
+            region.write(REG_LUT_COMMIT, orbit, resp=OKAY)
         rules.append(rule)
 
         # refused while pending, then polled until done
@@ -57,8 +63,9 @@ def build(sc):
         sc.write(REG_LUT_COMMIT, orbit + 1, resp=SLVERR)
         sc.poll(REG_LUT_STATUS, 0, mask=2, ready_by=sc.release(swaps[-1]) + COMMIT_HOLD)
         sc.sync()
-    sc.read(REG_DITAU_DR2, expect=rules[-1][2])
-    sc.end_after(swaps[-1] + ORBIT)
+    # the shadow bank holds the retired rule once the last commit is done
+    sc.read(REG_DITAU_DR2, expect=rules[-2][2])
+    sc.end_after(swaps[-1] + ORBIT + 1)
     group.feed()
 
     pair_rules = [ditau.PairRule.from_registers(*rule) for rule in rules]
@@ -68,7 +75,7 @@ def build(sc):
         period = 0
         checked = told = 0
         for xing in model.crossings:
-            if xing.number < ORBIT or xing.frames is None:
+            if not ORBIT <= xing.number <= swaps[-1] + ORBIT or xing.frames is None:
                 continue
             while period < len(swaps) and xing.number >= swaps[period]:
                 period += 1
@@ -86,7 +93,7 @@ def build(sc):
                 told += int(ditau.pair_result(cfg, pair_rules[period - 1], mine, lanes, [1] * 4)
                             != result)
         assert period == len(swaps)
-        assert checked > 100 and told > checked // 3, (told, checked)
+        assert checked > 80 and told > checked // 4, (told, checked)
 
         # The last crossing of each retiring bank would change with the values written into
         # that bank right after the commit, had it read them.

@@ -14,10 +14,9 @@ CLASS_OF = dict(missing=1, gap=2, early_sof=2, crc=3, id=4)
 UP = 2
 
 
-def random_rule(rng):
+def random_rule(rng, lead_wp):
     low = int(rng.integers(0, 30))
-    return (int(rng.integers(0, 200)), int(rng.integers(0, 16)),
-            dr2_limits(low, low + int(rng.integers(10, 1000))))
+    return (int(rng.integers(0, 200)), lead_wp, dr2_limits(low, low + int(rng.integers(10, 1000))))
 
 
 def build(sc):
@@ -35,8 +34,12 @@ def build(sc):
                 faults[(lane, number)] = FAULTS[int(rng.integers(0, len(FAULTS)))]
                 group.fault(lane, number, faults[(lane, number)])
 
-    rules = [random_rule(rng), random_rule(rng)]
+    # The first rule asks a random working point of our own leg, with random isolation
+    # words in our first bank. The second bank keeps the default words, and a dense
+    # neighbour tau is never isolated, so both rules leave the sub-leading leg free.
+    rules = [random_rule(rng, int(rng.integers(1, 4))), random_rule(rng, 0)]
     group.each(lambda s: s.wait_lut_init())
+    sc.random_luts(range(FIRST, SWAP_ORBIT * ORBIT), entries=4)
     set_region(sc, IDS["ours"], IDS["below"], IDS["above"], rules[0])
     set_region(group.below, IDS["below"], 0, IDS["ours"], rules[0])
     set_region(group.above, IDS["above"], IDS["ours"], 0, rules[0])
@@ -44,11 +47,13 @@ def build(sc):
     group.each(lambda s: s.configure(orbit_len=ORBIT))
     group.lock()
 
-    # a second rule for both banks of the run, the neighbours keep the first
-    sc.poll(REG_LUT_STATUS, 0, mask=2, ready_by=sc.release(0) + COMMIT_HOLD)
-    for addr, value in zip((REG_DITAU_THR, REG_DITAU_WP, REG_DITAU_DR2), rules[1]):
-        sc.write(addr, value, resp=OKAY)
-    sc.commit(SWAP_ORBIT)
+    # A second rule from orbit 3. The neighbours commit for the same orbit, so their bank
+    # bits follow ours.
+    group.each(lambda s: s.poll(REG_LUT_STATUS, 0, mask=2, ready_by=s.release(0) + COMMIT_HOLD))
+    for region in group.regions:
+        for addr, value in zip((REG_DITAU_THR, REG_DITAU_WP, REG_DITAU_DR2), rules[1]):
+            region.write(addr, value, resp=OKAY)
+    group.each(lambda s: s.commit(SWAP_ORBIT))
     sc.end_after(LAST + 1)
     group.feed()
 

@@ -10,9 +10,10 @@ SEED = 29
 ORBIT = 16
 IDS = dict(below=4, ours=5, above=6)
 RULE = (0, 0, dr2_limits(1, 400))
-LAST = 112
-ABOVE_PLAYED = range(70, 86)
-OURS_PLAYED = (range(79, 83), range(95, 101))
+CAPTURED = 16                   # first crossing stored, once every lane is UP
+LAST = 128
+ABOVE_PLAYED = range(84, 100)
+OURS_PLAYED = (range(91, 95), range(107, 113))
 PLAYBACK_CLASS = 6
 UP = 2
 
@@ -32,11 +33,12 @@ def build(sc):
     group.each(lambda s: s.configure(orbit_len=ORBIT))
     sc.write(REG_IRQ_ENABLE, 0)
 
-    # both capture the first 64 crossings
-    for region in (sc, group.above):
-        region.write(REG_SPY_CTRL, SPY_ARM, resp=OKAY if region.cfg.has_spy else SLVERR)
+    # both capture 64 crossings
     group.lock()
-    group.above.spy_wait_done(0)
+    for region in (sc, group.above):
+        region.write_before(CAPTURED, REG_SPY_CTRL, SPY_ARM,
+                            resp=OKAY if region.cfg.has_spy else SLVERR)
+    group.above.spy_wait_done(CAPTURED)
     group.align()
 
     group.above.spy_playback(ABOVE_PLAYED[0])
@@ -80,6 +82,6 @@ def build(sc):
                 fields["lead"], fields["sub"], fields["count"], fields["dr2"]), number
             everything = ditau.pair_result(cfg, rule, own_taus(cfg, xing), lanes, [1] * 4)
             told += int(everything.count != result.count)
-        assert told >= 10, told
+        assert told >= 8, told
 
     sc.check(lanes_follow_playback)

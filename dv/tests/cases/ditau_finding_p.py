@@ -1,11 +1,14 @@
 from dtau_model import *  # noqa: F401,F403
-from dtau_model import ditau
+from dtau_model import ditau, generators
 from dtau_model.ring import (Neighbours, ditau_fields, dr2_limits, lane_taus, own_taus,
                              set_region)
 
 # Finding P of the Design review. The region above relocks in our orbit 2, so its orbit
 # count runs two behind ours, and both regions then commit for orbit 8 with a new pair
-# rule and new isolation words. We swap at our orbit 8 and it swaps at our orbit 10.
+# rule, the region above with new calibration and isolation words too. We swap at our
+# orbit 8 and it swaps at our orbit 10. Every crossing around the bank window carries an
+# isolated pair across the boundary, tight under either table, so a lane used in the
+# window would add a pair.
 SEED = 31
 ORBIT = 16
 IDS = dict(below=7, ours=8, above=9)
@@ -17,6 +20,8 @@ OURS_SWAP = COMMIT_ORBIT * ORBIT
 ABOVE_SWAP = (COMMIT_ORBIT + 2) * ORBIT
 LAST = ABOVE_SWAP + ORBIT
 BANK_CLASS = 7
+# our phi 6 and phi 1 of the region above, three columns apart so each is isolated
+PAIR = [(6, 10, 200), (9, 13, 100)]
 UP = 2
 
 
@@ -24,6 +29,10 @@ def build(sc):
     cfg = sc.cfg
     group = Neighbours(sc, flight=(2, 0, 1, 2))
     group.random_strips(-2, LAST + 4, "sparse", deposits=(6, 12), halo=False)
+    for number in range(OURS_SWAP - ORBIT, LAST + 1):
+        for region in group.regions:
+            region.towers(number, generators.empty(cfg))
+        group.place(number, PAIR)
 
     group.each(lambda s: s.wait_lut_init())
     set_region(sc, IDS["ours"], IDS["below"], IDS["above"], OLD_RULE)
@@ -40,8 +49,8 @@ def build(sc):
     # new rule and isolation words in every shadow bank, then one commit orbit for all
     group.run_to(2)
     group.each(lambda s: s.poll(REG_LUT_STATUS, 0, mask=2, ready_by=s.release(0) + COMMIT_HOLD))
+    group.above.random_luts(range(OURS_SWAP - ORBIT, LAST), entries=3)
     for region in (sc, group.above):
-        region.random_luts(range(OURS_SWAP - ORBIT, LAST), entries=3)
         for addr, value in zip((REG_DITAU_THR, REG_DITAU_WP, REG_DITAU_DR2), NEW_RULE):
             region.write(addr, value)
     group.align()
@@ -83,6 +92,6 @@ def build(sc):
                 mixed += int(ditau.pair_result(cfg, rule, own_taus(cfg, xing), lanes, [1] * 4)
                              != result)
         # using the lanes in the bank window would have changed the result
-        assert mixed >= 8, mixed
+        assert mixed == ABOVE_SWAP - OURS_SWAP, mixed
 
     sc.check(no_mixed_pair)

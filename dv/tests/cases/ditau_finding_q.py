@@ -6,7 +6,8 @@ from dtau_model.ring import (Neighbours, ditau_fields, dr2_limits, lane_taus, ow
 
 # Finding Q of the Design review. REGION_ID and EXCH_MASK are written with the handshake
 # just before and just after the sampling point of crossing m, R(m) - 1, which is
-# R(m - 5) + 49, while links 6 and 7 of crossing m - 5 have still to leave.
+# R(m - 5) + 49, while links 6 and 7 of crossing m - 5 have still to leave. The model
+# takes a handshake in R(m) - 1 itself as a race, so the later writes start at R(m).
 SEED = 37
 ORBIT = 16
 IDS = dict(below=10, ours=11, above=12)
@@ -55,7 +56,7 @@ def build(sc):
     # cycles keep the whole handshake range on one side of R(m) - 1.
     for number, addr, value, before in WRITES:
         sc.sync()
-        sc.at(sc.release(number) - 2 - AXI_ACCEPT if before else sc.release(number) - 1)
+        sc.at(sc.release(number) - 2 - AXI_ACCEPT if before else sc.release(number))
         sc.write(addr, value)
     sc.end_after(LAST + 1)
     group.feed()
