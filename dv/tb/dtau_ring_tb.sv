@@ -13,9 +13,9 @@ module dtau_ring_tb;
   dtau_tb #(.Region(1)) region1 ();
   dtau_tb #(.Region(2)) region2 ();
 
-  dtau_link_t tau_tx [NumRegions][2];
-  logic       done   [NumRegions];
-  logic       failed [NumRegions];
+  dtau_link_t tau_tx[NumRegions] [2];
+  logic       done  [NumRegions];
+  logic       failed[NumRegions];
 
   assign tau_tx[0] = '{region0.link_tx[0], region0.link_tx[1]};
   assign tau_tx[1] = '{region1.link_tx[0], region1.link_tx[1]};
@@ -30,9 +30,9 @@ module dtau_ring_tb;
   // Lane l of region r takes link l % 2 of region r - 1 (l < 2) or r + 1, after
   // flight[r][l] cycles. The region benches run in step on clocks of one phase,
   // so the delay line follows the clock of region 0.
-  int         flight  [NumRegions][NumExchLanes];
-  dtau_link_t delayed [NumRegions][NumExchLanes][MaxFlight + 1];
-  dtau_link_t exch    [NumRegions][NumExchLanes];
+  int         flight [NumRegions][NumExchLanes];
+  dtau_link_t delayed[NumRegions][NumExchLanes] [MaxFlight + 1];
+  dtau_link_t exch   [NumRegions][NumExchLanes];
 
   function automatic int source_region(int region, int lane);
     return (lane < 2) ? (region + NumRegions - 1) % NumRegions : (region + 1) % NumRegions;
@@ -71,7 +71,9 @@ module dtau_ring_tb;
       return;
     end
     for (int r = 0; r < NumRegions; r++) begin
-      if ($fscanf(fd, "%d %d %d %d", flight[r][0], flight[r][1], flight[r][2], flight[r][3]) != 4) begin
+      int count;
+      count = $fscanf(fd, "%d %d %d %d", flight[r][0], flight[r][1], flight[r][2], flight[r][3]);
+      if (count != 4) begin
         $display("ERROR flight.txt: line %0d is not four flights", r + 1);
         $fclose(fd);
         return;
