@@ -1,15 +1,13 @@
 import numpy as np
 
-from . import config, generators
-from .config import FRAME_WORDS, OUTPUT_OFFSET
+from . import config, exchange, generators
+from .config import DITAU_LINK, DITAU_OFFSET, FRAME_WORDS, OUTPUT_OFFSET
 from .frames import crc32_words
 from .scenario import Scenario, ScenarioError
 
 NUM_REGIONS = 3
 MAX_FLIGHT = 2
 TAU_LINKS = (0, 1)
-DITAU_OFFSET = 54            # word 0 on link 7
-DITAU_LINK = 7
 FAULTS = ("crc", "gap", "early_sof", "missing", "id")
 
 
@@ -30,45 +28,9 @@ def exchange_pins(model, link, flight, end_cycle):
     return pins
 
 
-class PinNeighbour:
-    """Pin words of the two exchange lanes of one side, taken from another region model and
-    handed to the scenario in the form it renders its neighbours in."""
-
-    def __init__(self, side, lanes, release):
-        self.side = side
-        self.lanes = lanes
-        self.release = release
-        self.pins = {}
-        self.flight = {}
-
-    def sends(self, number):
-        return True
-
-    def lane_frame(self, lane, number, orbit_len):
-        offset = OUTPUT_OFFSET + self.flight[lane]
-        start = self.release(number) + offset
-        pins = self.pins[lane]
-        if start not in pins or not pins[start][2]:
-            return None
-        words, valid, sof = [], [], []
-        for cycle in range(start, start + FRAME_WORDS):
-            data, word_valid, word_sof = pins.get(cycle, (0, False, False))
-            words.append(data)
-            valid.append(word_valid)
-            sof.append(word_sof)
-        return words, valid, sof, offset, False
-
-
-def feed_exchange(scenario, lane, pins, flight):
-    """Gives one exchange lane of a region its pin words, frames starting at R + 46 + flight."""
-    if not hasattr(scenario, "neighbours"):
-        raise ScenarioError("the scenario takes no neighbour frames on the exchange inputs")
-    side, lanes = ("below", (0, 1)) if lane < 2 else ("above", (2, 3))
-    neighbour = scenario.neighbours.get(side)
-    if not isinstance(neighbour, PinNeighbour):
-        neighbour = scenario.neighbours[side] = PinNeighbour(side, lanes, scenario.release)
-    neighbour.pins[lane] = pins
-    neighbour.flight[lane] = flight
+def feed_exchange(scenario, lane, pins):
+    """Gives one exchange lane of a region its pin words."""
+    scenario.exchange_pins(lane, pins)
 
 
 class RegionSet:
@@ -206,7 +168,7 @@ class Ring(RegionSet):
                     source = self.neighbour_outputs[lane_source(region, lane)]
                     flight = self.flight[region][lane]
                     pins = exchange_pins(source, TAU_LINKS[lane % 2], flight, end_cycle)
-                    feed_exchange(sc, lane, pins, flight)
+                    feed_exchange(sc, lane, pins)
         self.models = [sc.finish() for sc in self.regions]
         if self.neighbour_outputs is not None:
             for function in self.checks:
@@ -282,7 +244,7 @@ class Neighbours(RegionSet):
         for lane in range(4):
             source = self.models[0 if lane < 2 else 1]
             pins = exchange_pins(source, TAU_LINKS[lane % 2], self.flight[lane], end_cycle)
-            feed_exchange(sc, lane, self._spoil(lane, pins), self.flight[lane])
+            feed_exchange(sc, lane, self._spoil(lane, pins))
         return self.models
 
 
@@ -300,10 +262,7 @@ def dr2_limits(low, high):
     return low | high << 16
 
 
-def own_taus(cfg, xing):
-    """Tau words of links 0 and 1 in rank order, empty slots included."""
-    half = cfg.num_out // 2
-    return list(xing.frames[0][2:2 + half]) + list(xing.frames[1][2:2 + half])
+own_taus = exchange.own_taus
 
 
 def lane_taus(cfg, xing):
@@ -313,15 +272,12 @@ def lane_taus(cfg, xing):
 
 
 def ditau_fields(xing):
-    """Fields of the link 7 frame of a crossing."""
-    words = xing.frames[DITAU_LINK]
-    status = words[5]
-    lanes = [dict(used=status >> 8 * lane & 1, state=status >> (8 * lane + 1) & 3,
-                  cls=status >> (8 * lane + 3) & 7) for lane in range(4)]
-    assert all(status >> (8 * lane + 6) & 3 == 0 for lane in range(4)), hex(status)
-    assert list(words[2:5]) == [0, 0, 0] and words[8] & ~(0x1FF | 0x7FF << 16) == 0
-    return dict(header=words[0], lanes=lanes, used=[lane["used"] for lane in lanes],
-                lead=words[6], sub=words[7], count=words[8] & 0x1FF, dr2=words[8] >> 16 & 0x7FF)
+    """Fields of the link 7 frame of a crossing, with the use bits of the four lanes."""
+    fields = exchange.ditau_fields(xing.frames[DITAU_LINK])
+    assert all(lane["zero"] == 0 for lane in fields["lanes"]), fields["lanes"]
+    assert fields["summary_zero"] == 0 and list(fields["padding"]) == [0, 0, 0]
+    fields["used"] = [lane["used"] for lane in fields["lanes"]]
+    return fields
 
 
 def generate(case_build, build="full", seed=1):
