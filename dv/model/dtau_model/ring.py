@@ -1,15 +1,13 @@
 import numpy as np
 
-from . import config, generators
-from .config import FRAME_WORDS, OUTPUT_OFFSET
+from . import config, exchange, generators
+from .config import DITAU_LINK, DITAU_OFFSET, FRAME_WORDS, OUTPUT_OFFSET
 from .frames import crc32_words
 from .scenario import Scenario, ScenarioError
 
 NUM_REGIONS = 3
 MAX_FLIGHT = 2
 TAU_LINKS = (0, 1)
-DITAU_OFFSET = 54            # word 0 on link 7
-DITAU_LINK = 7
 FAULTS = ("crc", "gap", "early_sof", "missing", "id")
 
 
@@ -32,10 +30,7 @@ def exchange_pins(model, link, flight, end_cycle):
 
 def feed_exchange(scenario, lane, pins):
     """Gives one exchange lane of a region its pin words."""
-    feed = getattr(scenario, "exchange_pins", None)
-    if feed is None:
-        raise ScenarioError("the scenario takes no pin words on the exchange inputs")
-    feed(lane, pins)
+    scenario.exchange_pins(lane, pins)
 
 
 class RegionSet:
@@ -171,8 +166,8 @@ class Ring(RegionSet):
             for region, sc in enumerate(self.regions):
                 for lane in range(4):
                     source = self.neighbour_outputs[lane_source(region, lane)]
-                    pins = exchange_pins(source, TAU_LINKS[lane % 2], self.flight[region][lane],
-                                         end_cycle)
+                    flight = self.flight[region][lane]
+                    pins = exchange_pins(source, TAU_LINKS[lane % 2], flight, end_cycle)
                     feed_exchange(sc, lane, pins)
         self.models = [sc.finish() for sc in self.regions]
         if self.neighbour_outputs is not None:
@@ -267,10 +262,7 @@ def dr2_limits(low, high):
     return low | high << 16
 
 
-def own_taus(cfg, xing):
-    """Tau words of links 0 and 1 in rank order, empty slots included."""
-    half = cfg.num_out // 2
-    return list(xing.frames[0][2:2 + half]) + list(xing.frames[1][2:2 + half])
+own_taus = exchange.own_taus
 
 
 def lane_taus(cfg, xing):
@@ -280,15 +272,12 @@ def lane_taus(cfg, xing):
 
 
 def ditau_fields(xing):
-    """Fields of the link 7 frame of a crossing."""
-    words = xing.frames[DITAU_LINK]
-    status = words[5]
-    lanes = [dict(used=status >> 8 * lane & 1, state=status >> (8 * lane + 1) & 3,
-                  cls=status >> (8 * lane + 3) & 7) for lane in range(4)]
-    assert all(status >> (8 * lane + 6) & 3 == 0 for lane in range(4)), hex(status)
-    assert list(words[2:5]) == [0, 0, 0] and words[8] & ~(0x1FF | 0x7FF << 16) == 0
-    return dict(header=words[0], lanes=lanes, used=[lane["used"] for lane in lanes],
-                lead=words[6], sub=words[7], count=words[8] & 0x1FF, dr2=words[8] >> 16 & 0x7FF)
+    """Fields of the link 7 frame of a crossing, with the use bits of the four lanes."""
+    fields = exchange.ditau_fields(xing.frames[DITAU_LINK])
+    assert all(lane["zero"] == 0 for lane in fields["lanes"]), fields["lanes"]
+    assert fields["summary_zero"] == 0 and list(fields["padding"]) == [0, 0, 0]
+    fields["used"] = [lane["used"] for lane in fields["lanes"]]
+    return fields
 
 
 def generate(case_build, build="full", seed=1):
