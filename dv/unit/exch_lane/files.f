@@ -1,0 +1,1 @@
+dv/unit/exch_lane/tb_exch_lane.sv
