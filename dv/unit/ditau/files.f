@@ -1,0 +1,1 @@
+dv/unit/ditau/tb_ditau.sv
