@@ -7,6 +7,7 @@ module tb_exch_lane;
   localparam int NumLanes = NumExchLanes;
   localparam int MaxCycles = 8192;
   localparam int MaxXings = 700;
+  localparam int RandomXings = 400;
   localparam int OrbitLen = 16;  // crossings per orbit, only the tag BX matters to the lane
   localparam int ResetCycles = 4;
 
@@ -620,6 +621,9 @@ module tb_exch_lane;
     good(2);
     flawed(FlawBx, ExchBx);
     while (next_bx != 0) good(1);
+    good(1);
+    add(PlaceNone, 0, 0, '0, ExchWindow);
+    while (next_bx != 0) good(1);
     good(12);
 
     // Word 0 at each place of the window, up lane
@@ -649,7 +653,8 @@ module tb_exch_lane;
     good(14);
 
     // Random crossings
-    add_random(MaxXings - num_xings - 4);
+    if (num_xings + RandomXings > MaxXings) $fatal(1, "plan longer than MaxXings");
+    add_random(RandomXings);
   endtask
 
   // RUN
