@@ -624,6 +624,12 @@ module tb_exch_lane;
     good(1);
     add(PlaceNone, 0, 0, '0, ExchWindow);
     while (next_bx != 0) good(1);
+    good(3);
+    flawed(FlawLink, ExchId);
+    while (next_bx != 0) good(1);
+    good(6);
+    add(PlaceEarlySof, 0, 5, '0, ExchFraming);
+    while (next_bx != 0) good(1);
     good(12);
 
     // Word 0 at each place of the window, up lane
