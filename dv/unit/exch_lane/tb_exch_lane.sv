@@ -92,6 +92,7 @@ module tb_exch_lane;
   bit id_jitter[MaxXings];
   int next_start;
   int next_bx;
+  int first_used;  // BX 9 after the first alignment
   logic bank;
 
   // PINS AND SIDE INPUTS PER CYCLE
@@ -529,6 +530,7 @@ module tb_exch_lane;
     good(15);
 
     // Aligned on the BC0 frame, so used from BX 9
+    first_used = num_xings + 9;
     good(16);
 
     // Every bad class once while up, with good frames between. A frame is
@@ -701,6 +703,16 @@ module tb_exch_lane;
     fill_inputs();
     model();
     last = start_cycle[num_xings-1] + StatusAt + TauHold;
+
+    // The reference itself against the alignment rule
+    for (int l = 0; l < NumLanes; l++) begin
+      checks++;
+      if (!exp_result[l][start_cycle[first_used]+ResultAt].used ||
+          exp_result[l][start_cycle[first_used-1]+ResultAt].used) begin
+        errors++;
+        $display("REFERENCE lane %0d not used from BX 9 after alignment", l);
+      end
+    end
     if (last >= MaxCycles) $fatal(1, "plan longer than the pin arrays");
 
     rst_n = 1'b0;
