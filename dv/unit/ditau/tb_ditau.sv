@@ -263,6 +263,12 @@ module tb_ditau;
     own_pair("dr2 zero limits", 3, 1, 0);
     rule_of[num_xings-1].dr2_max = 0;
 
+    // Eta field above the core, DR2 past the 10-bit limit in the full build
+    begin_case("dr2 of eta 31", (31 * 31 + (2 * CoreRows - 1) ** 2 <= 1023) ? 1 : 0);
+    add_own(tau(300, 0, 0));
+    add_lane(2, tau(200, 31, CoreRows - 1));
+    end_case();
+
     // Working points of each leg, every flag combination
     for (int wp = 0; wp < 4; wp++) begin
       for (int flags = 0; flags < 4; flags++) begin
