@@ -5,8 +5,8 @@ module tb_exch_lane;
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int unsigned Pairs = Cfg.NumOut / 2;
   localparam int NumLanes = NumExchLanes;
-  localparam int MaxCycles = 8192;
-  localparam int MaxXings = 700;
+  localparam int MaxCycles = 9000;
+  localparam int MaxXings = 800;
   localparam int RandomXings = 400;
   localparam int OrbitLen = 16;  // crossings per orbit, only the tag BX matters to the lane
   localparam int ResetCycles = 4;
@@ -102,6 +102,7 @@ module tb_exch_lane;
   int pin_owner[NumLanes][MaxCycles];
   logic [RegionIdBits-1:0] id_drive[2][MaxCycles];
   bit drop_at[MaxCycles];
+  bit reset_at[MaxCycles];
   int start_at[MaxCycles];  // crossing started in this cycle, -1 if none
 
   // EXPECTED PER CYCLE
@@ -125,6 +126,8 @@ module tb_exch_lane;
   int cover_masked;
   int cover_tag_playback;
   int cover_drop_flight;
+  int cover_drop_aligning;
+  int cover_reset;
   int cover_id_jitter;
 
   int errors;
@@ -338,8 +341,10 @@ module tb_exch_lane;
 
       // Relock before this crossing's result
       for (int t = drop_seen; t < s + ResultAt; t++) begin
-        if (drop_at[t]) begin
+        if (drop_at[t] || reset_at[t]) begin
+          if (lane[0].state == LinkAligning) cover_drop_aligning++;
           for (int l = 0; l < NumLanes; l++) lane[l] = '{LinkDown, 0, 0};
+          if (reset_at[t]) cover_reset++;
           if (t > s) cover_drop_flight++;
           if (t > s && tag[n].bx == 0) $fatal(1, "relock planned during a BX 0 crossing");
           for (int t2 = t + 1; t2 <= t + 2; t2++) begin
@@ -429,6 +434,25 @@ module tb_exch_lane;
             end
           end
         end
+      end
+    end
+  endtask
+
+  // The state holds from one update to the next unless a BX 0 crossing,
+  // a relock or a reset comes between
+  task automatic hold_state();
+    for (int n = 0; n + 1 < num_xings; n++) begin
+      int first;
+      int last;
+      bit quiet;
+      first = start_cycle[n] + StatusAt + 1;
+      last = start_cycle[n+1] + ResultAt;
+      quiet = tag[n+1].bx != 0;
+      for (int c = first - 3; c <= last + 1; c++) quiet &= !drop_at[c] && !reset_at[c];
+      if (!quiet) continue;
+      for (int c = first; c <= last; c++) begin
+        exp_status_check[c] = 1'b1;
+        for (int l = 0; l < NumLanes; l++) exp_state[l][c] = exp_state[l][start_cycle[n]+StatusAt];
       end
     end
   endtask
@@ -629,6 +653,9 @@ module tb_exch_lane;
     good(3);
     flawed(FlawLink, ExchId);
     while (next_bx != 0) good(1);
+    good(4);
+    drop_at[start_cycle[num_xings-1] + 7] = 1'b1;
+    while (next_bx != 0) good(1);
     good(6);
     add(PlaceEarlySof, 0, 5, '0, ExchFraming);
     while (next_bx != 0) good(1);
@@ -659,6 +686,12 @@ module tb_exch_lane;
     good(3);
     while (next_bx != 0) good(1);
     good(14);
+
+    // Reset in a pause of the timeline
+    reset_at[next_start + 10] = 1'b1;
+    reset_at[next_start + 11] = 1'b1;
+    pause(40, 9);
+    good(8);
 
     // Random crossings
     if (num_xings + RandomXings > MaxXings) $fatal(1, "plan longer than MaxXings");
@@ -694,6 +727,7 @@ module tb_exch_lane;
     end
     for (int c = 0; c < MaxCycles; c++) begin
       drop_at[c] = 1'b0;
+      reset_at[c] = 1'b0;
       exp_result_valid[c] = 1'b0;
       exp_status_check[c] = 1'b0;
     end
@@ -702,6 +736,7 @@ module tb_exch_lane;
     for (int n = 0; n < num_xings; n++) render(n);
     fill_inputs();
     model();
+    hold_state();
     last = start_cycle[num_xings-1] + StatusAt + TauHold;
 
     // The reference itself against the alignment rule
@@ -727,7 +762,7 @@ module tb_exch_lane;
     for (int c = 0; c <= last; c++) begin
       @(posedge clk);
       #1;
-      rst_n = c >= ResetCycles;
+      rst_n = c >= ResetCycles && !reset_at[c];
       drop = drop_at[c];
       xing_start = start_at[c] >= 0;
       xing_tag = xing_start ? tag[start_at[c]] : dtau_tag_t'({$urandom(), $urandom(), $urandom()});
@@ -755,9 +790,14 @@ module tb_exch_lane;
     require(cover_masked, "masked good frame while up");
     require(cover_tag_playback, "played back crossing while up");
     require(cover_drop_flight, "relock with a crossing in flight");
+    require(cover_drop_aligning, "relock while aligning");
+    require(cover_reset, "reset between crossings");
     require(cover_id_jitter, "expected ID changing around its read");
 
-    $display("%0d crossings, %0d checks, %0d mismatches", num_xings, checks, errors);
+    last = 0;
+    for (int c = 0; c < MaxCycles; c++) last += exp_status_check[c];
+    $display("%0d crossings, %0d cycles with the state checked, %0d checks, %0d mismatches",
+             num_xings, last, checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
