@@ -371,19 +371,28 @@ module tb_ditau;
   endfunction
 
   // Taus of one region at distinct positions, sorted, and split over its two links
-  task automatic random_region(input int n, input int first_lane);
+  task automatic random_region(input int n, input int first_lane, input bit dense);
     logic [31:0] taus[NumOut];
     logic [31:0] word;
     int number;
+    int low;
     int high;
     number = $urandom_range(NumOut);
+    low = 1;
     high = ($urandom_range(3) == 0) ? 4095 : 120;
+
+    // Dense crossings: many taus, our own all ahead of the neighbours
+    if (dense) begin
+      number = $urandom_range(NumOut, NumOut - 2);
+      low = (first_lane < 0) ? 2000 : 1;
+      high = (first_lane < 0) ? 4095 : 1999;
+    end
     for (int i = 0; i < NumOut; i++) begin
       bit clash;
       taus[i] = '0;
       if (i >= number) continue;
       do begin
-        taus[i] = random_tau(1, high);
+        taus[i] = random_tau(low, high);
         clash = 1'b0;
         for (int j = 0; j < i; j++) begin
           if (taus[j][CandPhiLsb+:PhiIdxBits] == taus[i][CandPhiLsb+:PhiIdxBits] &&
@@ -398,6 +407,11 @@ module tb_ditau;
         taus[j-1] = word;
       end
     end
+
+    // Some regions send their empty slots with stray bits below the valid bit
+    if ($urandom_range(3) == 0) begin
+      for (int r = number; r < NumOut; r++) taus[r] = {1'b0, 31'($urandom())};
+    end
     for (int r = 0; r < NumOut; r++) begin
       if (first_lane < 0) own[n][r] = taus[r];
       else lane_word[n][first_lane+r/Pairs][r%Pairs] = taus[r];
@@ -407,11 +421,13 @@ module tb_ditau;
   task automatic build_random(input int number);
     repeat (number) begin
       int n;
+      bit dense;
       n = num_xings;
-      begin_case("random", -1);
-      random_region(n, -1);
-      random_region(n, 0);
-      random_region(n, 2);
+      dense = $urandom_range(5) == 0;
+      begin_case(dense ? "random dense" : "random", -1);
+      random_region(n, -1, dense);
+      random_region(n, 0, dense);
+      random_region(n, 2, dense);
       used_of[n] = ($urandom_range(2) == 0) ? NumLanes'($urandom()) : '1;
       rule_of[n] = '{
           thr: CalEtBits'($urandom_range(3) == 0 ? $urandom_range(4095) : $urandom_range(60)),
