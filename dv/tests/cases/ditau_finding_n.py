@@ -42,7 +42,8 @@ def build(sc):
             ours, theirs = model.crossing(number), below.crossing(number)
             mine = own_taus(cfg, ours)
             legs_below = lane_taus(cfg, theirs)
-            x = ditau.Leg(mine[0], ditau.SOURCE_OWN, -1, 0, ditau.relative_phi(cfg, mine[0], 1))
+            x = ditau.Leg(mine[0], ditau.SOURCE_OWN, -1, 0,
+                          ditau.relative_phi(cfg, mine[0], ditau.SOURCE_OWN))
             s = ditau.Leg(legs_below[0][0], ditau.SOURCE_BELOW, 0, 0,
                           ditau.relative_phi(cfg, legs_below[0][0], ditau.SOURCE_BELOW))
 
