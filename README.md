@@ -6,7 +6,9 @@ links, finds tau candidates in every bunch crossing and sends the 12 best on
 two framed output links. From the same seeds it builds e/gamma candidates
 and sends the 12 best of those on two more links, from seeds of its own it
 finds 9 x 9 jets and sends up to 12 on a third pair of links, and a seventh
-link carries the regional ET, missing ET, HT and missing HT sums. The block
+link carries the regional ET, missing ET, HT and missing HT sums. The eighth
+link carries the best di-tau pair found with the taus of the two
+neighbouring regions in phi, which arrive on four exchange inputs. The block
 runs on one 400 MHz clock, ten cycles per bunch crossing, on a fixed
 schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
@@ -17,8 +19,12 @@ commit f9d253e): e/gamma identification, the 9 x 9 jet finder and the
 regional energy sums. Each came with its unit testbenches and top-level
 cases, proofs, mutant rows, cover points, synthesis of every build, layouts
 of the units it added or changed and of the reduced top, and a gate-level
-run. The di-tau exchange across phi is not built yet. The measured results
-name the revision they were taken on.
+run. The di-tau exchange across phi, the last item of the later work, is
+built on main with its unit testbenches, top-level cases and a ring
+testbench of three regions. Its proofs, mutant rows, cover points,
+synthesis and layouts are not done yet (see Known issues), so it is not
+part of a release. The measured results name the revision they were taken
+on.
 
 ```
  link_rx_i[36]                                                             link_tx_o[0..3]
@@ -43,6 +49,15 @@ name the revision they were taken on.
                                                       +------>| dtau_energy_sums: tower sums,  |--> link_tx_o[6]
                                                               | jet sums, sums framer          |
                                                               +--------------------------------+
+
+ exch_rx_i[4] (tau links 0, 1 of the regions below and above)
+      |
+      v
+ +-----------------------------------------------------------------+
+ | dtau_exchange: four exchange lanes (window, CRC, header checks, |
+ | lane state), pair finder over the own taus of dtau_cand_path    |--> link_tx_o[7]
+ | and the neighbour taus, di-tau framer                           |
+ +-----------------------------------------------------------------+
 
  bc0_i --> dtau_timing (release timeline and crossing tag to every unit)
 
@@ -113,10 +128,25 @@ the block, and the specification decides any disagreement.
   gives the jet count, the HT count, the invalid-link count and the pile-up
   and jet LUT error flags of the crossing, so partial or uncorrected sums
   are marked.
+- Di-tau candidate exchange across phi in every build, on output link 7.
+  Tau links 0 and 1 of the regions below and above arrive on
+  `exch_rx_i[0..3]` and pass through four exchange lanes. Each checks the
+  arrival window (word 0 up to two cycles late), framing, the CRC, the
+  header (kind, link index, expected region ID, BX and BC0) and the
+  playback and bank bits, and runs the input lanes' DOWN, ALIGNING, UP
+  state machine. The pair finder tests every pair whose leading leg is one
+  of our own taus (own taus against each other and against the taus of
+  the used lanes, 59 pair tests a cycle) against DITAU_THR, two working
+  points, the merge reach (wider for two merged legs of two regions) and
+  the DR2 limits, and sends the best pair by sub-leading then leading key,
+  the exact count of qualifying pairs and a status byte per lane. Words of
+  a frame that failed a check never reach the result. Every output header
+  carries the region ID and the playback bit of the crossing.
 - Output word 0 leaves exactly 40 cycles after the last input word of the
-  crossing on links 0 to 5 and 45 cycles after it on link 6, because the
-  jet sums need the last calibrated jets (target at most 48), one crossing
-  every ten cycles with no stall.
+  crossing on links 0 to 5, 45 cycles after it on link 6, because the jet
+  sums need the last calibrated jets, and 48 cycles after it on link 7,
+  because the pair result needs the neighbours' frames (target at most
+  48), one crossing every ten cycles with no stall.
 - AXI4-Lite register block with per-link status and counters, sticky errors
   with interrupt enables, LUT windows and the commit. `include/dtau_regs.h`
   gives the addresses and fields.
