@@ -162,20 +162,16 @@ CI (`.ci/run`) installs what a fresh machine lacks, checks that the
 simulators, synthesis and proof tools are on the path, and runs
 
 ```
-make lint
-make test BUILD=reduced
+make lint & make elab & make test BUILD=reduced
 make test
 make test BUILD=min
-make elab
-make coverage
-make formal
-make mutants
+make coverage & make formal & make mutants
 ```
 
 so every unit test and top-level case runs in both simulators: `make test`
 runs them in the team simulator and `make coverage` runs them again in
-Verilator. `make formal` runs beside `make coverage`, and its log follows
-the coverage report. CI stops at the first target that fails.
+Verilator. Targets on one line run side by side, and their logs are
+printed when they are done. CI stops after the first group that fails.
 
 | Target | What it does |
 |---|---|
@@ -252,6 +248,33 @@ a loaded machine and are described with the unit layouts in the Synthesis
 and layout notes (`syn/README.rst`).
 
 ## Known issues
+
+- The di-tau exchange has no proofs, mutant rows, cover points, synthesis
+  of the whole top, unit layouts or gate-level run yet. It is checked by
+  its unit testbenches (`exch_lane`, `ditau`), 15 top-level cases, the ring
+  testbench and the assertions of its modules. The exchange lane and the
+  exchange wrapper were synthesized alone once (full build, +99 ps and
+  +33 ps with ideal clocks). The layouts of the units it changed (link
+  lane, candidate path, register block, timing unit, grid, spy unit) were
+  not redone, so their figures below predate it.
+- The status word of link 7 is formed from the CRC check of a lane whose
+  frame came two cycles late in the same cycle, so that path runs from the
+  exchange input register through the CRC compare and the class into the
+  framer's output register. It met the clock when the exchange was
+  synthesized alone, and has not been timed in the whole top.
+- The testbench places an AXI write handshake within a few cycles of its
+  issue, so the cases write REGION_ID and EXCH_MASK with the handshake
+  clear of the sampling cycle R(n) - 1 on each side, and the model refuses
+  a write that could land in it. The sampling cycle itself is checked by
+  the timing unit's testbench only.
+- The tie rule for two equal neighbour keys (lower lane, then lower word)
+  cannot be seen at the outputs, since the two words and their source are
+  then equal, so no test checks it.
+- The ring testbench (three full tops) takes about 13 minutes to build in
+  Verilator, which lengthens `make coverage`.
+- The link 7 part of `top_latency` has not been seen to fail: a copy of the
+  proof with the offset one cycle off ran out of its 900 s limit without a
+  counterexample, as for link 6.
 
 - The tau and e/gamma maxima are found on tower ET after pile-up
   subtraction, as released. A halo tower is subtracted with our nTT and the
