@@ -319,7 +319,9 @@ the block is unlocked, and only an alignment loads it (with the anchor).
 Reset puts it at the write pointer, and a relock leaves it where it is. So a
 DOWN lane that has aligned before releases the entries at the pointer it
 loaded then, and a lane that has not aligned since reset releases the entry
-written 32 cycles earlier. Its words reach the grid as invalid towers, and
+written 32 cycles earlier. That entry holds what the pins carried 34 cycles
+before it is read, as for an anchor age of 34, and the data word is stored
+also in cycles with ``valid`` low. Its words reach the grid as invalid towers, and
 the spy stores them as released.
 
 Link state machine
@@ -1784,6 +1786,16 @@ Access rules
   R. A new write is taken only after the previous B handshake, and a new read
   only after the previous R handshake. B and R wait for ready for as long as
   the master holds it low.
+- Ready. Let t be the first cycle in which AWVALID and WVALID are both high,
+  that is later than the cycle of the previous B handshake and later than
+  the second rising edge of ``clk_i`` after ``rst_ni`` rises. AWREADY and
+  WREADY are high together in cycle t + 1 and in no other cycle, so the
+  write is taken in cycle t + 1. ARREADY follows the same rule with ARVALID
+  and the previous R handshake. For example, a read whose ARVALID rises in
+  the cycle after an R handshake is taken one cycle later. Register and
+  window accesses have the same ready cycle, and only the response of a
+  window access waits for the RAM port. The read ready does not depend on
+  the write channel, nor the write ready on the read channel.
 - Responses. SLVERR is returned, and nothing changes, for: an unmapped
   address, a write to a read-only register (RO, except the write-clears
   registers), a write with WSTRB other than 0xF, a value of ORBIT_LEN outside
