@@ -698,6 +698,69 @@ def test_spy_capture_stores_released_words():
     assert [op.seen for op in validity] == [mask & 0xFFFFFFFF, mask >> 32]
 
 
+def test_spy_unaligned_lane_reads_its_write_pointer():
+    sc = small_scenario()
+    sc.random_crossings(-2, 90, "sparse")
+    sc.set_skew(5, ANCHOR_AGE_MAX + 3)
+    sc.inject(5, 13, "gap", word=9, hold=True)
+    sc.stop_link(6, -2, until=14)
+    sc.lock()
+    sc.spy_arm(12)
+    sc.spy_wait_done(12)
+    sc.end()
+    model = sc.finish()
+    for number in range(12, 16):
+        xing = model.crossing(number)
+        first = xing.release - ANCHOR_AGE_MAX
+        assert xing.lane_state[5] == 0 and xing.lane_state[6] == 0
+        for link in (5, 6):
+            pins = [int(w) for w in sc.stim.data[first + 1:first + 9, link]]
+            assert xing.lane_payload[link] == pins, (number, link)
+    gap = sc.header_cycle(5, 13) + 9
+    assert not sc.stim.valid[gap, 5] and sc.stim.data[gap, 5] != 0
+    assert any(gap == model.crossing(n).release - ANCHOR_AGE_MAX + 1 + w
+               for n in range(12, 16) for w in range(8))
+    assert model.crossing(16).lane_state[6] == 1
+
+
+def test_spy_words_after_relock():
+    sc = small_scenario()
+    sc.random_crossings(-2, 60, "sparse")
+    sc.set_skew(0, 20)
+    sc.slip(0, 25, 18)
+    sc.lock()
+    sc.run_to(20)
+    sc.relock()
+    sc.run_to(40)
+    sc.end()
+    model = sc.finish()
+    # Link 0 leaves the window before the relock, so it stays DOWN and a relock leaves
+    # its read pointer where the first BX 0 loaded it.
+    relocked = [x for x in model.crossings if x.lock == 2]
+    assert relocked and all(x.lane_state[0] == 0 for x in relocked)
+    assert all(x.lane_state[1] != 0 for x in relocked)
+    for xing in relocked:
+        first = xing.release - 20
+        pins = [int(w) for w in sc.stim.data[first + 1:first + 9, 0]]
+        assert xing.lane_payload[0] == pins and any(pins), xing.number
+
+
+def test_axi_ready_follows_valid():
+    sc = small_scenario()
+    sc.sync()
+    issued = sc.wait(7)
+    write = sc.write(REG_SEED_THR, 5)
+    read = sc.read(REG_SEED_THR)
+    sc.sync()
+    sc.reset(4)
+    queued = sc.read(REG_ID)
+    sc.end(40)
+    model = sc.finish()
+    assert write.handshake == (issued + 1, issued + 1)
+    assert read.handshake[0] == issued + 4 and read.handshake[1] > read.handshake[0]
+    assert queued.handshake == (model.reset_release + 3, model.reset_release + 3)
+
+
 def test_spy_playback_wraps_and_keeps_real_links():
     sc = small_scenario()
     sc.lock()

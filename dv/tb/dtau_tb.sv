@@ -8,6 +8,7 @@ module dtau_tb #(
   localparam int NumTx = int'(NumTxLinks);  // tau 0 and 1, e/gamma 2 and 3, jets 4 and 5, sums 6, di-tau 7
   localparam int NumExch = int'(NumExchLanes);
   localparam int ResetCycles = 10;
+  localparam int ResetIdle = 2;  // cycles from rst_ni rising to the first VALID the slave sees
   localparam int WatchdogCycles = 1000;
   localparam int MaxMismatches = 20;
   localparam int LatencyTarget = int'(OutputLatency);
@@ -826,12 +827,38 @@ module dtau_tb #(
     axil_req = '0;
   endfunction
 
+  // Every command raises VALID after the previous response, so an idle channel sees it
+  // at once unless the block is still in reset.
+  function automatic int ready_cycle(int valid_at);
+    int seen = valid_at;
+    foreach (resets[i]) begin
+      if (resets[i].cycle <= valid_at && resets[i].cycle + resets[i].count + ResetIdle > seen) begin
+        seen = resets[i].cycle + resets[i].count + ResetIdle;
+      end
+    end
+    return seen + 1;
+  endfunction
+
+  function automatic void check_ready(string channel, logic [31:0] addr, int valid_at);
+    if (cycle != ready_cycle(valid_at)) begin
+      report_mismatch(cycle, $sformatf(
+                      "AXI %s %08h: VALID in cycle %0d, expected handshake in cycle %0d, seen in cycle %0d",
+                      channel,
+                      addr,
+                      valid_at,
+                      ready_cycle(valid_at),
+                      cycle
+                      ));
+    end
+  endfunction
+
   task automatic write_transfer(input logic [31:0] addr, input logic [31:0] data,
                                 output logic [1:0] resp, output bit done);
     bit          aw_done = 0;
     bit          w_done = 0;
     int unsigned hold = draw_hold();
     int unsigned waited = 0;
+    int          valid_at = cycle;
 
     done = 0;
     resp = '0;
@@ -852,7 +879,10 @@ module dtau_tb #(
         waited++;
         axi_held_cycles++;
       end
-      if (axil_req.awvalid && axil_rsp.awready === 1'b1) aw_done = 1;
+      if (axil_req.awvalid && axil_rsp.awready === 1'b1) begin
+        aw_done = 1;
+        check_ready("write", addr, valid_at);
+      end
       if (axil_req.wvalid && axil_rsp.wready === 1'b1) w_done = 1;
 
       @(negedge clk);
@@ -873,6 +903,7 @@ module dtau_tb #(
     bit          ar_done = 0;
     int unsigned hold = draw_hold();
     int unsigned waited = 0;
+    int          valid_at = cycle;
 
     done     = 0;
     data     = '0;
@@ -896,6 +927,7 @@ module dtau_tb #(
       if (axil_req.arvalid && axil_rsp.arready === 1'b1) begin
         ar_done  = 1;
         ar_cycle = cycle;
+        check_ready("read", addr, valid_at);
       end
 
       @(negedge clk);

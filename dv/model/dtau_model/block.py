@@ -12,8 +12,8 @@ DOWN, ALIGNING, UP = 0, 1, 2
 GOOD, FRAMING, CRC, LINK_ID, BX = "good", "framing", "crc", "id", "bx"
 RX_GOOD, RX_CRC, RX_ID = 0, 2, 3
 
-# AXI timing bounds in cycles, seen from the start of a queued command
-AXI_ACCEPT = 3
+# AXI timing in cycles, seen from the start of a queued command
+AXI_READY = 1                 # READY follows the cycle in which an idle channel sees VALID
 AXI_REG_DONE = 12
 AXI_WIN_DONE = 80
 AXI_REFUSED_DONE = AXI_REG_DONE  # spy window access while BUSY, answered at once
@@ -21,6 +21,9 @@ AXI_REFUSED_DONE = AXI_REG_DONE  # spy window access while BUSY, answered at onc
 # Visibility of hardware effects in registers, in cycles after the release
 LANE_EVENT = (0, 24)
 DROP_EVENT = (16, 72)
+
+# Cycles from rst_ni rising to the release of the reset inside
+RESET_INSIDE = 2
 
 # SPY
 SPY_CTRL_DELAY = 2            # SPY_CTRL acts and samples two cycles after its handshake
@@ -79,7 +82,7 @@ class Lane:
     bx: int = 0
     framing: int = 0
     link_id: int = 0
-    payload: list = None      # words 1 to 8 of the last released frame, None if no pointer
+    payload: list = None      # words 1 to 8 of the last released frame, None if unknown
 
     def status_word(self):
         return (self.state | int(self.out_of_window) << 2 | self.crc << 4 | self.bx << 12
@@ -398,7 +401,6 @@ class Block:
             if lane.state != DOWN:
                 self.touch(REG_LINK_STATUS + 4 * lane.index, 3, 3, cycle - 2, cycle + 4, "relock")
             lane.state, lane.good, lane.bad = DOWN, 0, 0
-            lane.offset = None
         for lane in self.exch_lanes:
             if lane.state != exchange.DOWN:
                 self.touch(exchange.status_reg(lane.index), 3, 0, cycle - 2, cycle + 4, "relock")
@@ -760,10 +762,12 @@ class Block:
         return slots_by_link
 
     def _spy_down_words(self, lane, release):
-        """Payload words that a DOWN lane releases from the read pointer it loaded last."""
-        if lane.offset is None:
+        """Payload words that a DOWN lane releases from its read pointer."""
+        # A lane that has not aligned since reset reads at its write pointer, the oldest
+        # entry. Entries written before the reset was released inside are unknown.
+        first = release - (ANCHOR_AGE_MAX if lane.offset is None else lane.offset)
+        if first + 1 < self.reset_release + RESET_INSIDE:
             return None
-        first = release - lane.offset
         return [int(w) for w in self.data[first + 1:first + FRAME_WORDS - 1, lane.index]]
 
     def _spy_captured_word(self, xing, link, word):
@@ -853,11 +857,12 @@ class Block:
                 self.axi_wait = op
                 self._poll_check(cycle)
                 return
-            op.handshake = (start_lo, start_hi + AXI_ACCEPT)
+            idle = self.reset_release + RESET_INSIDE
+            op.handshake = (max(start_lo, idle) + AXI_READY, max(start_hi, idle) + AXI_READY)
             if op.kind == "W":
-                resp = self._write(op, cycle, (start_lo, start_hi + AXI_ACCEPT))
+                resp = self._write(op, cycle, op.handshake)
             else:
-                resp = self._read(op, cycle, (start_lo, start_hi + AXI_ACCEPT))
+                resp = self._read(op, cycle, op.handshake)
             if op.resp is not None and op.resp != resp:
                 self.fail(f"{op.kind} {op.addr:#x} at {op.cycle}: case expects resp {op.resp}, "
                           f"model gives {resp}")

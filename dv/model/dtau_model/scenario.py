@@ -8,7 +8,7 @@ from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
                     Stimulus)
 from .config import *  # noqa: F401,F403
 from .frames import header_word, input_frame, link_slots
-from .block import AXI_ACCEPT, AXI_SPY_CTRL_DONE, SPY_CTRL_DELAY, SPY_GUARD, SPY_LAST_CYCLE
+from .block import AXI_READY, AXI_SPY_CTRL_DONE, SPY_CTRL_DELAY, SPY_GUARD, SPY_LAST_CYCLE
 
 
 class ScenarioError(Exception):
@@ -121,7 +121,7 @@ class Scenario:
         """Writes inside crossing number - 1, clear of both releases, so it acts from number on."""
         self.sync()
         target = self.release(number - 1) + 1
-        latest = target + AXI_ACCEPT + SPY_CTRL_DELAY + SPY_GUARD
+        latest = target + AXI_READY + SPY_CTRL_DELAY + SPY_GUARD
         if self.now > target or latest >= self.release(number):
             raise ScenarioError(f"cannot write {addr:#x} inside crossing {number - 1} from {self.now}")
         self.at(target)
@@ -254,6 +254,8 @@ class Scenario:
         self.slips[link].append((number, cycles))
 
     def inject(self, link, number, kind, **params):
+        """Fault on link in crossing number. A gap with hold=True leaves its word on the
+        data pins while valid is low."""
         kinds = {"crc", "gap", "early_sof", "missing_sof", "id", "bx"}
         if kind not in kinds:
             raise ScenarioError(f"unknown fault {kind}")
@@ -491,11 +493,14 @@ class Scenario:
         words = input_frame(header, slots)
         frame_valid = [True] * 10
         frame_sof = [True] + [False] * 9
+        held = set()
         for kind, params in faults:
             if kind == "crc":
                 words[params.get("word", 9)] ^= 1 << params.get("bit", 0)
             elif kind == "gap":
                 frame_valid[params.get("word", 4)] = False
+                if params.get("hold"):
+                    held.add(params.get("word", 4))
             elif kind == "early_sof":
                 frame_sof[params.get("word", 5)] = True
             elif kind == "missing_sof":
@@ -505,7 +510,7 @@ class Scenario:
             cycle = first + word
             if cycle < 0 or cycle >= data.shape[0]:
                 continue
-            data[cycle, link] = words[word] if frame_valid[word] else 0
+            data[cycle, link] = words[word] if frame_valid[word] or word in held else 0
             valid[cycle, link] = frame_valid[word]
             sof[cycle, link] = frame_sof[word] and frame_valid[word]
 
