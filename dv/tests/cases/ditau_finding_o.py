@@ -5,7 +5,7 @@ from dtau_model.ring import (Neighbours, ditau_fields, dr2_limits, lane_taus, ow
 
 # Finding O of the Design review. The region above replays crossings with live header
 # fields and a good CRC, and we switch our own playback on and off with SPY_CTRL writes
-# whose handshake can fall on R(n) + 3.
+# whose handshake falls on R(n) + 3.
 SEED = 29
 ORBIT = 16
 IDS = dict(below=4, ours=5, above=6)
@@ -45,7 +45,7 @@ def build(sc):
     group.above.spy_stop(ABOVE_PLAYED[-1] + 1)
     for played in OURS_PLAYED:
         for number, value in ((played[0] - 1, SPY_PLAYBACK), (played[-1], 0)):
-            # handshake anywhere in R + 2 to R + 5, so R + 3 is among the cases
+            # issued at R + 2 on an idle queue, so the handshake falls on R + 3
             sc.run_to(number, 2)
             sc.write(REG_SPY_CTRL, value, resp=OKAY if spy else SLVERR, note="playback")
     sc.run_to(LAST + 2)

@@ -1,6 +1,6 @@
 from dtau_model import *  # noqa: F401,F403
 from dtau_model import ditau
-from dtau_model.block import AXI_ACCEPT
+from dtau_model.block import AXI_READY
 from dtau_model.ring import (Neighbours, ditau_fields, dr2_limits, lane_taus, own_taus,
                              set_region)
 
@@ -52,11 +52,11 @@ def build(sc):
     group.each(lambda s: s.configure(orbit_len=ORBIT))
     group.lock()
 
-    # The testbench takes a write within AXI_ACCEPT cycles of its issue, so these issue
-    # cycles keep the whole handshake range on one side of R(m) - 1.
+    # The queue is idle, so each write is taken AXI_READY cycles after its issue. A write
+    # meant for crossing m is taken at R(m) - 2, the last cycle that still reaches it.
     for number, addr, value, before in WRITES:
         sc.sync()
-        sc.at(sc.release(number) - 2 - AXI_ACCEPT if before else sc.release(number))
+        sc.at(sc.release(number) - 2 - AXI_READY if before else sc.release(number))
         sc.write(addr, value)
     sc.end_after(LAST + 1)
     group.feed()

@@ -2,6 +2,7 @@ import numpy as np
 
 from dtau_model import *  # noqa: F401,F403
 from dtau_model import algorithm, generators, scrub
+from dtau_model.block import AXI_READY
 from dtau_model.lut_errors import CAL, upset, upset_all_replicas
 
 SEED = 31
@@ -10,7 +11,8 @@ ACTIVE = 1
 ROW_CROSSING = 20
 ROW_SEEDS = [(6, 6, 300), (6, 12, 250), (6, 18, 200), (6, 24, 150)]   # ranks 0 to 3
 DELAY_SEED = (8, 15, 220)
-DELAY_CROSSINGS = [30 + 6 * k for k in range(5)]
+DELAY_CROSSINGS = [30, 36]
+CAPTURE_DELAY = 5     # AR handshake cycles after the lookup from which the capture is seen
 LAST = DELAY_CROSSINGS[-1] + 4
 CAPTURE_VALID = 1 << 31
 
@@ -70,21 +72,22 @@ def build(sc):
     sc.read(REG_ERR_STICKY, mask=1 << ERR_LUT_DED, expect=1 << ERR_LUT_DED)
 
     # CAPTURE DELAY
-    # Each delay crossing finds the bad word at t and is read with its AR handshake queued
-    # for t + 5 - k. Whatever fixed offset the handshake has within the four cycles the
-    # model allows, one read falls at t + 4 and another at t + 5, so a capture written one
+    # One lookup error in each delay crossing, read once with the AR handshake in the first
+    # cycle that sees the capture and once in the cycle before, so a capture written one
     # edge early or late fails the case.
     sc.run_to(DELAY_CROSSINGS[0], -3)
     upset_all_replicas(sc, CAL, ACTIVE, delay_word, [5, 10])
+    expected = capture(CAL, ACTIVE, 0, delay_word)
     reads = []
-    for k, number in enumerate(DELAY_CROSSINGS):
+    for number, offset in zip(DELAY_CROSSINGS, (CAPTURE_DELAY, CAPTURE_DELAY - 1)):
         sc.sync()
         sc.run_to(number, -10)
         sc.write(REG_LUT_ERR_CAPTURE, 0)
         sc.sync()
-        found = lookup_cycle(sc, number, DELAY_SEED[0])
-        sc.at(found + 5 - k)
-        reads.append((found, sc.read(REG_LUT_ERR_CAPTURE)))
+        handshake = lookup_cycle(sc, number, DELAY_SEED[0]) + offset
+        sc.at(handshake - AXI_READY)
+        value = expected if offset == CAPTURE_DELAY else 0
+        reads.append((handshake, value, sc.read(REG_LUT_ERR_CAPTURE, expect=value)))
     sc.end_after(LAST)
 
     def ports_and_delay(model):
@@ -96,15 +99,8 @@ def build(sc):
             assert cand.cal_et == min(cand.raw_et * factor >> 8, CAL_MAX), rank
         assert model.crossing(ROW_CROSSING).result.lut_flags == 2
 
-        expected = capture(CAL, ACTIVE, 0, delay_word)
-        seen_old = seen_new = False
-        for found, op in reads:
-            first, values = op.timed if op.timed else (op.handshake[0], [(op.data, op.mask)] * 4)
-            for cycle, (data, mask) in enumerate(values, start=first):
-                assert mask == 0xFFFFFFFF
-                assert data == (expected if cycle >= found + 5 else 0), (cycle, found, hex(data))
-                seen_old |= cycle == found + 4
-                seen_new |= cycle == found + 5
-        assert seen_old and seen_new
+        for handshake, value, op in reads:
+            assert op.timed is None and op.handshake == (handshake, handshake), op.handshake
+            assert op.mask == 0xFFFFFFFF and op.data == value, (handshake, hex(op.data))
 
     sc.check(ports_and_delay)

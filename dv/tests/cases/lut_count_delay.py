@@ -10,6 +10,8 @@ CAL_CROSSING = 24      # five candidates in core rows 0 to 2
 EG_CROSSING = 40       # three e/gamma candidates, ranks 0 to 2 on port 0
 CAL_DEPOSITS = [(4, 6, 120), (4, 22, 90), (5, 12, 150), (5, 28, 60), (6, 17, 200)]
 EG_DEPOSITS = [(5, 8, 300), (7, 19, 200), (10, 28, 100)]
+# field value before and after the events of each read, in read order
+BURSTS = [(0, 8), (0, 4), (4, 9), (8, 14)]
 
 
 def candidates(sc, number):
@@ -102,12 +104,12 @@ def build(sc):
         sent = model.crossing(EG_CROSSING).result.eg_sent
         assert len(sent) == len(EG_DEPOSITS)
         assert [(c.shape_addr, c.hoe_addr) for c in sent] == eg_words
-        # Each read must see its field climb by one in every handshake cycle it may take,
-        # so that a delay one cycle off changes the value read.
+        # Each read must fall strictly inside its burst, where the field climbs by one every
+        # cycle, so that a delay one cycle off changes the value read.
         reads = [op for op in model.stim.axi if op.addr == REG_LUT_ERR_COUNT]
         assert len(reads) == 4
-        for op, shift in zip(reads, (0, 16, 16, 0)):
-            fields = [data >> shift & 0xFFFF for data, _ in op.timed[1]]
-            assert all(later == earlier + 1 for earlier, later in zip(fields, fields[1:])), fields
+        for op, shift, (low, high) in zip(reads, (0, 16, 16, 0), BURSTS):
+            assert op.timed is None and op.mask == 0xFFFFFFFF, op.timed
+            assert low < op.data >> shift & 0xFFFF < high, (hex(op.data), low, high)
 
     sc.check(placed)

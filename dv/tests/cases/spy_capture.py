@@ -4,6 +4,10 @@ SEED = 41
 ORBIT = 32
 FIRST = 20
 MASKED = 11
+UNALIGNED = 9           # anchor never in the window, so the lane reads at its write pointer
+LATE = 10               # silent until after the arm, aligned at the next BX 0
+LATE_START = FIRST + 3
+HELD_GAPS = [(FIRST + 2, 0), (FIRST + 17, 9), (FIRST + 41, 9)]   # header and CRC words
 FAULTS = ("crc", "gap", "early_sof", "missing_sof", "id", "bx")
 BX_CROSSING = 20        # RAM crossing with a BX mismatch on link 6
 
@@ -19,9 +23,18 @@ def build(sc):
     sc.inject(5, FIRST + 12, "id")
     sc.inject(6, FIRST + BX_CROSSING, "bx")
     sc.stop_link(7, FIRST + 30, word=4, until=FIRST + 36)
+
+    # lanes that have not aligned since reset
+    sc.set_skew(UNALIGNED, ANCHOR_AGE_MAX + 7)
+    for number, word in HELD_GAPS:
+        sc.inject(UNALIGNED, number, "gap", word=word, hold=True)
+    sc.stop_link(UNALIGNED, FIRST + 50, word=5, until=FIRST + 52)
+    sc.stop_link(LATE, sc.first_crossing, until=LATE_START)
+
+    quiet_links = (6, 7, MASKED, UNALIGNED, LATE)
     for number in range(FIRST, last + 1):
         if rng.random() < 0.4:
-            link = int(rng.choice([k for k in range(cfg.num_links) if k not in (6, 7, MASKED)]))
+            link = int(rng.choice([k for k in range(cfg.num_links) if k not in quiet_links]))
             kind = FAULTS[int(rng.integers(0, len(FAULTS)))]
             params = {"word": int(rng.integers(1, 10))} if kind in ("gap", "early_sof", "crc") else {}
             if kind == "crc":
@@ -98,6 +111,23 @@ def build(sc):
             assert op.mask == 0xFFFFFFFF and op.seen == expected, (hex(op.addr), op.seen, expected)
         # zeros alone would not tell the released words from a cleared lane
         assert down and any(down), len(down)
+
+        # The never-aligned lanes release the pins of ANCHOR_AGE_MAX cycles earlier, held
+        # gap words and silent cycles included.
+        bc0_crossing = -(-FIRST // ORBIT) * ORBIT
+        for x in captured.values():
+            assert x.lane_state[UNALIGNED] == 0 and x.lane_payload[UNALIGNED] is not None
+            if x.number < bc0_crossing:
+                assert x.lane_state[LATE] == 0 and x.lane_payload[LATE] is not None
+            else:
+                assert x.lane_state[LATE] != 0 or x.number < ORBIT + bc0_crossing
+        pins = [x.release - ANCHOR_AGE_MAX + 1 + w for x in captured.values() for w in range(8)]
+        held = [c for c in pins if not model.valid[c, UNALIGNED] and model.data[c, UNALIGNED]]
+        silent = [c for c in pins if not model.valid[c, UNALIGNED] and not model.data[c, UNALIGNED]]
+        assert len(held) == len(HELD_GAPS) and silent, (held, len(silent))
+        late = [w for x in captured.values() if x.number < bc0_crossing
+                for w in x.lane_payload[LATE]]
+        assert any(late) and not all(late), late
         classes = {c for x in captured.values() for c in x.lane_class if c}
         assert {"good", "crc", "framing", "id", "bx"} <= classes, classes
         assert all(not x.lane_valid[MASKED] and x.lane_payload[MASKED] is not None
