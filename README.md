@@ -384,12 +384,6 @@ and layout notes (`syn/README.rst`).
   it aims at. The two test builds (about 9 and 8 minutes) and coverage (15
   minutes, with the proofs run beside it) hold most of it, and the energy sums added ten cases and five
   cycles to every case.
-- The specification does not give the cycle in which the register slave
-  raises its AR and AW ready, so `lut_capture` reads the capture five
-  times around the cycle it changes instead of once.
-- The model leaves unchecked the words that the spy captures from a lane
-  that has not aligned since reset or a relock. The specification says which
-  entries such a lane releases, and `spy_capture` has no such lane.
 
 ## Tool flow
 
