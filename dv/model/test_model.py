@@ -8,6 +8,7 @@ import numpy as np
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 
+from dtau_model.ring import generate  # noqa: E402
 from dtau_model import FULL, MIN, REDUCED, Scenario, algorithm, frames, generators, secded  # noqa: E402
 from dtau_model.algorithm import Candidate  # noqa: E402
 from dtau_model.config import *  # noqa: E402,F401,F403
@@ -915,6 +916,13 @@ def test_cases_generate():
         spec = importlib.util.spec_from_file_location(path.stem, path)
         module = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(module)
+        # A ring case builds three regions at once
+        if path.stem.startswith("ring_"):
+            for build in ("full", "min"):
+                ring = generate(module.build, build, getattr(module, "SEED", 1))
+                for region in ring.regions:
+                    assert region.drive_lines()[-1].endswith("END")
+            continue
         for build in ("full", "min"):
             scenario = Scenario(build, getattr(module, "SEED", 1))
             module.build(scenario)
