@@ -196,3 +196,27 @@ bind dtau_energy_sums dtau_cover_energy_sums u_cover (
     .jet_word_i  (jet_word_i),
     .jet_bank_i  (xing_q.tag.bank)
 );
+
+bind dtau_exch_lane dtau_cover_exchange u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .drop_i       (drop_i),
+    .trailer_i    (trailer),
+    .frame_class_i(frame_class),
+    .state_i      (state_aligned),
+    .state_next_i (state_next),
+    .used_i       (result_o.used)
+);
+
+bind dtau_ditau dtau_cover_ditau #(
+    .MaxCount(MaxCount)
+) u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .last_test_i (start_q[TestTap+Pairs-1]),
+    .rule_i      (rule),
+    .pair_valid_i(pair_valid_o),
+    .sub_source_i(sub_o[1:0]),
+    .count_i     (count_o),
+    .dr2_i       (dr2_o)
+);

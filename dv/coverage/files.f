@@ -14,4 +14,6 @@ dv/coverage/dtau_cover_jet_path.sv
 dv/coverage/dtau_cover_tower_sums.sv
 dv/coverage/dtau_cover_jet_sums.sv
 dv/coverage/dtau_cover_energy_sums.sv
+dv/coverage/dtau_cover_exchange.sv
+dv/coverage/dtau_cover_ditau.sv
 dv/coverage/dtau_cover_bind.sv
