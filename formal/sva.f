@@ -18,3 +18,8 @@ formal/dtau_jet_sva_bind.sv
 formal/dtau_sums_ref.sv
 formal/dtau_sums_et_sva.sv
 formal/dtau_sums_sva_bind.sv
+formal/dtau_ditau_ref.sv
+formal/dtau_ditau_sva.sv
+formal/dtau_ditau_sva_bind.sv
+formal/dtau_exch_lanes_sva.sv
+formal/dtau_exch_sva_bind.sv
