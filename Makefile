@@ -70,7 +70,7 @@ PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
 FORMAL_JOBS ?= 4
 
 # Left out of make formal for their run time, each is run by its own target.
-SLOW_PROOFS = eg_seed_count
+SLOW_PROOFS = eg_seed_count ditau_best exch_unused
 SLOW_PROOF_TARGETS = $(addprefix formal-,$(SLOW_PROOFS))
 .PHONY: $(PROOF_TARGETS) $(SLOW_PROOF_TARGETS)
 

@@ -1,0 +1,110 @@
+module dtau_ditau_props #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    localparam int unsigned NumOut = Cfg.NumOut,
+    localparam int unsigned Pairs = Cfg.NumOut / 2
+) (
+    input logic                                                                     clk_i,
+    input logic                                                                     rst_ni,
+    input logic                                                                     xing_start_i,
+    input dtau_pkg::dtau_tag_t                                                      xing_tag_i,
+    input dtau_pkg::dtau_pair_rule_t [                        1:0]                  rule_i,
+    input logic                      [                        1:0][     31:0]       tau_word_i,
+    input logic                      [ dtau_pkg::NumExchLanes-1:0][Pairs-1:0][31:0] lane_tau_i,
+    input logic                      [ dtau_pkg::NumExchLanes-1:0]                  lane_used_i,
+    input logic                                                                     pair_valid_o,
+    input logic                      [                       31:0]                  lead_o,
+    input logic                      [                       31:0]                  sub_o,
+    input logic                      [dtau_pkg::PairCountBits-1:0]                  count_o,
+    input logic                      [      dtau_pkg::Dr2Bits-1:0]                  dr2_o
+);
+
+  import dtau_pkg::*;
+
+  localparam int unsigned LastWord = 7 + Pairs - 1;  // R + 52 + Pairs - 1
+  localparam int unsigned ResultDelay = 14;  // R + 59
+
+  // CROSSING HISTORY
+  logic [ResultDelay:1] start_q;
+  logic                 bank_q;
+  logic                 rule_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q <= {start_q[ResultDelay-1:1], xing_start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xing_start_i) bank_q <= xing_tag_i.bank;
+  end
+
+  // WORDS AS SAMPLED
+  // Own pair k comes k + 1 cycles after the start. The own set and the bank
+  // are taken once the last pair is in, before the next crossing sends its
+  // own taus. The own set moves on with the lane words and the rule at the
+  // last lane word, and all are held to the result.
+  logic            [       Pairs-1:0][      1:0][31:0] own_pair_q;
+  logic            [      NumOut-1:0][     31:0]       own_set_q;
+  logic            [      NumOut-1:0][     31:0]       own_q;
+  logic            [NumExchLanes-1:0][Pairs-1:0][31:0] lane_q;
+  dtau_pair_rule_t                                     rule_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < Pairs; k++) begin
+      if (start_q[1+k]) own_pair_q[k] <= tau_word_i;
+    end
+    if (start_q[Pairs+1]) begin
+      for (int rank = 0; rank < NumOut; rank++) begin
+        own_set_q[rank] <= own_pair_q[rank%Pairs][rank/Pairs];
+      end
+      rule_bank_q <= bank_q;
+    end
+    if (start_q[LastWord]) begin
+      own_q  <= own_set_q;
+      lane_q <= lane_tau_i;
+      rule_q <= rule_i[rule_bank_q];
+    end
+  end
+
+  // REFERENCE
+  logic [PairCountBits-1:0] count_ref;
+  logic [             31:0] lead_ref;
+  logic [             31:0] sub_ref;
+  logic [      Dr2Bits-1:0] dr2_ref;
+  logic                     chosen_found;
+  logic                     chosen_beaten;
+
+  dtau_ditau_ref #(
+      .Cfg(Cfg)
+  ) u_ref (
+      .own_i   (own_q),
+      .lane_i  (lane_q),
+      .used_i  (lane_used_i),
+      .rule_i  (rule_q),
+      .lead_i  (lead_o),
+      .sub_i   (sub_o),
+      .dr2_i   (dr2_o),
+      .count_o (count_ref),
+      .lead_o  (lead_ref),
+      .sub_o   (sub_ref),
+      .dr2_o   (dr2_ref),
+      .found_o (chosen_found),
+      .beaten_o(chosen_beaten)
+  );
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_ni) begin
+      ditau_on_time : assert (pair_valid_o == start_q[ResultDelay]);
+    end
+    if (rst_ni && start_q[ResultDelay]) begin
+      ditau_count_of_pairs : assert (count_o == count_ref);
+      ditau_best_qualifies : assert (count_o == '0 || chosen_found);
+      ditau_none_above_best : assert (count_o == '0 || !chosen_beaten);
+      ditau_best_as_ranked : assert (lead_o == lead_ref && sub_o == sub_ref && dr2_o == dr2_ref);
+    end
+  end
+
+endmodule
