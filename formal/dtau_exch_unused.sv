@@ -1,0 +1,90 @@
+module dtau_exch_unused #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
+    localparam int unsigned Pairs = Cfg.NumOut / 2,
+    localparam int unsigned PairBits = $clog2(Cfg.NumOut / 2)
+) (
+    input logic                                                                    clk_i,
+    input logic                                                                    rst_ni,
+    input logic                                                                    xing_start_i,
+    input dtau_pkg::dtau_tag_t                                                     xing_tag_i,
+    input dtau_pkg::dtau_pair_rule_t [                       1:0]                  rule_i,
+    input logic                                                                    tau_valid_i,
+    input logic                      [              PairBits-1:0]                  tau_index_i,
+    input logic                      [                       1:0][     31:0]       tau_word_i,
+    input logic                      [dtau_pkg::NumExchLanes-1:0][Pairs-1:0][31:0] lane_tau_i,
+    input logic                      [dtau_pkg::NumExchLanes-1:0]                  lane_used_i,
+    input logic                      [dtau_pkg::NumExchLanes-1:0][Pairs-1:0][31:0] other_tau_i,
+    input logic                      [dtau_pkg::NumExchLanes-1:0]                  replace_i
+);
+
+  import dtau_pkg::*;
+
+  // WORDS OF THE REPLACED LANES
+  logic [NumExchLanes-1:0][Pairs-1:0][31:0] swapped_tau;
+
+  always_comb begin
+    for (int lane = 0; lane < NumExchLanes; lane++) begin
+      swapped_tau[lane] = replace_i[lane] ? other_tau_i[lane] : lane_tau_i[lane];
+    end
+  end
+
+  // TWO FINDERS
+  logic [1:0]                    pair_valid;
+  logic [1:0][             31:0] lead;
+  logic [1:0][             31:0] sub;
+  logic [1:0][PairCountBits-1:0] count;
+  logic [1:0][      Dr2Bits-1:0] dr2;
+
+  for (genvar copy = 0; copy < 2; copy++) begin : gen_copy
+    dtau_ditau #(
+        .Cfg(Cfg)
+    ) u_ditau (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .xing_start_i(xing_start_i),
+        .xing_tag_i  (xing_tag_i),
+        .rule_i      (rule_i),
+        .tau_valid_i (tau_valid_i),
+        .tau_index_i (tau_index_i),
+        .tau_word_i  (tau_word_i),
+        .lane_tau_i  (copy == 0 ? lane_tau_i : swapped_tau),
+        .lane_used_i (lane_used_i),
+        .pair_valid_o(pair_valid[copy]),
+        .lead_o      (lead[copy]),
+        .sub_o       (sub[copy]),
+        .count_o     (count[copy]),
+        .dr2_o       (dr2[copy])
+    );
+  end
+
+  // ENVIRONMENT AND PROPERTIES
+  dtau_ditau_env u_env (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .xing_start_i(xing_start_i),
+      .xing_tag_i  (xing_tag_i),
+      .rule_i      (rule_i),
+      .tau_valid_i (tau_valid_i),
+      .tau_index_i (tau_index_i),
+      .tau_word_i  (tau_word_i),
+      .lane_tau_i  (lane_tau_i)
+  );
+
+  dtau_exch_unused_props u_props (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .lane_used_i(lane_used_i),
+      .replace_i  (replace_i),
+      .pair_valid (pair_valid),
+      .lead       (lead),
+      .sub        (sub),
+      .count      (count),
+      .dr2        (dr2)
+  );
+
+  dtau_formal_reset u_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+endmodule
