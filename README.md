@@ -182,6 +182,7 @@ printed when they are done. CI stops after the first group that fails.
 | `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
 | `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
 | `make formal-eg_seed_count` | proof outside CI: the e/gamma seed count from the loaded grid to link 2 on the reduced top, about 8 to 13 minutes |
+| `make formal-ditau_best`, `make formal-exch_unused` | proofs outside CI of the di-tau pair finder, undecided so far (see Known issues) |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
 | `make pnr` | release run outside CI: synthesis and layout of the reduced top at the WC and BC corners, report check, equivalence of the routed netlist with its RTL, then `make synth gate` |
@@ -249,14 +250,26 @@ and layout notes (`syn/README.rst`).
 
 ## Known issues
 
-- The di-tau exchange has no proofs, mutant rows, cover points, synthesis
-  of the whole top, unit layouts or gate-level run yet. It is checked by
-  its unit testbenches (`exch_lane`, `ditau`), 15 top-level cases, the ring
-  testbench and the assertions of its modules. The exchange lane and the
-  exchange wrapper were synthesized alone once (full build, +99 ps and
-  +33 ps with ideal clocks). The layouts of the units it changed (link
-  lane, candidate path, register block, timing unit, grid, spy unit) were
-  not redone, so their figures below predate it.
+- The di-tau exchange is not closed yet. Its pair finder has no passing
+  proof: `make formal-ditau_best` (the best pair qualifies, none beats it,
+  the count is exact) and `make formal-exch_unused` (an unused lane adds
+  nothing) stayed undecided at their first checked step after 12 to 22
+  minutes on a loaded machine, so they are kept out of `make formal` and
+  count as not proved. Their properties run as concurrent assertions in
+  every top-level test in the team simulator. `make formal` proves the lane
+  side (`exch_lanes`: a lane whose frame fails the window, framing, ID, BX,
+  playback or bank check, or that is masked, is not used; the CRC class is
+  left to the unit testbench), and the exactly-once proof across a boundary
+  is not written. The bank commit proof does not cover DITAU_THR, DITAU_WP
+  and DITAU_DR2.
+- The di-tau exchange has no synthesis of the whole top, unit layouts or
+  gate-level run yet. The exchange lane and the exchange wrapper were
+  synthesized alone once (full build, +99 ps and +33 ps with ideal
+  clocks). The layouts of the units it changed (link lane, candidate path,
+  register block, timing unit, grid, spy unit) were not redone, so their
+  figures below predate it.
+- The cover point of the largest pair count (354) is hit only by the pair
+  finder's unit testbench, and no top-level case reaches it.
 - The status word of link 7 is formed from the CRC check of a lane whose
   frame came two cycles late in the same cycle, so that path runs from the
   exchange input register through the CRC compare and the class into the
