@@ -366,10 +366,7 @@ and layout notes (`syn/README.rst`).
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
-- Two mutants are waived, the most the requirements allow. M10 (reset value
-  of the elastic buffer write pointer) changes only `word_o` of a lane that
-  has not aligned since reset, which the grid reads as invalid; the check at
-  the ports of the reduced top gave no answer within 1,500 s. M36 (spy step
+- One mutant is waived. M36 (spy step
   counter) takes the value 15 for one cycle after the last step of a
   crossing that no release follows, when nothing reads it; the equivalence
   check cannot synthesize the spy RAM and gave no answer with it as a black
