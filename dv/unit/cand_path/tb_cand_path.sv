@@ -90,7 +90,7 @@ module tb_cand_path;
   dtau_xing_t                                       frame_xing;
   logic                            [     4:0]       sort_overflow;
   logic                                             tau_valid;
-  logic                            [     2:0]       tau_index;
+  logic                            [$clog2(Pairs)-1:0] tau_index;
   logic                            [     1:0][31:0] tau_word;
 
   dtau_cand_path #(
@@ -126,7 +126,7 @@ module tb_cand_path;
       .frame_xing_o      (frame_xing),
       .sort_overflow_o   (sort_overflow),
       .tau_valid_o       (tau_valid),
-      .tau_index_o       (tau_index[$clog2(Pairs)-1:0]),
+      .tau_index_o       (tau_index),
       .tau_word_o        (tau_word)
   );
 
