@@ -215,34 +215,35 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision d6559da, with the jets and the energy sums, unless the row
-says otherwise.
+main at revision fa6597d, with the di-tau exchange, unless the row says
+otherwise.
 Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Latency, last input word to output word 0 | 40 cycles on links 0 to 5 and 45 cycles on link 6, in every crossing of every top-level case, error runs included, measured on each of the seven output links | at most 48, identical in every test | `make test` |
+| Latency, last input word to output word 0 | 40 cycles on links 0 to 5, 45 cycles on link 6 and 48 cycles on link 7, in every crossing of every top-level case, error and exchange fault runs included, measured on each of the eight output links | at most 48, identical in every test | `make test` |
 | Throughput | one crossing per 10 cycles, every output word checked at its cycle | no stall | `make test` |
 | Link recovery, 64-crossing orbit | valid again at the first good crossing + 72, the bound | one orbit plus 8 crossings | `make test TESTS=link_drop_restore`, `make formal` (orbit 16) |
 | LUT single-bit upsets | every one corrected and rewritten; longest wait 1,024 crossings in the active calibration and isolation banks, 205 and 410 in their shadow banks, 26 in the active and 29 in the shadow pile-up bank; shower shape 1,024 active and 410 shadow, H/E 128 active and 52 shadow, jet 128 active and 52 shadow | within one scrub pass (the Interface specification, Protected LUTs) | `make test TESTS="lut_upsets lut_pileup eg_lut_upsets jet_lut_upsets"` |
 | LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE (LUT, bank, replica and address checked exactly) and LUT_ERR_COUNT, and never written back; pile-up and jet LUT flags in the sums summary | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_capture lut_pileup eg_lut_upsets eg_lut_capture jet_lut_upsets jet_lut_capture jet_pileup_ded sums_lut_ded"` |
 | Energy sums | ET, Ex, Ey, HT, MHTx, MHTy, both counts and the flags of link 6 equal to the model in every crossing of every case; ties of both signs, coefficients +1.0, -1.0, 0 and -2.0 (0x8000), threshold edges, all-511 grids, links down and commits under traffic in the `sums_*` cases and the unit testbenches | | `make test` |
+| Di-tau pair | leg words, count, DR2 and the status byte of every lane on link 7 equal to the model in every crossing of every case, with flights of 0 to 2 cycles, every exchange frame class, masked lanes, playback, a relocked neighbour, pair-rule commits under traffic and a ring of three regions; the unit testbenches check 708 exchange lane crossings and 430 pair finder crossings (count up to 354) | | `make test` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
-| Unit tests and top-level cases, team simulator | 92 passed, 0 failed in the full build, 92 passed, 0 failed in the min build, 18 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator, full build | 92 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.6% (2,490 of 2,499), branches 98.8% (721 of 730), exclusions with reasons in `dv/coverage/exclusions.txt`, 110 of 110 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 44 rows: 34 killed by their tests, 8 proved equivalent from reset at a unit's ports, 2 waived (M10, M36); the jet and sums rows M41 to M44 are killed | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 24 proof tasks pass on the reduced build, `top_latency` on all seven links, the jet seeds, jet count and conservation, the tower ET of the sums frame and the bank commit over the jet and sums registers among them, depths in the Verification notes; about 500 s beside coverage | | `make formal` |
+| Unit tests and top-level cases, team simulator | 107 passed, 0 failed in the full build, 107 passed, 0 failed in the min build, 20 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator, full build | 107 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.7% (2,925 of 2,935), branches 98.7% (847 of 858), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | 50 rows: 41 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36); the exchange rows M45 to M50 and M10 (by `spy_capture`) are killed | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 25 proof tasks pass on the reduced build, `top_latency` on all eight links, the exchange lane use (`exch_lanes`), the jet seeds, jet count and conservation, the tower ET of the sums frame and the bank commit over the jet and sums registers among them, depths in the Verification notes; about 570 s beside coverage. The pair finder proofs are undecided (see Known issues) | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 7114afd | full build +95 ps by the layout estimate of synthesis and +73 ps with ideal clocks (628,364 cells, 34 macros); min build +19 ps and +119 ps (544,532 cells, 24 macros); reduced build +107 ps and +232 ps (176,837 cells, 10 macros) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 7114afd, before the di-tau exchange | full build +95 ps by the layout estimate of synthesis and +73 ps with ideal clocks (628,364 cells, 34 macros); min build +19 ps and +119 ps (544,532 cells, 24 macros); reduced build +107 ps and +232 ps (176,837 cells, 10 macros) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
 | Layout of the units added or changed by the jets and sums, full build, WC and BC | jet finder, energy sums, row pipeline, pile-up stage, candidate path, register block and spy unit: every net routed, no router DRC violation, setup at WC from +106 ps (spy unit) to +671 ps, hold from +0.6 ps (candidate path, WC) to +48 ps, every routed netlist equal to its RTL; revisions in the Synthesis and layout notes | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the other units | grid (with e/gamma), timing unit and lane (`v1.0`): met, routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision 2719246, with the jets and sums | every net routed, no router DRC violation, setup +155 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists of revision 7114afd | full and min builds: `good_crossing` passes with latency 40 on links 0 to 5 and 45 on link 6, all seven output links checked word by word, and every control output is known from reset; full build: `sums_uniform_sector` and `sums_tower_per_row` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=sums_uniform_sector` |
-| CI, `.ci/run` on a clean clone with an empty HOME | lint, the three builds of the tests, elab, coverage with formal beside it, and mutants passed in 35 min 42 s (lint 132 s, tests 533 s full and 467 s min, coverage and formal 904 s, mutants 98 s) | about 30 minutes | `.ci/run` |
+| Gate level, synthesized netlists of revision 7114afd, before the di-tau exchange | full and min builds: `good_crossing` passes with latency 40 on links 0 to 5 and 45 on link 6, all seven output links checked word by word, and every control output is known from reset; full build: `sums_uniform_sector` and `sums_tower_per_row` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=sums_uniform_sector` |
+| CI, `.ci/run` on a clean clone with an empty HOME | passed in 39 min 57 s: lint, elab and the reduced unit tests side by side 116 s, tests 521 s full and 558 s min, coverage with formal (about 570 s) and mutants beside it 1,202 s, on a machine that also ran a Verilator test run at low priority | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -413,10 +414,11 @@ and layout notes (`syn/README.rst`).
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
-- CI takes about 36 minutes (39 on a busier machine), over the half hour
-  it aims at. The two test builds (about 9 and 8 minutes) and coverage (15
-  minutes, with the proofs run beside it) hold most of it, and the energy sums added ten cases and five
-  cycles to every case.
+- CI takes about 40 minutes, over the half hour it aims at. The two test
+  builds (about 9 minutes each) and coverage (20 minutes, with the proofs
+  and mutants run beside it) hold most of it. The di-tau exchange added 15
+  cases, eight cycles to every case, and the ring testbench, whose
+  Verilator build alone takes about 13 minutes.
 
 ## Tool flow
 
