@@ -343,7 +343,10 @@ and layout notes (`syn/README.rst`).
   `dtau_row_pipe`, the |ieta| bin function of the pile-up stage, the set-up
   of the two region pair cases, and the dump and compare code of the new
   unit testbenches that of the jet finder and jet path benches. Each could
-  be shared.
+  be shared. The di-tau work added more of the kind in the tests: the two
+  boosted pair cases share their set-up, the exchange checks of the register
+  block testbench repeat one block per register group, and the exchange
+  lane testbench repeats the frame helpers of the link lane testbench.
 - The jet LUT address is compressed from the raw ET in the cycle that
   picks the pair, behind the pair select. It meets the clock with 117 to
   178 ps to spare with ideal clocks in the full build (the Synthesis and
