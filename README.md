@@ -230,7 +230,7 @@ Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 | Di-tau pair | leg words, count, DR2 and the status byte of every lane on link 7 equal to the model in every crossing of every case, with flights of 0 to 2 cycles, every exchange frame class, masked lanes, playback, a relocked neighbour, pair-rule commits under traffic and a ring of three regions; the unit testbenches check 708 exchange lane crossings and 430 pair finder crossings (count up to 354) | | `make test` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
 | Unit tests and top-level cases, team simulator | 107 passed, 0 failed in the full build, 107 passed, 0 failed in the min build, 20 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator, full build | 107 passed, 0 failed | | `make coverage` |
+| Unit tests and top-level cases, Verilator | full build 107 passed, 0 failed; min build 107 passed, 0 failed (revision 66a458b); reduced build 19 of 20 unit tests passed at fa6597d, and `cand_path`, which failed on a bench bug (undriven upper bits of its tau index), passed after the fix in 66a458b | | `make coverage`, `make test SIM=verilator BUILD=min`, `make test SIM=verilator BUILD=reduced` |
 | Line and branch coverage of `rtl/` | lines 99.7% (2,925 of 2,935), branches 98.7% (847 of 858), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 50 rows: 41 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36); the exchange rows M45 to M50 and M10 (by `spy_capture`) are killed | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 25 proof tasks pass on the reduced build, `top_latency` on all eight links, the exchange lane use (`exch_lanes`), the jet seeds, jet count and conservation, the tower ET of the sums frame and the bank commit over the jet and sums registers among them, depths in the Verification notes; about 570 s beside coverage. The pair finder proofs are undecided (see Known issues) | | `make formal` |
