@@ -4,14 +4,12 @@ from pathlib import Path
 
 import numpy as np
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from dtau_model.config import BUILDS  # noqa: E402
+from unit_check import grid_row, run  # noqa: E402
 from dtau_model.jets import find_jets  # noqa: E402
 
 DUMP_NAME = "jets.txt"
-MAX_REPORTED = 20
 
 
 class Crossing:
@@ -28,25 +26,21 @@ class Crossing:
         self.aborted = False
 
 
-def read_dump(path):
-    cfg = None
+def read_crossings(cfg, records):
     crossings = {}
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
+    current = None
+    for fields in records:
         tag = fields[0]
-        if tag == "CFG":
-            cfg = BUILDS[fields[1]]
-        elif tag == "X":
+        if tag == "X":
             index = int(fields[1])
-            crossings[index] = Crossing(index, fields[2], int(fields[3]), int(fields[4]), cfg)
-            current = crossings[index]
+            current = Crossing(index, fields[2], int(fields[3]), int(fields[4]), cfg)
+            crossings[index] = current
         elif tag == "U":
-            current.raw[int(fields[1])] = [int(value) for value in fields[2:]]
+            row, values = grid_row(fields)
+            current.raw[row] = values
         elif tag == "E":
-            current.et[int(fields[1])] = [int(value) for value in fields[2:]]
+            row, values = grid_row(fields)
+            current.et[row] = values
         elif tag == "V":
             current.valid[int(fields[1])] = [bit == "1" for bit in fields[2]]
         elif tag == "R":
@@ -55,31 +49,14 @@ def read_dump(path):
             crossings[int(fields[1])].jets.append(tuple(int(value) for value in fields[2:]))
         elif tag == "A":
             crossings[int(fields[1])].aborted = True
-        elif tag == "END":
-            ended = True
-    return cfg, crossings, ended
+    return crossings
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: check.py RUN_DIR")
-        return 2
-    path = Path(sys.argv[1]) / DUMP_NAME
-    if not path.is_file():
-        print(f"check.py: no dump at {path}")
-        print("TEST FAILED")
-        return 1
-
-    cfg, crossings, ended = read_dump(path)
-    errors = []
-    if cfg is None or not ended or not crossings:
-        errors.append("dump incomplete")
-        cfg = cfg or BUILDS["full"]
-
+def check(cfg, records, errors):
     checked = 0
     expected_total = 0
     kinds = {}
-    for crossing in crossings.values():
+    for crossing in read_crossings(cfg, records).values():
         if crossing.aborted:
             continue
         checked += 1
@@ -112,13 +89,8 @@ def main():
             errors.append(f"no expected jet from {kind}")
     if checked == 0 or expected_total == 0:
         errors.append("nothing checked")
-
-    for text in errors[:MAX_REPORTED]:
-        print(f"MISMATCH {text}")
-    print(f"check.py: {checked} crossings, {expected_total} jets expected, {len(errors)} mismatches")
-    print("TEST PASSED" if not errors else "TEST FAILED")
-    return 0 if not errors else 1
+    return f"{checked} crossings, {expected_total} jets expected"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

@@ -57,17 +57,12 @@ module tb_jet_finder;
 
   // BOOKKEEPING
   int cycle = 0;
-  int errors = 0;
-  int dump;
   int rows_seen = 0;
   int jets_seen = 0;
   int crossings_started = 0;
   int crossings_aborted = 0;
 
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("MISMATCH cycle %0d: %s", cycle, text);
-  endfunction
+`include "unit_dump.svh"
 
   // CROSSING PLANS
   typedef enum int {
@@ -335,19 +330,11 @@ module tb_jet_finder;
     ring_thr[slot] = grid_thr;
     $fdisplay(dump, "X %0d %s %0d %0d", crossings_started, plan.kind.name(), plan.param, grid_thr);
     for (int row = 0; row < Rows; row++) begin
-      string raw_line;
-      string et_line;
       string valid_line;
-      raw_line = $sformatf("U %0d", row);
-      et_line = $sformatf("E %0d", row);
       valid_line = $sformatf("V %0d ", row);
-      for (int col = 0; col < Cols; col++) begin
-        raw_line = {raw_line, $sformatf(" %0d", grid_raw[row][col])};
-        et_line = {et_line, $sformatf(" %0d", grid_et[row][col])};
-        valid_line = {valid_line, grid_valid[row][col] ? "1" : "0"};
-      end
-      $fdisplay(dump, "%s", raw_line);
-      $fdisplay(dump, "%s", et_line);
+      for (int col = 0; col < Cols; col++) valid_line = {valid_line, grid_valid[row][col] ? "1" : "0"};
+      dump_row("U", row, grid_raw[row]);
+      dump_row("E", row, grid_et[row]);
       $fdisplay(dump, "%s", valid_line);
     end
     crossings_started++;
@@ -474,10 +461,7 @@ module tb_jet_finder;
   endtask
 
   initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    dump = $fopen(DumpName, "w");
-    $fdisplay(dump, "CFG %s", (Cols == 8) ? "reduced" : (Cfg.HasPileup ? "full" : "min"));
+    open_dump(DumpName);
     rst_n = 1'b0;
     xing_valid_in = 1'b0;
     xing_in = '0;
@@ -528,18 +512,10 @@ module tb_jet_finder;
     end
     drain();
 
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("jet_finder: %0d crossings (%0d aborted by reset), %0d rows, %0d jets seen",
              crossings_started, crossings_aborted, rows_seen, jets_seen);
     if (rows_seen == 0 || jets_seen == 0) fail("no rows or no jets seen");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "jet_finder: %0d errors", errors);
-    end
+    end_test("jet_finder");
   end
 
 endmodule

@@ -3,10 +3,10 @@ import sys
 from pathlib import Path
 from types import SimpleNamespace
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from dtau_model.config import BUILDS, CAL_DEFAULT, FRAME_WORDS, OUTPUT_OFFSET  # noqa: E402
+from unit_check import require, run  # noqa: E402
+from dtau_model.config import CAL_DEFAULT, FRAME_WORDS, OUTPUT_OFFSET  # noqa: E402
 from dtau_model.frames import jet_frames  # noqa: E402
 from dtau_model.jets import Jet, calibrate_jets, compress_jet_et, sort_jets  # noqa: E402
 
@@ -14,12 +14,10 @@ DUMP_NAME = "jet_path.txt"
 JET_ROW_OUT = 32  # core row 0 of a crossing enters the jet path at R + 32
 JET_WORD_OUT = 46  # calibrated pair k leaves for the energy sums at R + 46 + k
 SUMMARY_WORD = 8
-MAX_REPORTED = 20
 KINDS = ("empty", "full row", "most", "ties", "steps", "saturation", "random")
 
 
-def read_dump(path):
-    build = None
+def read_dump(records):
     lut = [{}, {}]
     crossings = []
     row_cycles = []
@@ -28,15 +26,9 @@ def read_dump(path):
     pairs = []
     starts = []
     events = [(0, 0, 0)]
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
+    for fields in records:
         tag = fields[0]
-        if tag == "CFG":
-            build = fields[1]
-        elif tag == "L":
+        if tag == "L":
             lut[int(fields[1])][int(fields[2])] = int(fields[3], 16)
         elif tag == "X":
             kind, bx, bc0, bank, ready = (int(value) for value in fields[1:6])
@@ -62,10 +54,8 @@ def read_dump(path):
                 pu_ded=int(fields[8]), overflow=int(fields[9])))
         elif tag == "E":
             events.append((int(fields[1]), int(fields[2]), int(fields[3])))
-        elif tag == "END":
-            ended = True
     sums_ports = SimpleNamespace(pairs=pairs, starts=starts, events=events)
-    return build, lut, crossings, row_cycles, words, drops, sums_ports, ended
+    return lut, crossings, row_cycles, words, drops, sums_ports
 
 
 def events_at(events, cycle):
@@ -146,21 +136,8 @@ def split_frames(link, stream, errors):
     return frames
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: check.py RUN_DIR")
-        return 2
-    path = Path(sys.argv[1]) / DUMP_NAME
-    if not path.is_file():
-        print(f"check.py: no dump at {path}")
-        print("TEST FAILED")
-        return 1
-
-    build, lut, crossings, row_cycles, words, drops, sums_ports, ended = read_dump(path)
-    cfg = BUILDS[build]
-    errors = []
-    if not ended:
-        errors.append("dump has no END line")
+def check(cfg, records, errors):
+    lut, crossings, row_cycles, words, drops, sums_ports = read_dump(records)
     frames = [split_frames(link, words[link], errors) for link in range(2)]
     for link in range(2):
         if len(frames[link]) != len(crossings):
@@ -204,17 +181,10 @@ def main():
     needed = ["jets", "saturated", "zero factor", "no init", "pile-up DED"]
     if cfg.num_out < 12:
         needed.append("overflow")
-    for key in needed:
-        if counts[key] == 0:
-            errors.append(f"no crossing exercised {key}")
-
-    for text in errors[:MAX_REPORTED]:
-        print(f"MISMATCH {text}")
+    require(counts, needed, errors)
     summary = ", ".join(f"{key} {value}" for key, value in counts.items())
-    print(f"check.py: {len(crossings)} crossings, {summary}, {len(errors)} mismatches")
-    print("TEST PASSED" if not errors else "TEST FAILED")
-    return 0 if not errors else 1
+    return f"{len(crossings)} crossings, {summary}"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

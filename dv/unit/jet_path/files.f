@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/jet_path/tb_jet_path.sv

@@ -69,18 +69,13 @@ module tb_jet_path;
 
   // BOOKKEEPING
   int cycle = 0;
-  int errors = 0;
-  int dump;
   int driven = 0;
   int frames_seen[2] = '{0, 0};
   int drops_seen = 0;
   dtau_cand_pkg::dtau_lut_events_t events_seen = '0;
   logic [JetWordBits-1:0] lut_ref[2][LutWords];
 
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("MISMATCH cycle %0d: %s", cycle, text);
-  endfunction
+`include "unit_dump.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -317,10 +312,7 @@ module tb_jet_path;
 
   // MAIN
   initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    dump = $fopen(DumpName, "w");
-    $fdisplay(dump, "CFG %s", (Cfg.NumLinks == 4) ? "reduced" : (Cfg.HasPileup ? "full" : "min"));
+    open_dump(DumpName);
 
     rst_n = 1'b0;
     active_bank = 1'b0;
@@ -362,12 +354,8 @@ module tb_jet_path;
       fail($sformatf("%0d crossings driven, frames seen %0d and %0d", driven, frames_seen[0],
                      frames_seen[1]));
     if (drops_seen != driven) fail($sformatf("%0d crossings driven, %0d drop reports", driven, drops_seen));
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("tb_jet_path: %0d crossings driven", driven);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    end_test("jet_path");
   end
 
 endmodule

@@ -3,34 +3,25 @@ import sys
 from pathlib import Path
 from types import SimpleNamespace
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from dtau_model.config import BUILDS  # noqa: E402
+from unit_check import require, run  # noqa: E402
 from dtau_model.sums import coef_word, jet_sums  # noqa: E402
 
 DUMP_NAME = "jet_sums.txt"
 SHOW_DELAY = 9  # pair 0 at R + 46, sums strobe at R + 55
-MAX_REPORTED = 20
 KINDS = ("empty", "threshold", "unit coefficients", "ties", "maximum", "random")
 HALF = 1 << 13
 COEF_MINUS_TWO = -(1 << 15)
 
 
-def read_dump(path):
-    build = None
+def read_dump(records):
     crossings = []
     pair_cycles = []
     shown = []
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
+    for fields in records:
         tag = fields[0]
-        if tag == "CFG":
-            build = fields[1]
-        elif tag == "X":
+        if tag == "X":
             kind, bank, thr = (int(value) for value in fields[1:4])
             crossings.append(SimpleNamespace(kind=kind, bank=bank, ht_thr=thr, coef={}, jets=[]))
         elif tag == "C":
@@ -44,9 +35,7 @@ def read_dump(path):
         elif tag == "S":
             cycle, ht, mhtx, mhty, count = (int(value) for value in fields[1:6])
             shown.append(SimpleNamespace(cycle=cycle, ht=ht, mhtx=mhtx, mhty=mhty, ht_count=count))
-        elif tag == "END":
-            ended = True
-    return build, crossings, pair_cycles, shown, ended
+    return crossings, pair_cycles, shown
 
 
 def model_sums(crossing):
@@ -72,21 +61,8 @@ def exercised(crossing, counts, previous):
         counts["bank change"] += 1
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: check.py RUN_DIR")
-        return 2
-    path = Path(sys.argv[1]) / DUMP_NAME
-    if not path.is_file():
-        print(f"check.py: no dump at {path}")
-        print("TEST FAILED")
-        return 1
-
-    build, crossings, pair_cycles, shown, ended = read_dump(path)
-    cfg = BUILDS[build]
-    errors = []
-    if not ended:
-        errors.append("dump has no END line")
+def check(cfg, records, errors):
+    crossings, pair_cycles, shown = read_dump(records)
     if not (len(crossings) == len(pair_cycles) == len(shown)):
         errors.append(f"{len(crossings)} crossings, {len(pair_cycles)} pair 0 cycles, "
                       f"{len(shown)} strobes")
@@ -115,17 +91,10 @@ def main():
     needed = list(counts)
     if cfg.num_out < 12:
         needed.remove("twelve of 8191")
-    for key in needed:
-        if counts[key] == 0:
-            errors.append(f"no crossing exercised {key}")
-
-    for text in errors[:MAX_REPORTED]:
-        print(f"MISMATCH {text}")
+    require(counts, needed, errors)
     summary = ", ".join(f"{key} {value}" for key, value in counts.items())
-    print(f"check.py: {len(crossings)} crossings, {summary}, {len(errors)} mismatches")
-    print("TEST PASSED" if not errors else "TEST FAILED")
-    return 0 if not errors else 1
+    return f"{len(crossings)} crossings, {summary}"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

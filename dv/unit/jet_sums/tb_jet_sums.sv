@@ -49,17 +49,12 @@ module tb_jet_sums;
 
   // BOOKKEEPING
   int             cycle = 0;
-  int             errors = 0;
-  int             dump;
   int             driven = 0;
   int             strobes = 0;
   int             hold_left = 0;
   dtau_jet_sums_t shown;
 
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("MISMATCH cycle %0d: %s", cycle, text);
-  endfunction
+`include "unit_dump.svh"
 
   // The sums must stay as shown for the rest of the crossing slot.
   always @(posedge clk) begin
@@ -275,10 +270,7 @@ module tb_jet_sums;
 
   // MAIN
   initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    dump = $fopen(DumpName, "w");
-    $fdisplay(dump, "CFG %s", (Cfg.NumLinks == 4) ? "reduced" : (Cfg.HasPileup ? "full" : "min"));
+    open_dump(DumpName);
 
     rst_n = 1'b0;
     jet_valid = 1'b0;
@@ -307,12 +299,8 @@ module tb_jet_sums;
     repeat (3) idle_slot();
 
     if (strobes != driven) fail($sformatf("%0d crossings driven, %0d strobes", driven, strobes));
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("tb_jet_sums: %0d crossings driven", driven);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    end_test("jet_sums");
   end
 
 endmodule

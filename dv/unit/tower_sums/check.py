@@ -4,14 +4,12 @@ from pathlib import Path
 
 import numpy as np
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from dtau_model.config import BUILDS  # noqa: E402
+from unit_check import grid_row, run  # noqa: E402
 from dtau_model.sums import coef_word, tower_sums  # noqa: E402
 
 DUMP_NAME = "sums.txt"
-MAX_REPORTED = 20
 
 
 class Crossing:
@@ -26,47 +24,26 @@ class Crossing:
         self.seen = None
 
 
-def read_dump(path):
-    cfg = None
+def read_crossings(cfg, records):
     crossings = {}
     current = None
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
+    for fields in records:
         tag = fields[0]
-        if tag == "CFG":
-            cfg = BUILDS[fields[1]]
-        elif tag == "X":
+        if tag == "X":
             current = Crossing(fields[1:], cfg)
             crossings[current.index] = current
         elif tag == "K":
             current.coefs.append((int(fields[2]), int(fields[3])))
         elif tag == "E":
-            current.et[int(fields[1])] = [int(value) for value in fields[2:]]
+            row, values = grid_row(fields)
+            current.et[row] = values
         elif tag == "S":
             crossings[int(fields[1])].seen = tuple(int(value) for value in fields[2:])
-        elif tag == "END":
-            ended = True
-    return cfg, crossings, ended
+    return crossings
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: check.py RUN_DIR")
-        return 2
-    path = Path(sys.argv[1]) / DUMP_NAME
-    if not path.is_file():
-        print(f"check.py: no dump at {path}")
-        print("TEST FAILED")
-        return 1
-
-    cfg, crossings, ended = read_dump(path)
-    errors = []
-    if cfg is None or not ended or not crossings:
-        errors.append("dump incomplete")
-
+def check(cfg, records, errors):
+    crossings = read_crossings(cfg, records)
     kinds = {}
     signs = set()
     for crossing in crossings.values():
@@ -84,14 +61,9 @@ def main():
                           f"{crossing.bank}): ET, Ex, Ey expected {want}, seen {crossing.seen}")
     if signs != {False, True}:
         errors.append("the vector sums never took both signs")
-
-    for text in errors[:MAX_REPORTED]:
-        print(f"MISMATCH {text}")
     summary = ", ".join(f"{kind} {count}" for kind, count in sorted(kinds.items()))
-    print(f"check.py: {len(crossings)} crossings ({summary}), {len(errors)} mismatches")
-    print("TEST PASSED" if not errors else "TEST FAILED")
-    return 0 if not errors else 1
+    return f"{len(crossings)} crossings ({summary})"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

@@ -54,17 +54,12 @@ module tb_tower_sums;
 
   // BOOKKEEPING
   int cycle = 0;
-  int errors = 0;
-  int dump;
   int crossings_started = 0;
   int sums_seen = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("MISMATCH cycle %0d: %s", cycle, text);
-  endfunction
+`include "unit_dump.svh"
 
   // CROSSING PLANS
   typedef enum int {
@@ -359,12 +354,7 @@ module tb_tower_sums;
     for (int row = 0; row < CoreRows; row++) begin
       $fdisplay(dump, "K %0d %0d %0d", row, bank_cos[bank][row], bank_sin[bank][row]);
     end
-    for (int row = 0; row < Rows; row++) begin
-      string line;
-      line = $sformatf("E %0d", row);
-      for (int col = 0; col < Cols; col++) line = {line, $sformatf(" %0d", grid[row][col])};
-      $fdisplay(dump, "%s", line);
-    end
+    for (int row = 0; row < Rows; row++) dump_row("E", row, grid[row]);
 
     for (int step = 0; step < CyclesPerBx + plan.gap; step++) begin
       @(negedge clk);
@@ -432,10 +422,7 @@ module tb_tower_sums;
   endtask
 
   initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    dump = $fopen(DumpName, "w");
-    $fdisplay(dump, "CFG %s", (Cols == 8) ? "reduced" : (Cfg.HasPileup ? "full" : "min"));
+    open_dump(DumpName);
     rst_n = 1'b0;
     xing_valid_in = 1'b0;
     xing_in = '0;
@@ -479,17 +466,9 @@ module tb_tower_sums;
     end
     run_plans();
 
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("tower_sums: %0d crossings, %0d sums seen", crossings_started, sums_seen);
     if (sums_seen != crossings_started || due.size() != 0) fail("sums missing");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "tower_sums: %0d errors", errors);
-    end
+    end_test("tower_sums");
   end
 
 endmodule
