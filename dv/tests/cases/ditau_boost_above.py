@@ -1,9 +1,8 @@
-from dtau_model import *  # noqa: F401,F403
 from dtau_model import exchange
+from dtau_model.config import ALIGN_GOOD_FRAMES, DITAU_LINK, EXCH_WINDOW_LAST
 from dtau_model.ditau import SOURCE_ABOVE, SOURCE_OWN, tau_word
+from dtau_model.paired_cases import LAST, ORBIT, boost_neighbours, boost_run, check_boosted_pair
 
-ORBIT = 16
-LAST = 3 * ORBIT
 IDS = dict(below=30, ours=31, above=32)
 OURS = (7, 10, 100)             # core phi, eta, ET of our leading tau
 FAR = (1, 25, 90)               # our second tau, too far for the DR2 window
@@ -18,45 +17,28 @@ BOOSTED = tau_word(70, 12, 0, loose=True)
 
 def build(sc):
     cfg = sc.cfg
-    below = sc.neighbour("below", region_id=IDS["below"], bank=1, flight=(1, 2))
-    above = sc.neighbour("above", region_id=IDS["above"], bank=1, flight=(1, 0))
+    below, above = boost_neighbours(sc, IDS, below_flight=(1, 2), above_flight=(1, 0))
     for number in range(-2, LAST + 4):
         for phi, eta, et in (OURS, FAR):
             sc.deposit(number, phi + cfg.halo_rows, eta + cfg.halo_cols, et)
         above.taus(number, ABOVE_LEADING + [BOOSTED])
         below.taus(number, [tau_word(150, 11, 7)])
     above.set_flight(3, FLIGHT_FROM, 2)
+    boost_run(sc, IDS, DR2_WINDOW, read_counts=True)
 
-    sc.write(REG_REGION_ID, IDS["ours"])
-    sc.write(REG_EXCH_ID, IDS["below"] | IDS["above"] << 8)
-    sc.write(REG_DITAU_DR2, DR2_WINDOW)
-    sc.commit(0)
-    sc.configure(orbit_len=ORBIT)
-    sc.lock()
-    sc.run_to(LAST - 4)
-    for lane in range(NUM_EXCH_LANES):
-        sc.read(exchange.status_reg(lane), expect=exchange.UP)
-        sc.read(exchange.count_reg(lane), expect=0)
-    sc.read(REG_ERR_STICKY, expect=0)
-    sc.end_after(LAST)
+    def pair_with_above(number, info):
+        lead = info["lead"]
+        assert (lead >> 14 & 0x1F, lead >> 11 & 7, lead & 3) == (OURS[1], OURS[0], SOURCE_OWN)
+        assert info["sub"] == BOOSTED | SOURCE_ABOVE, (number, hex(info["sub"]))
+        assert (info["count"], info["dr2"]) == (1, 5), number
 
-    def boosted_pair(model):
-        checked = 0
-        for number in range(ALIGN_GOOD_FRAMES, LAST + 1):
-            xing = model.crossing(number)
-            info = exchange.ditau_fields(xing.frames[DITAU_LINK])
-            assert [lane["used"] for lane in info["lanes"]] == [1] * 4, number
-            lead = info["lead"]
-            assert (lead >> 14 & 0x1F, lead >> 11 & 7, lead & 3) == (OURS[1], OURS[0], SOURCE_OWN)
-            assert info["sub"] == BOOSTED | SOURCE_ABOVE, (number, hex(info["sub"]))
-            assert (info["count"], info["dr2"]) == (1, 5), number
-            checked += 1
+    def aligning_and_flight(model):
         for number in range(ALIGN_GOOD_FRAMES):
             info = exchange.ditau_fields(model.crossing(number).frames[DITAU_LINK])
             assert [lane["state"] for lane in info["lanes"]] == [exchange.ALIGNING] * 4
             assert (info["lead"], info["sub"], info["count"], info["dr2"]) == (0, 0, 0, 0)
-        assert checked == LAST + 1 - ALIGN_GOOD_FRAMES
         moved = model.crossing(FLIGHT_FROM).exch[3]
         assert moved.start == model.crossing(FLIGHT_FROM).release + EXCH_WINDOW_LAST
 
-    sc.check(boosted_pair)
+    check_boosted_pair(sc, pair_with_above)
+    sc.check(aligning_and_flight)
