@@ -340,6 +340,56 @@ module tb_csr;
   end
 
   // ---------------------------------------------------------------------------
+  // EXCHANGE REGISTER GROUPS
+  // ---------------------------------------------------------------------------
+
+  typedef logic [31:0] group_t[3];
+
+  localparam group_t ExchIdGroup = '{32'h00068, 32'h0006C, 32'h00070};  // REGION_ID, EXCH_ID, EXCH_MASK
+  localparam group_t DitauGroup = '{32'h00074, 32'h00078, 32'h0007C};  // DITAU_THR, DITAU_WP, DITAU_DR2
+  localparam group_t DitauReset = '{32'h0, 32'h0, 32'h03FF_0000};
+  localparam group_t DitauBank1 = '{32'h0000_0ABC, 32'h0000_0009, 32'h0155_02AA};
+  localparam group_t GroupZero = '{32'h0, 32'h0, 32'h0};
+  localparam dtau_pair_rule_t RuleReset = '{
+      thr: 12'h0,
+      wp_lead: 2'h0,
+      wp_sub: 2'h0,
+      dr2_min: 10'h0,
+      dr2_max: 10'h3FF
+  };
+
+  task automatic write_group(group_t regs, group_t data, logic [1:0] expected);
+    foreach (regs[i]) write_expect(regs[i], data[i], expected);
+  endtask
+
+  task automatic read_group(group_t regs, group_t expected);
+    foreach (regs[i]) read_expect(regs[i], expected[i]);
+  endtask
+
+  // EXCH_STATUS and EXCH_COUNT of one lane
+  task automatic clear_lane(int lane);
+    write_expect(32'h00200 + 8 * lane, 32'h0, AxiOkay);
+    write_expect(32'h00204 + 8 * lane, 32'h0, AxiOkay);
+  endtask
+
+  task automatic read_lane(int lane, logic [31:0] status, logic [31:0] count);
+    read_expect(32'h00200 + 8 * lane, status);
+    read_expect(32'h00204 + 8 * lane, count);
+  endtask
+
+  task automatic check_exch_outputs(logic [RegionIdBits-1:0] region,
+                                    logic [RegionIdBits-1:0] below,
+                                    logic [RegionIdBits-1:0] above,
+                                    logic [NumExchLanes-1:0] mask, string what);
+    checks++;
+    if (region_id !== region || exch_id[0] !== below || exch_id[1] !== above ||
+        exch_mask !== mask) begin
+      fail($sformatf("exchange outputs %s: %h %h %h %h", what, region_id, exch_id[0], exch_id[1],
+                     exch_mask));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TESTS
   // ---------------------------------------------------------------------------
 
@@ -361,10 +411,7 @@ module tb_csr;
     write_expect(32'h00048, 32'h0, AxiOkay);
     write_expect(32'h00054, 32'h0, AxiOkay);
     write_expect(32'h0005C, 32'h0, AxiOkay);
-    for (int lane = 0; lane < NumExchLanes; lane++) begin
-      write_expect(32'h00200 + 8 * lane, 32'h0, AxiOkay);
-      write_expect(32'h00204 + 8 * lane, 32'h0, AxiOkay);
-    end
+    for (int lane = 0; lane < NumExchLanes; lane++) clear_lane(lane);
     write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
   endtask
 
@@ -377,19 +424,9 @@ module tb_csr;
     read_expect(32'h00054, 32'h0);
     read_expect(32'h0005C, 32'h0);
     for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
-    for (int lane = 0; lane < NumExchLanes; lane++) begin
-      read_expect(32'h00200 + 8 * lane, 32'h0);
-      read_expect(32'h00204 + 8 * lane, 32'h0);
-    end
-    if (region_id !== '0 || exch_id !== '0 || exch_mask !== '0)
-      fail("exchange outputs after reset");
-    for (int bank = 0; bank < 2; bank++) begin
-      if (ditau_rule[bank] !== dtau_pair_rule_t
-'{thr: 12'h0, wp_lead: 2'h0, wp_sub: 2'h0, dr2_min: 10'h0, dr2_max: 10'h3FF}
-          ) begin
-        fail($sformatf("ditau_rule_o[%0d] after reset", bank));
-      end
-    end
+    for (int lane = 0; lane < NumExchLanes; lane++) read_lane(lane, 32'h0, 32'h0);
+    check_exch_outputs('0, '0, '0, '0, "after reset");
+    for (int bank = 0; bank < 2; bank++) check_rule(bank, RuleReset, "after reset");
     if (eg_thr !== '0) fail("eg_thr_o after reset");
     if (jet_thr !== '0) fail("jet_thr_o after reset");
     if (sum_thr !== '0 || ht_thr !== '0 || sum_coef !== '0) fail("sums outputs after reset");
@@ -598,9 +635,7 @@ module tb_csr;
     write_expect(32'h0000_E004, 32'h11, AxiSlvErr);
     write_expect(32'h00058, 32'h11, AxiSlvErr);
     write_expect(32'h0001_0004, 32'h11, AxiSlvErr);
-    write_expect(32'h00074, 32'h11, AxiSlvErr);
-    write_expect(32'h00078, 32'h5, AxiSlvErr);
-    write_expect(32'h0007C, 32'h0010_0002, AxiSlvErr);
+    write_group(DitauGroup, '{32'h11, 32'h5, 32'h0010_0002}, AxiSlvErr);
     if (shadow_mem[EgShapeWin].exists(1) || shadow_mem[EgHoeWin].exists(1)) begin
       fail("e/gamma shadow write during a pending commit");
     end
@@ -619,9 +654,7 @@ module tb_csr;
     read_expect(32'h00018, 32'h0);
     read_expect(32'h00050, 32'h0);
     read_expect(32'h00058, 32'h0);
-    read_expect(32'h00074, 32'h0);
-    read_expect(32'h00078, 32'h0);
-    read_expect(32'h0007C, 32'h03FF_0000);
+    read_group(DitauGroup, DitauReset);
     read_expect(32'h0003C, 32'h1234_5678);
 
     // Pending raised by the timing unit after a commit refuses the next one
@@ -1338,17 +1371,9 @@ module tb_csr;
     rule_before = ditau_rule;
 
     // Reserved bits drop, EXCH_ID splits into below and above
-    write_expect(32'h00068, 32'hFFFF_FFEA, AxiOkay);
-    write_expect(32'h0006C, 32'hA5A5_DB25, AxiOkay);
-    write_expect(32'h00070, 32'hFFFF_FFF6, AxiOkay);
-    read_expect(32'h00068, 32'h0000_002A);
-    read_expect(32'h0006C, 32'h0000_1B25);
-    read_expect(32'h00070, 32'h0000_0006);
-    checks++;
-    if (region_id !== 6'h2A || exch_id[0] !== 6'h25 || exch_id[1] !== 6'h1B ||
-        exch_mask !== 4'h6) begin
-      fail($sformatf("exchange outputs %h %h %h %h", region_id, exch_id[0], exch_id[1], exch_mask));
-    end
+    write_group(ExchIdGroup, '{32'hFFFF_FFEA, 32'hA5A5_DB25, 32'hFFFF_FFF6}, AxiOkay);
+    read_group(ExchIdGroup, '{32'h0000_002A, 32'h0000_1B25, 32'h0000_0006});
+    check_exch_outputs(6'h2A, 6'h25, 6'h1B, 4'h6, "written");
     if (seed_thr !== seed_before || sum_thr !== sum_before || link_mask !== mask_before ||
         ditau_rule !== rule_before) begin
       fail("exchange write reached another register");
@@ -1357,20 +1382,12 @@ module tb_csr;
     // Not shadowed: written during a pending commit and the same in both banks
     @(negedge clk);
     timing_status.commit_pending = 1'b1;
-    write_expect(32'h00068, 32'h15, AxiOkay);
-    write_expect(32'h0006C, 32'h0C00, AxiOkay);
-    write_expect(32'h00070, 32'h9, AxiOkay);
+    write_group(ExchIdGroup, '{32'h15, 32'h0C00, 32'h9}, AxiOkay);
     @(negedge clk);
     timing_status.commit_pending = 1'b0;
     timing_status.active_bank = 1'b1;
-    read_expect(32'h00068, 32'h15);
-    read_expect(32'h0006C, 32'h0C00);
-    read_expect(32'h00070, 32'h9);
-    checks++;
-    if (region_id !== 6'h15 || exch_id[0] !== 6'h00 || exch_id[1] !== 6'h0C ||
-        exch_mask !== 4'h9) begin
-      fail("exchange outputs after a commit and a swap");
-    end
+    read_group(ExchIdGroup, '{32'h15, 32'h0C00, 32'h9});
+    check_exch_outputs(6'h15, 6'h00, 6'h0C, 4'h9, "after a commit and a swap");
     @(negedge clk);
     timing_status.active_bank = 1'b0;
     read_expect(32'h00068, 32'h15);
@@ -1392,14 +1409,11 @@ module tb_csr;
     read_expect(32'h00068, 32'h15);
     read_expect(32'h00070, 32'h9);
 
-    write_expect(32'h00068, 32'h0, AxiOkay);
-    write_expect(32'h0006C, 32'h0, AxiOkay);
-    write_expect(32'h00070, 32'h0, AxiOkay);
-    if (region_id !== '0 || exch_id !== '0 || exch_mask !== '0) fail("exchange outputs cleared");
+    write_group(ExchIdGroup, GroupZero, AxiOkay);
+    check_exch_outputs('0, '0, '0, '0, "cleared");
   endtask
 
   task automatic test_ditau_banks();
-    dtau_pair_rule_t reset_rule;
     dtau_pair_rule_t bank1_rule;
     dtau_pair_rule_t bank0_rule;
     logic [1:0][ThrBits-1:0] sum_before;
@@ -1408,21 +1422,16 @@ module tb_csr;
     sum_before  = sum_thr;
     ht_before   = ht_thr;
     seed_before = seed_thr;
-    reset_rule  = '{thr: 12'h0, wp_lead: 2'h0, wp_sub: 2'h0, dr2_min: 10'h0, dr2_max: 10'h3FF};
     bank1_rule  = '{thr: 12'hABC, wp_lead: 2'h1, wp_sub: 2'h2, dr2_min: 10'h2AA, dr2_max: 10'h155};
     bank0_rule  = '{thr: 12'h001, wp_lead: 2'h2, wp_sub: 2'h1, dr2_min: 10'h000, dr2_max: 10'h001};
 
     // Bank 0 active: writes fill bank 1, reserved bits read zero
-    check_rule(0, reset_rule, "before writes");
-    check_rule(1, reset_rule, "before writes");
-    write_expect(32'h00074, 32'hFFFF_FABC, AxiOkay);
-    write_expect(32'h00078, 32'hFFFF_FFF9, AxiOkay);
-    write_expect(32'h0007C, 32'hFD55_FEAA, AxiOkay);
-    read_expect(32'h00074, 32'h0000_0ABC);
-    read_expect(32'h00078, 32'h0000_0009);
-    read_expect(32'h0007C, 32'h0155_02AA);
+    check_rule(0, RuleReset, "before writes");
+    check_rule(1, RuleReset, "before writes");
+    write_group(DitauGroup, '{32'hFFFF_FABC, 32'hFFFF_FFF9, 32'hFD55_FEAA}, AxiOkay);
+    read_group(DitauGroup, DitauBank1);
     check_rule(1, bank1_rule, "written");
-    check_rule(0, reset_rule, "not written");
+    check_rule(0, RuleReset, "not written");
     if (sum_thr !== sum_before || ht_thr !== ht_before || seed_thr !== seed_before) begin
       fail("DITAU write reached another register");
     end
@@ -1430,13 +1439,11 @@ module tb_csr;
     // A pending commit refuses all three and leaves both banks
     @(negedge clk);
     timing_status.commit_pending = 1'b1;
-    write_expect(32'h00074, 32'h0, AxiSlvErr);
-    write_expect(32'h00078, 32'h0, AxiSlvErr);
-    write_expect(32'h0007C, 32'h0, AxiSlvErr);
+    write_group(DitauGroup, GroupZero, AxiSlvErr);
     read_expect(32'h00074, 32'h0000_0ABC);
     read_expect(32'h0007C, 32'h0155_02AA);
     check_rule(1, bank1_rule, "during a pending commit");
-    check_rule(0, reset_rule, "during a pending commit");
+    check_rule(0, RuleReset, "during a pending commit");
     @(negedge clk);
     timing_status.commit_pending = 1'b0;
 
@@ -1456,12 +1463,8 @@ module tb_csr;
     // After the swap software sees bank 0 at its reset values
     @(negedge clk);
     timing_status.active_bank = 1'b1;
-    read_expect(32'h00074, 32'h0);
-    read_expect(32'h00078, 32'h0);
-    read_expect(32'h0007C, 32'h03FF_0000);
-    write_expect(32'h00074, 32'h001, AxiOkay);
-    write_expect(32'h00078, 32'h6, AxiOkay);
-    write_expect(32'h0007C, 32'h0001_0000, AxiOkay);
+    read_group(DitauGroup, DitauReset);
+    write_group(DitauGroup, '{32'h001, 32'h6, 32'h0001_0000}, AxiOkay);
     read_expect(32'h0007C, 32'h0001_0000);
     check_rule(0, bank0_rule, "after swap");
     check_rule(1, bank1_rule, "active after swap");
@@ -1469,23 +1472,19 @@ module tb_csr;
     // Swap back
     @(negedge clk);
     timing_status.active_bank = 1'b0;
-    read_expect(32'h00074, 32'h0000_0ABC);
-    read_expect(32'h00078, 32'h0000_0009);
-    read_expect(32'h0007C, 32'h0155_02AA);
+    read_group(DitauGroup, DitauBank1);
     check_rule(0, bank0_rule, "after swap back");
 
     // Both banks back to the reset values
     for (int bank = 0; bank < 2; bank++) begin
       @(negedge clk);
       timing_status.active_bank = bank == 0 ? 1'b0 : 1'b1;
-      write_expect(32'h00074, 32'h0, AxiOkay);
-      write_expect(32'h00078, 32'h0, AxiOkay);
-      write_expect(32'h0007C, 32'h03FF_0000, AxiOkay);
+      write_group(DitauGroup, DitauReset, AxiOkay);
     end
     @(negedge clk);
     timing_status.active_bank = 1'b0;
-    check_rule(0, reset_rule, "restored");
-    check_rule(1, reset_rule, "restored");
+    check_rule(0, RuleReset, "restored");
+    check_rule(1, RuleReset, "restored");
   endtask
 
   task automatic test_exch_counters();
@@ -1508,20 +1507,16 @@ module tb_csr;
     exch_status[1] = '0;
     exch_status[1].state = LinkAligning;
     exch_status[1].last_cls = ExchBank;
-    read_expect(32'h00208, {8'd254, 8'd7, 8'd255, 8'h71});
-    read_expect(32'h0020C, {8'd255, 8'd100, 8'd3, 8'd255});
+    read_lane(1, {8'd254, 8'd7, 8'd255, 8'h71}, {8'd255, 8'd100, 8'd3, 8'd255});
     for (int lane = 0; lane < NumExchLanes; lane++) begin
-      if (lane == 1) continue;
-      read_expect(32'h00200 + 8 * lane, 32'h0);
-      read_expect(32'h00204 + 8 * lane, 32'h0);
+      if (lane != 1) read_lane(lane, 32'h0, 32'h0);
     end
 
     // The state follows the lane, a clear leaves state and class
     exch_status[1].state = LinkUp;
     read_expect(32'h00208, {8'd254, 8'd7, 8'd255, 8'h72});
     write_expect(32'h00208, 32'h0, AxiOkay);
-    read_expect(32'h00208, 32'h72);
-    read_expect(32'h0020C, {8'd255, 8'd100, 8'd3, 8'd255});
+    read_lane(1, 32'h72, {8'd255, 8'd100, 8'd3, 8'd255});
 
     // Increments in the cycle of a clear win and read 1, the other register counts on
     fork
@@ -1553,10 +1548,8 @@ module tb_csr;
     // A strobe other than 0xF clears nothing
     write_expect(32'h00208, 32'h0, AxiSlvErr, 4'h7);
     write_expect(32'h0020C, 32'h0, AxiSlvErr, 4'h0);
-    read_expect(32'h00208, {8'd1, 8'd0, 8'd0, 8'h72});
-    read_expect(32'h0020C, {8'd1, 8'd0, 8'd0, 8'd1});
-    write_expect(32'h00208, 32'h0, AxiOkay);
-    write_expect(32'h0020C, 32'h0, AxiOkay);
+    read_lane(1, {8'd1, 8'd0, 8'd0, 8'h72}, {8'd1, 8'd0, 8'd0, 8'd1});
+    clear_lane(1);
 
     // Count and class of a frame move together: a read taken in the cycle
     // that shows them returns the old ones, the next read the new ones
@@ -1594,18 +1587,15 @@ module tb_csr;
       exch_status[lane].ev_playback = 1'b0;
     end
     for (int lane = 0; lane < NumExchLanes; lane++) begin
-      read_expect(32'h00200 + 8 * lane, {
-                  8'd0, 8'(lane + 1), 8'd0, 1'b0, 3'(lane + 2), 2'b0, 2'(lane % 3)});
-      read_expect(32'h00204 + 8 * lane, {8'd0, 8'(lane + 5), 16'd0});
+      read_lane(lane, {8'd0, 8'(lane + 1), 8'd0, 1'b0, 3'(lane + 2), 2'b0, 2'(lane % 3)},
+                {8'd0, 8'(lane + 5), 16'd0});
     end
 
     // A clear of one lane leaves the others
     write_expect(32'h00200 + 8 * 2, 32'h0, AxiOkay);
     write_expect(32'h00204 + 8 * 3, 32'h0, AxiOkay);
-    read_expect(32'h00200 + 8 * 2, {24'h0, 1'b0, 3'd4, 2'b0, 2'd2});
-    read_expect(32'h00204 + 8 * 2, {8'd0, 8'd7, 16'd0});
-    read_expect(32'h00200 + 8 * 3, {8'd0, 8'd4, 8'd0, 1'b0, 3'd5, 2'b0, 2'd0});
-    read_expect(32'h00204 + 8 * 3, 32'h0);
+    read_lane(2, {24'h0, 1'b0, 3'd4, 2'b0, 2'd2}, {8'd0, 8'd7, 16'd0});
+    read_lane(3, {8'd0, 8'd4, 8'd0, 1'b0, 3'd5, 2'b0, 2'd0}, 32'h0);
     read_expect(32'h00200, {8'd0, 8'd1, 8'd0, 1'b0, 3'd2, 2'b0, 2'd0});
     read_expect(32'h00204 + 8 * 1, {8'd0, 8'd6, 16'd0});
 
@@ -1614,10 +1604,7 @@ module tb_csr;
 
     exch_status = '0;
     clear_counts();
-    for (int lane = 0; lane < NumExchLanes; lane++) begin
-      read_expect(32'h00200 + 8 * lane, 32'h0);
-      read_expect(32'h00204 + 8 * lane, 32'h0);
-    end
+    for (int lane = 0; lane < NumExchLanes; lane++) read_lane(lane, 32'h0, 32'h0);
   endtask
 
   task automatic test_exch_sticky();
@@ -1665,8 +1652,7 @@ module tb_csr;
       @(negedge clk);
       exch_status = '0;
       read_expect(32'h00030, 32'h0);
-      read_expect(32'h00200 + 8 * lane, {8'd1, 8'd1, 8'd1, 8'h00});
-      read_expect(32'h00204 + 8 * lane, {8'd1, 8'd1, 8'd1, 8'd1});
+      read_lane(lane, {8'd1, 8'd1, 8'd1, 8'h00}, {8'd1, 8'd1, 8'd1, 8'd1});
     end
     @(negedge clk);
     exch_status[0].masked = 1'b1;
