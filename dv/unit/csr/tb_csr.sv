@@ -345,8 +345,16 @@ module tb_csr;
 
   typedef logic [31:0] group_t[3];
 
-  localparam group_t ExchIdGroup = '{32'h00068, 32'h0006C, 32'h00070};  // REGION_ID, EXCH_ID, EXCH_MASK
-  localparam group_t DitauGroup = '{32'h00074, 32'h00078, 32'h0007C};  // DITAU_THR, DITAU_WP, DITAU_DR2
+  localparam group_t ExchIdGroup = '{
+      32'h00068,
+      32'h0006C,
+      32'h00070
+  };  // REGION_ID, EXCH_ID, EXCH_MASK
+  localparam group_t DitauGroup = '{
+      32'h00074,
+      32'h00078,
+      32'h0007C
+  };  // DITAU_THR, DITAU_WP, DITAU_DR2
   localparam group_t DitauReset = '{32'h0, 32'h0, 32'h03FF_0000};
   localparam group_t DitauBank1 = '{32'h0000_0ABC, 32'h0000_0009, 32'h0155_02AA};
   localparam group_t GroupZero = '{32'h0, 32'h0, 32'h0};
@@ -377,15 +385,14 @@ module tb_csr;
     read_expect(32'h00204 + 8 * lane, count);
   endtask
 
-  task automatic check_exch_outputs(logic [RegionIdBits-1:0] region,
-                                    logic [RegionIdBits-1:0] below,
-                                    logic [RegionIdBits-1:0] above,
-                                    logic [NumExchLanes-1:0] mask, string what);
+  task automatic check_exch_outputs(logic [RegionIdBits-1:0] region, logic [RegionIdBits-1:0] below,
+                                    logic [RegionIdBits-1:0] above, logic [NumExchLanes-1:0] mask,
+                                    string what);
     checks++;
     if (region_id !== region || exch_id[0] !== below || exch_id[1] !== above ||
         exch_mask !== mask) begin
-      fail($sformatf("exchange outputs %s: %h %h %h %h", what, region_id, exch_id[0], exch_id[1],
-                     exch_mask));
+      fail($sformatf(
+           "exchange outputs %s: %h %h %h %h", what, region_id, exch_id[0], exch_id[1], exch_mask));
     end
   endtask
 
@@ -1587,8 +1594,8 @@ module tb_csr;
       exch_status[lane].ev_playback = 1'b0;
     end
     for (int lane = 0; lane < NumExchLanes; lane++) begin
-      read_lane(lane, {8'd0, 8'(lane + 1), 8'd0, 1'b0, 3'(lane + 2), 2'b0, 2'(lane % 3)},
-                {8'd0, 8'(lane + 5), 16'd0});
+      read_lane(lane, {8'd0, 8'(lane + 1), 8'd0, 1'b0, 3'(lane + 2), 2'b0, 2'(lane % 3)}, {
+                8'd0, 8'(lane + 5), 16'd0});
     end
 
     // A clear of one lane leaves the others

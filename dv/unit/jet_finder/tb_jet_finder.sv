@@ -62,7 +62,7 @@ module tb_jet_finder;
   int crossings_started = 0;
   int crossings_aborted = 0;
 
-`include "unit_dump.svh"
+  `include "unit_dump.svh"
 
   // CROSSING PLANS
   typedef enum int {
@@ -332,7 +332,9 @@ module tb_jet_finder;
     for (int row = 0; row < Rows; row++) begin
       string valid_line;
       valid_line = $sformatf("V %0d ", row);
-      for (int col = 0; col < Cols; col++) valid_line = {valid_line, grid_valid[row][col] ? "1" : "0"};
+      for (int col = 0; col < Cols; col++) begin
+        valid_line = {valid_line, grid_valid[row][col] ? "1" : "0"};
+      end
       dump_row("U", row, grid_raw[row]);
       dump_row("E", row, grid_et[row]);
       $fdisplay(dump, "%s", valid_line);

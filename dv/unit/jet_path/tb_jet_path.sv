@@ -75,7 +75,7 @@ module tb_jet_path;
   dtau_cand_pkg::dtau_lut_events_t events_seen = '0;
   logic [JetWordBits-1:0] lut_ref[2][LutWords];
 
-`include "unit_dump.svh"
+  `include "unit_dump.svh"
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

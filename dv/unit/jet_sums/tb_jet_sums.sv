@@ -54,7 +54,7 @@ module tb_jet_sums;
   int             hold_left = 0;
   dtau_jet_sums_t shown;
 
-`include "unit_dump.svh"
+  `include "unit_dump.svh"
 
   // The sums must stay as shown for the rest of the crossing slot.
   always @(posedge clk) begin

@@ -59,7 +59,7 @@ module tb_tower_sums;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-`include "unit_dump.svh"
+  `include "unit_dump.svh"
 
   // CROSSING PLANS
   typedef enum int {
