@@ -35,7 +35,7 @@ def region_pair(sc, region):
 
 
 # BOOSTED DI-TAU PAIRS
-# ditau_boost_below and ditau_boost_above: a pair of our tau and a neighbour tau, with
+# ditau_boost_below and ditau_boost_above pair our tau with a tau of one neighbour, with
 # both neighbours sending from bank 1 over three orbits of 16 crossings.
 ORBIT = 16
 LAST = 3 * ORBIT
