@@ -46,9 +46,9 @@ proc unit_ports {names} {
 # has more registered ports than these, never fewer.
 switch $unit {
   dtau_timing {
-    # Configuration registers of the register block
+    # Configuration and exchange registers of the register block
     set registered_inputs {orbit_len_i release_lat_i relock_i commit_valid_i
-      commit_orbit_i}
+      commit_orbit_i region_id_i exch_mask_i}
     set registered_outputs {}
   }
   dtau_link_lane {
@@ -62,12 +62,16 @@ switch $unit {
     # register block. The release tag passes a hold select in the timing unit.
     set registered_inputs {word_i word_valid_i word_index_i col_valid_i
       col_valid_strobe_i win_req_i}
-    set registered_outputs {}
+
+    # Fill tag register of the grid, which loads the playback bit at the
+    # start of a crossing
+    set registered_outputs {playback_o}
   }
   dtau_grid {
     # Lane registers and the threshold register. The words and column valid
-    # bits pass the playback select of the spy unit first, and the release tag
-    # a hold select in the timing unit.
+    # bits pass the playback select of the spy unit first, the playback bit
+    # the start gate of the spy unit, and the release tag a hold select in the
+    # timing unit.
     set registered_inputs {word_valid_i word_index_i col_valid_strobe_i
       ntt_thr_i}
 
@@ -116,10 +120,10 @@ switch $unit {
     set registered_outputs {}
   }
   dtau_csr {
-    # Lane status registers, the response registers of the six LUTs and the
-    # drop registers of the three sorters. The timing status, the spy response
-    # and the LUT status are partly combinational.
-    set registered_inputs {lane_status_i cal_win_rsp_i iso_win_rsp_i
+    # Lane and exchange lane status registers, the response registers of the
+    # six LUTs and the drop registers of the three sorters. The timing status,
+    # the spy response and the LUT status are partly combinational.
+    set registered_inputs {lane_status_i exch_status_i cal_win_rsp_i iso_win_rsp_i
       pu_win_rsp_i eg_shape_win_rsp_i eg_hoe_win_rsp_i jet_win_rsp_i drop_i
       eg_drop_i jet_drop_i}
     set registered_outputs {}
