@@ -136,6 +136,20 @@ if {$rams eq "macro"} {
   report_checks -from $macros -path_count $path_count > $out_dir/macro_out.txt
   report_checks -to $macros -path_count $path_count > $out_dir/macro_in.txt
 }
+# The status word of the di-tau link takes the lane checks of the same cycle,
+# from the exchange input taps and the lane CRC through the frame class.
+set framer [get_cells -quiet -hierarchical *u_exchange.u_framer.link_tx_o*]
+if {[llength $framer] > 0} {
+  set lane_inputs [get_cells -quiet -hierarchical {*u_exchange.gen_lane*.u_lane.tap_q*
+    *u_exchange.gen_lane*.u_lane.crc_q*}]
+  if {[llength $lane_inputs] > 0} {
+    report_checks -from $lane_inputs -to $framer -path_count $path_count > $out_dir/exchange_status.txt
+  } else {
+    set report [open $out_dir/exchange_status.txt w]
+    puts $report "no exchange lane tap or CRC registers found, path not timed"
+    close $report
+  }
+}
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 write_netlist $out_dir/$top.v
