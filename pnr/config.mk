@@ -54,9 +54,9 @@ export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 5
 
 # The candidate path and the pile-up stage came out of routing 0.7 ps short
-# of hold at WC with the 5 ps repair margin, so their hold repair aims
-# higher.
-ifneq ($(filter $(PNR_TOP),dtau_cand_path dtau_pileup),)
+# of hold at WC with the 5 ps repair margin, and the grid 0.6 ps short at BC
+# on its registered outputs, so their hold repair aims higher.
+ifneq ($(filter $(PNR_TOP),dtau_cand_path dtau_pileup dtau_grid),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
