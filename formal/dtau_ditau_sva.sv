@@ -6,7 +6,7 @@ module dtau_ditau_sva #(
     input logic                                                                     clk_i,
     input logic                                                                     rst_ni,
     input logic                                                                     xing_start_i,
-    input dtau_pkg::dtau_tag_t                                                      xing_tag_i,
+    input logic                                                                     bank_i,
     input dtau_pkg::dtau_pair_rule_t [                        1:0]                  rule_i,
     input logic                      [                        1:0][     31:0]       tau_word_i,
     input logic                      [ dtau_pkg::NumExchLanes-1:0][Pairs-1:0][31:0] lane_tau_i,
@@ -29,12 +29,10 @@ module dtau_ditau_sva #(
   default disable iff (!rst_ni);
 
   // WORDS AS SAMPLED
-  // The own set and the bank are taken once the last pair is in, before the
-  // next crossing sends its own taus, and the own set moves on at the last
-  // lane word.
+  // The own set is taken once the last pair is in, before the next crossing
+  // sends its own taus, and moves on at the last lane word with the rule of
+  // the held bank.
   logic            [      LastWord:1]                  start_q;
-  logic                                                bank_q;
-  logic                                                rule_bank_q;
   logic            [       Pairs-1:0][      1:0][31:0] own_pair_q;
   logic            [      NumOut-1:0][     31:0]       own_set_q;
   logic            [      NumOut-1:0][     31:0]       own_q;
@@ -50,7 +48,6 @@ module dtau_ditau_sva #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (xing_start_i) bank_q <= xing_tag_i.bank;
     for (int k = 0; k < Pairs; k++) begin
       if (start_q[1+k]) own_pair_q[k] <= tau_word_i;
     end
@@ -58,12 +55,11 @@ module dtau_ditau_sva #(
       for (int rank = 0; rank < NumOut; rank++) begin
         own_set_q[rank] <= own_pair_q[rank%Pairs][rank/Pairs];
       end
-      rule_bank_q <= bank_q;
     end
     if (start_q[LastWord]) begin
       own_q  <= own_set_q;
       lane_q <= lane_tau_i;
-      rule_q <= rule_i[rule_bank_q];
+      rule_q <= rule_i[bank_i];
     end
   end
 

@@ -4,7 +4,7 @@ bind dtau_ditau dtau_ditau_sva #(
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .xing_start_i(xing_start_i),
-    .xing_tag_i  (xing_tag_i),
+    .bank_i      (bank_i),
     .rule_i      (rule_i),
     .tau_word_i  (tau_word_i),
     .lane_tau_i  (lane_tau_i),

@@ -7,10 +7,7 @@ module dtau_ditau #(
     input logic clk_i,
     input logic rst_ni,
     input logic xing_start_i,  // cycle R + 45
-    // Only the bank of the tag selects anything here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input dtau_pkg::dtau_tag_t xing_tag_i,  // sampled with xing_start_i
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic bank_i,  // held from R + 49 to R + 58, read from R + 52 to R + 52 + Pairs - 1
     input dtau_pkg::dtau_pair_rule_t [1:0] rule_i,  // by bank, last read at R + 52 + Pairs - 1
     input logic tau_valid_i,  // own pair k at R + 46 + k
     input logic [PairBits-1:0] tau_index_i,  // ranks k and k + Pairs
@@ -169,8 +166,6 @@ module dtau_ditau #(
   logic [ScheduleBits-1:0] start_q;
   logic [       Pairs-1:0] test_sel;
   logic [       Pairs-1:0] fold_sel;
-  logic                    bank_q;
-  logic                    test_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,13 +178,6 @@ module dtau_ditau #(
   assign test_sel     = start_q[TestTap+:Pairs];
   assign fold_sel     = start_q[FoldTap+:Pairs];
   assign pair_valid_o = start_q[ResultTap];
-
-  // The next crossing takes a new tag at R + 55, while the last tests of
-  // this one still read the rule, so the bank moves to a second register.
-  always_ff @(posedge clk_i) begin
-    if (xing_start_i) bank_q <= xing_tag_i.bank;
-    if (start_q[TestTap-1]) test_bank_q <= bank_q;
-  end
 
   // OWN TAUS
   // Pair k of the next crossing arrives from R + 56, so the whole set is
@@ -218,7 +206,7 @@ module dtau_ditau #(
   logic            [NumExchLanes-1:0][31:0] lane_word;
   key_t            [NumExchLanes-1:0]       lane_key;
 
-  assign rule = rule_i[test_bank_q];
+  assign rule = rule_i[bank_i];
 
   always_comb begin
     for (int rank = 0; rank < NumOut; rank++) begin
@@ -501,10 +489,16 @@ module dtau_ditau #(
 
   // Lint takes the reset in the disable clauses for a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk_i) disable iff (!rst_ni) xing_start_i |-> !$isunknown(
-      xing_tag_i.bank
-  ) ##1 !xing_start_i [* CyclesPerBx - 1])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   xing_start_i |=> !xing_start_i [* CyclesPerBx - 1])
   else $error("dtau_ditau: crossings closer than one crossing period");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_sel[0] |-> !$isunknown(
+      bank_i
+  ) ##1 $stable(
+      bank_i
+  ) [* Pairs - 1])
+  else $error("dtau_ditau: bank not held over the pair tests");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tau_valid_i |-> 32'(tau_index_i) < Pairs &&

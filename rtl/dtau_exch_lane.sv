@@ -10,8 +10,9 @@ module dtau_exch_lane #(
     input logic drop_i,  // relock
     input logic xing_start_i,  // R + 45
     // verilator lint_off UNUSEDSIGNAL
-    // Only BX, BC0, bank, playback and the lane's mask bit are read.
-    input dtau_pkg::dtau_tag_t xing_tag_i,  // sampled with xing_start_i
+    // BX, BC0 and bank are read in R + 49, BC0, playback and the lane's mask
+    // bit in R + 58.
+    input dtau_pkg::dtau_tag_t tag_i,  // held from R + 49 to R + 58
     // verilator lint_on UNUSEDSIGNAL
     input logic [dtau_pkg::RegionIdBits-1:0] expect_id_i,  // read in R + 49
     output logic [Pairs-1:0][31:0] tau_o,  // word 2 + k, R + 52 + k to R + 61 + k
@@ -45,12 +46,8 @@ module dtau_exch_lane #(
 
   // CROSSING TIMELINE
   logic [HeaderDelay-1:0] start_q;  // bit i: xing_start_i i + 1 cycles ago
-  logic [     BxBits-1:0] tag_bx_q;
-  logic                   tag_bc0_q;
-  logic                   tag_bank_q;
-  logic                   tag_mask_q;
-  logic                   tag_playback_q;
   logic                   header;
+  logic                   masked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,23 +57,8 @@ module dtau_exch_lane #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_bx_q       <= '0;
-      tag_bc0_q      <= 1'b0;
-      tag_bank_q     <= 1'b0;
-      tag_mask_q     <= 1'b0;
-      tag_playback_q <= 1'b0;
-    end else if (xing_start_i) begin
-      tag_bx_q       <= xing_tag_i.bx;
-      tag_bc0_q      <= xing_tag_i.bc0;
-      tag_bank_q     <= xing_tag_i.bank;
-      tag_mask_q     <= xing_tag_i.exch_mask[LaneIndex];
-      tag_playback_q <= xing_tag_i.playback;
-    end
-  end
-
   assign header = start_q[HeaderDelay-1];
+  assign masked = tag_i.exch_mask[LaneIndex];
 
   // HEADER CHOICE
   // The choice is made one cycle ahead from the taps as they will stand at
@@ -151,9 +133,6 @@ module dtau_exch_lane #(
   logic bx_ok_q;
   logic playback_q;
   logic bank_ok_q;
-  logic bc0_q;  // crossing at BX 0
-  logic mask_q;  // exch_mask bit of the crossing
-  logic replay_q;  // crossing played back
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,20 +141,14 @@ module dtau_exch_lane #(
       bx_ok_q    <= 1'b0;
       playback_q <= 1'b0;
       bank_ok_q  <= 1'b0;
-      bc0_q      <= 1'b0;
-      mask_q     <= 1'b0;
-      replay_q   <= 1'b0;
     end else if (header) begin
       window_q <= pick_q == '0;
       id_ok_q    <= (word[OutHdrKindLsb+:OutKindBits] == KindTau)
           && (word[OutHdrLinkBit] == LinkBit)
           && (word[OutHdrRegionLsb+:RegionIdBits] == expect_id_i);
-      bx_ok_q <= (word[HdrBxLsb+:BxBits] == tag_bx_q) && (word[HdrBc0Bit] == tag_bc0_q);
+      bx_ok_q <= (word[HdrBxLsb+:BxBits] == tag_i.bx) && (word[HdrBc0Bit] == tag_i.bc0);
       playback_q <= word[OutHdrPlaybackBit];
-      bank_ok_q <= word[OutHdrBankBit] == tag_bank_q;
-      bc0_q <= tag_bc0_q;
-      mask_q <= tag_mask_q;
-      replay_q <= tag_playback_q;
+      bank_ok_q <= word[OutHdrBankBit] == tag_i.bank;
     end
   end
 
@@ -261,7 +234,7 @@ module dtau_exch_lane #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .drop_i       (drop_i),
-      .align_i      (trailer && bc0_q),
+      .align_i      (trailer && tag_i.bc0),
       .align_found_i(!window_q),
       .align_moved_i(1'b0),
       .align_lost_i (1'b0),
@@ -281,7 +254,7 @@ module dtau_exch_lane #(
   assign result_valid_o = trailer;
   assign result_o.state = state_aligned;
   assign result_o.cls = frame_class;
-  assign result_o.used = trailer && (state_aligned == LinkUp) && frame_good && !mask_q && !replay_q;
+  assign result_o.used = trailer && (state_aligned == LinkUp) && frame_good && !masked && !tag_i.playback;
 
   // STATUS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,7 +272,7 @@ module dtau_exch_lane #(
       status_o.ev_down     <= down_event;
       if (trailer) begin
         status_o.last_cls <= frame_class;
-        status_o.masked   <= mask_q;
+        status_o.masked   <= masked;
       end
     end
   end
@@ -331,7 +304,7 @@ module dtau_exch_lane #(
   a_used_when_good :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_o.used |-> result_valid_o && (result_o.cls == ExchGood)
-      && (result_o.state == LinkUp) && !mask_q && !replay_q);
+      && (result_o.state == LinkUp) && !masked && !tag_i.playback);
 
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -345,6 +318,11 @@ module dtau_exch_lane #(
         status_o.ev_bank
       }
   ));
+
+  a_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header |=> $stable(
+      tag_i
+  ) [* FrameWords - 1]);
 
   a_state_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

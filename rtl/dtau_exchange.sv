@@ -24,6 +24,8 @@ module dtau_exchange #(
   localparam int unsigned Pairs = Cfg.NumOut / 2;
   localparam int unsigned TauFrameStart = OutputOffset - 1;
   localparam int unsigned StartDelay = DitauFrameStart - TauFrameStart;
+  localparam int unsigned HoldFirst = ExchWindowLast + 1;  // lane header check, R + 49
+  localparam int unsigned HoldLoad = HoldFirst - TauFrameStart - 2;  // start_q tap of R + 48
 
   // EXCHANGE LANES
   logic              [NumExchLanes-1:0][Pairs-1:0][31:0] lane_tau;
@@ -31,6 +33,7 @@ module dtau_exchange #(
   dtau_exch_result_t [NumExchLanes-1:0]                  result;
   dtau_exch_result_t [NumExchLanes-1:0]                  result_q;
   logic              [NumExchLanes-1:0]                  lane_used;
+  dtau_tag_t                                             held_tag_q;  // R + 49 to R + 58
 
   for (genvar lane = 0; lane < NumExchLanes; lane++) begin : gen_lane
     dtau_exch_lane #(
@@ -42,7 +45,7 @@ module dtau_exchange #(
         .link_i        (exch_rx_i[lane]),
         .drop_i        (drop_i),
         .xing_start_i  (frame_start_i),
-        .xing_tag_i    (frame_xing_i.tag),
+        .tag_i         (held_tag_q),
         .expect_id_i   (exch_id_i[lane/(NumExchLanes/2)]),
         .tau_o         (lane_tau[lane]),
         .result_valid_o(result_valid[lane]),
@@ -59,7 +62,9 @@ module dtau_exchange #(
 
   // CROSSING INFO
   // The tau frame info is held from R + 46 to R + 55, across the di-tau frame
-  // start at R + 53.
+  // start at R + 53. The lanes and the pair finder read the tag from the lane
+  // header check at R + 49 to the lane class at R + 58, so a second stage
+  // holds it over exactly those ten cycles, with no margin on either side.
   logic       [StartDelay-1:0] start_q;
   dtau_xing_t                  xing_q;
   logic       [           4:0] overflow_q;
@@ -79,6 +84,14 @@ module dtau_exchange #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_tag_q <= '0;
+    end else if (start_q[HoldLoad]) begin
+      held_tag_q <= xing_q.tag;
+    end
+  end
+
   // PAIR FINDER
   logic                     pair_valid;
   logic [             31:0] lead;
@@ -92,7 +105,7 @@ module dtau_exchange #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .xing_start_i(frame_start_i),
-      .xing_tag_i  (frame_xing_i.tag),
+      .bank_i      (held_tag_q.bank),
       .rule_i      (rule_i),
       .tau_valid_i (tau_valid_i),
       .tau_index_i (tau_index_i),
@@ -130,6 +143,10 @@ module dtau_exchange #(
     $error("dtau_exchange: the di-tau frame must start inside the tau frame slot");
   end
 
+  if (HoldLoad >= StartDelay) begin : gen_hold_check
+    $error("dtau_exchange: held tag load outside the start history");
+  end
+
   // Lint takes the reset in the disable clauses for a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -144,6 +161,14 @@ module dtau_exchange #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    start_q[StartDelay-1] |-> ##1 link_tx_o.valid && link_tx_o.sof)
   else $error("dtau_exchange: di-tau word 0 did not leave");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   frame_start_i |-> ##(HoldFirst - TauFrameStart) held_tag_q == $past(
+      frame_xing_i.tag, HoldFirst - TauFrameStart
+  ) ##1 $stable(
+      held_tag_q
+  ) [* CyclesPerBx - 1])
+  else $error("dtau_exchange: held tag not the crossing's from R + 49 to R + 58");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid != '0 |-> result_valid == '1)
   else $error("dtau_exchange: lanes judged a crossing in different cycles");

@@ -18,6 +18,7 @@ module tb_ditau;
   localparam int OwnFirst = 1;
   localparam int LaneFirst = 7;
   localparam int LaneHold = 10;
+  localparam int BankFirst = 4;  // bank held for one crossing period from here
   localparam int RuleLast = (NumOut == 12) ? 12 : 8;
   localparam int OutputAt = 14;
 
@@ -25,7 +26,7 @@ module tb_ditau;
   logic                                            clk = 1'b0;
   logic                                            rst_n;
   logic                                            xing_start;
-  dtau_tag_t                                       xing_tag;
+  logic                                            bank;
   dtau_pair_rule_t [1:0]                           rule;
   logic                                            tau_valid;
   logic            [PairBits-1:0]                  tau_index;
@@ -46,7 +47,7 @@ module tb_ditau;
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .xing_start_i(xing_start),
-      .xing_tag_i  (xing_tag),
+      .bank_i      (bank),
       .rule_i      (rule),
       .tau_valid_i (tau_valid),
       .tau_index_i (tau_index),
@@ -512,7 +513,7 @@ module tb_ditau;
 
     rst_n = 1'b0;
     xing_start = 1'b0;
-    xing_tag = '0;
+    bank = 1'b0;
     rule = '0;
     tau_valid = 1'b0;
     tau_index = '0;
@@ -528,8 +529,12 @@ module tb_ditau;
       rst_n = c >= 4;
       n = start_at[c];
       xing_start = n >= 0;
-      xing_tag = dtau_tag_t'({$urandom(), $urandom(), $urandom()});
-      if (n >= 0) xing_tag.bank = bank_of[n];
+      bank = 1'($urandom());
+      for (int m = 0; m < num_xings; m++) begin
+        if (c >= start_cycle[m] + BankFirst && c < start_cycle[m] + BankFirst + CyclesPerBx) begin
+          bank = bank_of[m];
+        end
+      end
       for (int b = 0; b < 2; b++) rule[b] = rule_drive[b][c];
 
       // Own pair k in cycle R + 46 + k

@@ -14,7 +14,7 @@ module tb_exch_lane;
   // Offsets from the crossing start, cycle R + 45
   localparam int WindowFirst = 1;
   localparam int WindowLast = 3;
-  localparam int IdRead = 4;
+  localparam int IdRead = 4;  // also the first cycle of the held tag
   localparam int TauFirst = 7;
   localparam int TauHold = 10;
   localparam int ResultAt = 13;
@@ -51,7 +51,7 @@ module tb_exch_lane;
   dtau_link_t                             link          [NumLanes];
   logic                                   drop;
   logic                                   xing_start;
-  dtau_tag_t                              xing_tag;
+  dtau_tag_t                              held_tag;
   logic              [RegionIdBits-1:0]   expect_id     [NumLanes];
   logic              [Pairs-1:0][31:0]    tau           [NumLanes];
   logic                                   result_valid  [NumLanes];
@@ -70,7 +70,7 @@ module tb_exch_lane;
         .link_i        (link[l]),
         .drop_i        (drop),
         .xing_start_i  (xing_start),
-        .xing_tag_i    (xing_tag),
+        .tag_i         (held_tag),
         .expect_id_i   (expect_id[l]),
         .tau_o         (tau[l]),
         .result_valid_o(result_valid[l]),
@@ -104,6 +104,7 @@ module tb_exch_lane;
   bit drop_at[MaxCycles];
   bit reset_at[MaxCycles];
   int start_at[MaxCycles];  // crossing started in this cycle, -1 if none
+  int held_at[MaxCycles];  // crossing whose tag is held in this cycle, -1 if none
 
   // EXPECTED PER CYCLE
   bit exp_result_valid[MaxCycles];
@@ -460,8 +461,16 @@ module tb_exch_lane;
   // SIDE INPUTS
   task automatic fill_inputs();
     int n;
-    for (int c = 0; c < MaxCycles; c++) start_at[c] = -1;
-    for (int m = 0; m < num_xings; m++) start_at[start_cycle[m]] = m;
+    for (int c = 0; c < MaxCycles; c++) begin
+      start_at[c] = -1;
+      held_at[c]  = -1;
+    end
+    for (int m = 0; m < num_xings; m++) begin
+      start_at[start_cycle[m]] = m;
+      for (int c = start_cycle[m] + IdRead; c < start_cycle[m] + IdRead + CyclesPerBx; c++) begin
+        if (c < MaxCycles) held_at[c] = m;
+      end
+    end
 
     // Expected IDs hold until their read, and change every cycle around it
     // where the plan says so
@@ -753,7 +762,7 @@ module tb_exch_lane;
     rst_n = 1'b0;
     drop = 1'b0;
     xing_start = 1'b0;
-    xing_tag = '0;
+    held_tag = '0;
     for (int l = 0; l < NumLanes; l++) begin
       link[l] = '0;
       expect_id[l] = '0;
@@ -765,7 +774,7 @@ module tb_exch_lane;
       rst_n = c >= ResetCycles && !reset_at[c];
       drop = drop_at[c];
       xing_start = start_at[c] >= 0;
-      xing_tag = xing_start ? tag[start_at[c]] : dtau_tag_t'({$urandom(), $urandom(), $urandom()});
+      held_tag = held_at[c] >= 0 ? tag[held_at[c]] : dtau_tag_t'({$urandom(), $urandom(), $urandom()});
       for (int l = 0; l < NumLanes; l++) begin
         link[l].data = pin_data[l][c];
         link[l].valid = pin_valid[l][c];
