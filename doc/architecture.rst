@@ -1261,8 +1261,7 @@ register through the start priority alone, a few gates.
    * - Cycle
      - Step
    * - R + 45
-     - ``xing_start_i``: BX, BC0, bank, playback and the lane's mask bit of
-       the tag are loaded
+     - ``xing_start_i``, schedule started
    * - R + 48
      - tap chosen
    * - R + 49
@@ -1282,9 +1281,34 @@ register through the start priority alone, a few gates.
        counted frame
 
 The next crossing's header is chosen in R + 59, one cycle after the trailer,
-so one set of check registers serves every crossing. The tag fields are
-copied from the R + 45 register at the header, because the next crossing
-loads it at R + 55.
+so one set of check registers serves every crossing. The lane keeps no copy
+of the tag. It reads ``tag_i``, which the wrapper holds for it, at the
+header and again at the trailer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Held
+     - Read
+   * - ``xing_start_i``
+     - R + 45, one cycle
+     - R + 45
+   * - ``tag_i.bx``, ``tag_i.bank``
+     - R + 49 to R + 58
+     - R + 49, against the header
+   * - ``tag_i.bc0``
+     - R + 49 to R + 58
+     - R + 49 against the header, R + 58 for the alignment step
+   * - ``tag_i.playback``, ``tag_i.exch_mask[LaneIndex]``
+     - R + 49 to R + 58
+     - R + 58, for ``used`` and ``status_o.masked``
+   * - ``expect_id_i``
+     - R + 49
+     - R + 49
+
+The other tag fields are not read. An assertion checks that ``tag_i`` does
+not change from the header to the trailer.
 
 .. list-table::
    :header-rows: 1
@@ -1327,6 +1351,32 @@ region ID against ``exch_id_i[0]`` and lanes 2 and 3 against
 ``result_valid_o``, so the finder sees the used bits in R + 59, while the
 framer reads ``result_o`` itself for the status word in R + 58.
 
+The crossing info is captured once, in the wrapper, and passed down. The
+lanes read the tag from R + 49 to R + 58 and the finder reads the bank from
+R + 52 to R + 57, but the next tau frame start loads the capture register
+again at R + 55. A second stage therefore takes the tag at R + 48 and holds
+it for exactly the ten cycles of those reads, with no margin at either end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Loaded
+     - Held
+     - Read by
+   * - ``xing_q``
+     - R + 45, from ``frame_xing_i``
+     - R + 46 to R + 55
+     - di-tau framer, word 0 and 1 at R + 53
+   * - ``held_tag_q``
+     - R + 48, from ``xing_q.tag``
+     - R + 49 to R + 58
+     - the four lanes (``tag_i``), the finder (``bank_i``)
+
+A read moved outside R + 49 to R + 58 sees the next crossing. An assertion
+in the wrapper checks that ``held_tag_q`` equals the tag of the tau frame
+start from R + 49 to R + 58.
+
 The finder tests every pair before the lanes have judged their frames and
 applies the used bits only to the last step. A word of a lane that is not
 used can therefore sit in a partial result, but it never reaches an output
@@ -1361,9 +1411,26 @@ lower rank.
 The own taus of the next crossing start to arrive at R + 56, before the last
 tests. The pairs are therefore collected in one register and copied whole,
 with the last pair, into the register the testers read. That register holds
-the crossing from R + 52 (R + 48 reduced) to R + 61. The bank of the tag is
-copied in the same way at R + 51, because the next crossing loads the tag
-at R + 55.
+the crossing from R + 52 (R + 48 reduced) to R + 61. The finder keeps no
+bank of its own. ``bank_i`` comes from the wrapper's held tag and selects
+the pair rule directly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Held
+     - Read
+   * - ``xing_start_i``
+     - R + 45, one cycle
+     - R + 45
+   * - ``bank_i``
+     - R + 49 to R + 58
+     - R + 52 to R + 52 + NumOut / 2 - 1
+   * - ``rule_i[bank_i]``
+     - from the crossing start to its last configuration read (the
+       Interface specification, Protected LUTs)
+     - R + 52 to R + 52 + NumOut / 2 - 1
 
 Partial results
 ~~~~~~~~~~~~~~~
@@ -1405,12 +1472,10 @@ exactly when no part wins. The outputs are combinational in R + 59, with
    * - Cycle
      - Step
    * - R + 45
-     - ``xing_start_i``, bank of the tag registered
+     - ``xing_start_i``
    * - R + 46 + k
      - own pair k collected, all of them copied to the test register with
        the last pair (R + 51, reduced R + 47)
-   * - R + 51
-     - bank copied for the tests
    * - R + 52 + k
      - word k of every lane and NumOut - 1 own pairs tested, pair rule of
        the bank read
@@ -1481,12 +1546,14 @@ Assertions in ``dtau_ditau`` check that:
   lane,
 - the valid own taus have strictly decreasing keys, and own pair k comes
   in R + 46 + k,
-- crossings are at least one crossing period apart.
+- crossings are at least one crossing period apart, and ``bank_i`` is
+  known and does not change over the test cycles.
 
 The framer checks the CRC seed between frames, ten-word frames, known
 crossing info, and that the lane results and the best pair are shown when
 words 5 and 6 are formed. The wrapper checks that word 0 is formed exactly
-eight cycles after the tau frame start and leaves in the next cycle, and
+eight cycles after the tau frame start and leaves in the next cycle, that
+the held tag is that of the tau frame start from R + 49 to R + 58, and
 that the four lanes judge a crossing in the same cycle.
 
 Synthesis of ``dtau_exchange`` alone (the synthesis script run on
