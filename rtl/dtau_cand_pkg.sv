@@ -60,8 +60,8 @@ package dtau_cand_pkg;
     logic cal_sec;
   } dtau_lut_events_t;
 
-  // Header of an output frame, link index 0. The invalid flag is passed in,
-  // since only the caller knows which links its build has.
+  // Header of an output frame, link index 0. The link validity and the
+  // invalid flag come from dtau_frame_words, which knows the build's links.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WordBits-1:0] out_header(
       dtau_tag_t tag, logic [MaxLinks-1:0] link_valid, logic link_invalid, logic overflow,

@@ -26,18 +26,17 @@ module dtau_ditau_framer #(
 
   localparam int unsigned WordIndexBits = $clog2(FrameWords);
   localparam int unsigned CrcWord = 9;
-  localparam logic [MaxLinks-1:0] LinkMask = MaxLinks'((64'd1 << Cfg.NumLinks) - 1);
 
   // CROSSING INFO AT FRAME START
   logic [MaxLinks-1:0] link_valid;
+  logic                link_invalid;
   logic [WordBits-1:0] header;
 
   always_comb begin
-    link_valid = xing_i.link_valid & LinkMask;
     header = out_header(
       xing_i.tag,
       link_valid,
-      link_valid != LinkMask,
+      link_invalid,
       (xing_i.presort_overflow != '0) || (sort_overflow_i != '0),
       KindDitau
     );
@@ -55,14 +54,19 @@ module dtau_ditau_framer #(
   logic [WordIndexBits-1:0] word_q;
   logic [   FrameWords-1:0] sel_q;
 
-  dtau_frame_words u_words (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .frame_start_i(frame_start_i),
-      .forming_o    (forming),
-      .last_word_o  (last_word),
-      .word_o       (word_q),
-      .select_o     (sel_q)
+  dtau_frame_words #(
+      .Cfg(Cfg)
+  ) u_words (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_start_i (frame_start_i),
+      .link_valid_i  (xing_i.link_valid),
+      .link_valid_o  (link_valid),
+      .link_invalid_o(link_invalid),
+      .forming_o     (forming),
+      .last_word_o   (last_word),
+      .word_o        (word_q),
+      .select_o      (sel_q)
   );
 
   // LANE STATUS

@@ -1,5 +1,6 @@
-// Word index and one-hot word select of a ten-word output frame.
+// Word sequence and header link validity of a ten-word output frame.
 module dtau_frame_words #(
+    parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     localparam int unsigned WordIndexBits = $clog2(dtau_pkg::FrameWords)
 ) (
     input logic clk_i,
@@ -9,6 +10,9 @@ module dtau_frame_words #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic frame_start_i,  // word 0 is formed in this cycle
+    input logic [dtau_pkg::MaxLinks-1:0] link_valid_i,  // crossing's link validity
+    output logic [dtau_pkg::MaxLinks-1:0] link_valid_o,  // the build's links only
+    output logic link_invalid_o,  // a link of the build is not valid
     output logic forming_o,  // a word is formed in this cycle
     output logic last_word_o,  // the CRC word is formed in this cycle
     output logic [WordIndexBits-1:0] word_o,
@@ -18,6 +22,11 @@ module dtau_frame_words #(
   import dtau_pkg::*;
 
   localparam int unsigned CrcWord = FrameWords - 1;
+  localparam logic [MaxLinks-1:0] LinkMask = MaxLinks'((64'd1 << Cfg.NumLinks) - 1);
+
+  // LINK VALIDITY
+  assign link_valid_o   = link_valid_i & LinkMask;
+  assign link_invalid_o = link_valid_o != LinkMask;
 
   // WORD INDEX
   // The index returns to 0 after the CRC word, so a frame start finds it
@@ -66,5 +75,11 @@ module dtau_frame_words #(
       FrameWords'(1) << word_o
   ))
   else $error("dtau_frame_words: word select differs from the word index");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   frame_start_i |-> link_invalid_o == ($countones(
+      link_valid_o
+  ) != Cfg.NumLinks))
+  else $error("dtau_frame_words: invalid flag differs from the link count");
 
 endmodule

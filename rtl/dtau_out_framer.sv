@@ -25,27 +25,21 @@ module dtau_out_framer #(
   localparam int unsigned CandWordFirst = 2;
   localparam int unsigned SummaryWord = 8;
   localparam int unsigned CrcWord = 9;
-  localparam logic [MaxLinks-1:0] LinkMask = MaxLinks'((64'd1 << Cfg.NumLinks) - 1);
 
   // CROSSING INFO AT FRAME START
   // Jets have no pre-sort, so their overflow bit is the jet sort overflow alone.
   logic [     MaxLinks-1:0] link_valid;
+  logic                     link_invalid;
   logic [              5:0] invalid_count;
   logic [SeedCountBits-1:0] presort;
   logic [     WordBits-1:0] header_base;
 
   always_comb begin
-    link_valid = xing_i.link_valid & LinkMask;
     invalid_count = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
     presort = (Kind == KindJet) ? '0 : xing_i.presort_overflow;
 
-    header_base = out_header(
-      xing_i.tag,
-      link_valid,
-      link_valid != LinkMask,
-      (presort != '0) || (sort_overflow_i != '0),
-      Kind
-    );
+    header_base = out_header(xing_i.tag, link_valid, link_invalid,
+                             (presort != '0) || (sort_overflow_i != '0), Kind);
   end
 
   // Only the tau summaries carry nTT and the unmerged count.
@@ -96,14 +90,19 @@ module dtau_out_framer #(
   logic                     sel_crc_q;
   logic [        Pairs-1:0] sel_pair_q;
 
-  dtau_frame_words u_words (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .frame_start_i(frame_start_i),
-      .forming_o    (forming),
-      .last_word_o  (last_word),
-      .word_o       (word_q),
-      .select_o     (select)
+  dtau_frame_words #(
+      .Cfg(Cfg)
+  ) u_words (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_start_i (frame_start_i),
+      .link_valid_i  (xing_i.link_valid),
+      .link_valid_o  (link_valid),
+      .link_invalid_o(link_invalid),
+      .forming_o     (forming),
+      .last_word_o   (last_word),
+      .word_o        (word_q),
+      .select_o      (select)
   );
 
   assign sel_header_q  = select[0];

@@ -24,7 +24,6 @@ module dtau_sums_framer #(
   localparam int unsigned WordIndexBits = $clog2(FrameWords);
   localparam int unsigned SummaryWord = 8;
   localparam int unsigned CrcWord = 9;
-  localparam logic [MaxLinks-1:0] LinkMask = MaxLinks'((64'd1 << Cfg.NumLinks) - 1);
 
   // The isolation places of the summary stay zero on this link.
   localparam dtau_lut_events_t SummaryEvents = '{
@@ -38,14 +37,13 @@ module dtau_sums_framer #(
 
   // CROSSING INFO AT FRAME START
   logic [MaxLinks-1:0] link_valid;
+  logic                link_invalid;
   logic [         5:0] invalid_count;
   logic [WordBits-1:0] header;
 
   always_comb begin
-    link_valid = xing_i.link_valid & LinkMask;
     invalid_count = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
-    header =
-        out_header(xing_i.tag, link_valid, link_valid != LinkMask, sort_overflow_i != '0, KindSums);
+    header = out_header(xing_i.tag, link_valid, link_invalid, sort_overflow_i != '0, KindSums);
   end
 
   logic             [WordBits-1:0] summary_q;
@@ -69,14 +67,19 @@ module dtau_sums_framer #(
   logic [WordIndexBits-1:0] word_q;
   logic [   FrameWords-1:0] sel_q;
 
-  dtau_frame_words u_words (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .frame_start_i(frame_start_i),
-      .forming_o    (forming),
-      .last_word_o  (last_word),
-      .word_o       (word_q),
-      .select_o     (sel_q)
+  dtau_frame_words #(
+      .Cfg(Cfg)
+  ) u_words (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .frame_start_i (frame_start_i),
+      .link_valid_i  (xing_i.link_valid),
+      .link_valid_o  (link_valid),
+      .link_invalid_o(link_invalid),
+      .forming_o     (forming),
+      .last_word_o   (last_word),
+      .word_o        (word_q),
+      .select_o      (sel_q)
   );
 
   // WORD CONTENT
