@@ -222,7 +222,24 @@ cycle anyway, so the spy timing stays as it was.
 ``out_header`` in ``dtau_cand_pkg`` builds word 0 of every output frame
 from the tag. It writes the kind in [24:22], the region ID in [30:25] and
 the playback bit in [31], so the eight links of a crossing show the same
-tag.
+tag. The link validity and invalid flag it writes come from
+``dtau_frame_words``, which every framer instantiates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``link_valid_i``
+     - link validity of the crossing, sampled with ``frame_start_i``
+   * - ``link_valid_o``
+     - ``link_valid_i`` with the links past the build's NumLinks cleared,
+       for the header, word 1 and the invalid-link count
+   * - ``link_invalid_o``
+     - a link of the build is not valid (header bit 21)
+
+An assertion checks the flag against the count of valid links at every
+frame start.
 
 Unit boundaries
 ---------------
@@ -978,8 +995,8 @@ five cycles after that of the other six links,
 which puts link 6 at a latency of 45 cycles. The tower sums are ready long
 before and are held until word 4 has been formed.
 
-Both framers take their word index and word select from
-``dtau_frame_words``. The index returns to 0 after the CRC word, and the
+Both framers take their word index, word select and header link validity
+from ``dtau_frame_words``. The index returns to 0 after the CRC word, and the
 select is one-hot in flops loaded from the next index, so the CRC input is
 an AND-OR of the ten words with no decode in front of it. The CRC register
 returns to its seed after each frame. The header comes from
