@@ -113,10 +113,6 @@ module dtau_clusterer #(
   // STAGE 2: CORE SUM AND CLUSTER FIELDS
   // ---------------------------------------------------------------------------
 
-  function automatic logic [3:0] ieta_bin(int unsigned col);
-    return (col < HalfCols) ? 4'(HalfCols - 1 - col) : 4'(col - HalfCols);
-  endfunction
-
   dtau_pkg::dtau_cluster_t [CoreCols-1:0] clus;
   logic [CoreCols-1:0][EtBits:0] core_et;
 
@@ -129,7 +125,7 @@ module dtau_clusterer #(
       clus[i].seed_et  = 9'(seed_et_q[i]);
       clus[i].eta      = dtau_pkg::EtaIdxBits'(i);
       clus[i].phi      = phi_q;
-      clus[i].ieta_bin = ieta_bin(Cfg.HaloCols + i);
+      clus[i].ieta_bin = 4'(dtau_pkg::ieta_bin(Cfg, Cfg.HaloCols + i));
       clus[i].shape[1] = merged_q[i];
       clus[i].shape[0] = (nb_dir_q[i] == NbLeft) || (nb_dir_q[i] == NbRight);
       clus[i].q_core   = q_core_q[i];

@@ -23,7 +23,6 @@ module dtau_jet_finder #(
 
   import dtau_pkg::*;
 
-  localparam int unsigned GridCols = Cfg.GridCols;
   localparam int unsigned EtBits = Cfg.EtBits;
   localparam int unsigned EtMax = (1 << EtBits) - 1;
   localparam int unsigned CoreRows = core_rows(Cfg);
@@ -76,11 +75,6 @@ module dtau_jet_finder #(
       2'd1: return second;
       default: return third;
     endcase
-  endfunction
-
-  // |ieta| bin of a grid column, abs(ieta) - 1
-  function automatic int unsigned ieta_bin(int unsigned col);
-    return (col < GridCols / 2) ? GridCols / 2 - 1 - col : col - GridCols / 2;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -334,7 +328,7 @@ module dtau_jet_finder #(
         if (select[g][m]) begin
           slot_jet[g].et       = JetEtBits'(win_sum_q[g*GroupCols+m]);
           slot_jet[g].eta      = EtaIdxBits'(g * GroupCols + m);
-          slot_jet[g].ieta_bin = 4'(ieta_bin(Cfg.HaloCols + g * GroupCols + m));
+          slot_jet[g].ieta_bin = 4'(ieta_bin(Cfg, Cfg.HaloCols + g * GroupCols + m));
           slot_jet[g].q_window = win_bad_q[g*GroupCols+m];
         end
       end

@@ -49,11 +49,6 @@ module dtau_pileup #(
   localparam int unsigned Stages = 3;
   localparam int unsigned DiffBits = (EtBits > PileupBits) ? EtBits : PileupBits;
 
-  // |ieta| bin of a grid column, abs(ieta) - 1
-  function automatic int unsigned ieta_bin(int unsigned col);
-    return (col < Cols / 2) ? Cols / 2 - 1 - col : col - Cols / 2;
-  endfunction
-
   // CROSSING PIPELINE
   logic       [ Stages-1:0]                 xing_valid_q;
   dtau_xing_t [ Stages-1:0]                 xing_q;
@@ -173,7 +168,7 @@ module dtau_pileup #(
   // Invalid towers arrive as 0 and stay 0. The towers before subtraction take
   // a last stage of their own beside et_o, except where nothing is subtracted.
   for (genvar col = 0; col < Cols; col++) begin : gen_col
-    localparam int unsigned Bin = ieta_bin(col);
+    localparam int unsigned Bin = ieta_bin(Cfg, col);
 
     for (genvar row = 0; row < Rows; row++) begin : gen_row
       if (Cfg.HasPileup) begin : gen_subtract

@@ -281,6 +281,11 @@ package dtau_pkg;
     return cfg.GridCols - 2 * cfg.HaloCols;
   endfunction
 
+  // |ieta| bin of a grid column, abs(ieta) - 1
+  function automatic int unsigned ieta_bin(dtau_cfg_t cfg, int unsigned col);
+    return (col < cfg.GridCols / 2) ? cfg.GridCols / 2 - 1 - col : col - cfg.GridCols / 2;
+  endfunction
+
   function automatic int unsigned towers_per_link(dtau_cfg_t cfg);
     return (cfg.GridRows * cfg.GridCols) / cfg.NumLinks;
   endfunction
