@@ -32,6 +32,7 @@ rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_frame_words.sv
 rtl/dtau_out_framer.sv
+rtl/dtau_out_frames.sv
 rtl/dtau_tower_sums.sv
 rtl/dtau_sums_framer.sv
 rtl/dtau_jet_path.sv

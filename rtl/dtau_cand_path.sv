@@ -57,9 +57,6 @@ module dtau_cand_path #(
   localparam int unsigned CalibDelay = 4;  // row in to calibrated row out
   localparam int unsigned EventSumBits = 8;  // events of all six LUTs in one cycle
 
-  // Sorted list to frame start. Row 0 reaches the sorted list ten cycles
-  // after the input and word 0 leaves eight cycles after that.
-  localparam int unsigned FrameStartDelay = 3;
   localparam int unsigned RowToWord0 = OutputOffset - RowOut;
 
   // CALIBRATION
@@ -438,17 +435,8 @@ module dtau_cand_path #(
   );
 
   // OUTPUT FRAMES
-  logic             [FrameStartDelay-1:0] start_pipe_q;
-  dtau_lut_events_t                       start_events;
-  dtau_lut_events_t                       late_events;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_pipe_q <= '0;
-    end else begin
-      start_pipe_q <= {start_pipe_q[FrameStartDelay-2:0], sorted_valid};
-    end
-  end
+  dtau_lut_events_t start_events;
+  dtau_lut_events_t late_events;
 
   always_comb begin
     start_events         = '0;
@@ -465,8 +453,7 @@ module dtau_cand_path #(
   // the e/gamma summary.
   dtau_lut_events_t eg_start_events;
   dtau_lut_events_t eg_late_events;
-  dtau_link_t       tau_tx          [2];
-  dtau_link_t       eg_tx           [2];
+  logic             frame_start;
 
   always_comb begin
     eg_start_events        = '0;
@@ -479,47 +466,28 @@ module dtau_cand_path #(
     eg_late_events.iso_ded = hoe_ded;
   end
 
-  dtau_out_framer #(
-      .Cfg (Cfg),
-      .Kind(KindTau)
-  ) u_out_framer (
+  // Both lists are sorted in the same cycles, so the tau list starts both frames.
+  dtau_out_frames #(
+      .Cfg    (Cfg),
+      .Framers(2),
+      .Kinds  ({KindEg, KindTau})
+  ) u_frames (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .frame_start_i  (start_pipe_q[FrameStartDelay-1]),
-      .xing_i         (sorted_xing),
-      .sort_overflow_i(sort_overflow),
-      .start_events_i (start_events),
-      .late_events_i  (late_events),
-      .cand_valid_i   (cand_valid),
-      .cand_index_i   (cand_index),
-      .cand_word_i    (cand_word),
-      .link_tx_o      (tau_tx)
+      .sorted_valid_i (sorted_valid),
+      .xing_i         ({eg_sorted_xing, sorted_xing}),
+      .sort_overflow_i({eg_sort_overflow, sort_overflow}),
+      .start_events_i ({eg_start_events, start_events}),
+      .late_events_i  ({eg_late_events, late_events}),
+      .cand_valid_i   ({eg_cand_valid, cand_valid}),
+      .cand_index_i   ({eg_cand_index, cand_index}),
+      .cand_word_i    ({eg_cand_word, cand_word}),
+      .frame_start_o  (frame_start),
+      .link_tx_o      (link_tx_o)
   );
-
-  dtau_out_framer #(
-      .Cfg (Cfg),
-      .Kind(KindEg)
-  ) u_eg_framer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .frame_start_i  (start_pipe_q[FrameStartDelay-1]),
-      .xing_i         (eg_sorted_xing),
-      .sort_overflow_i(eg_sort_overflow),
-      .start_events_i (eg_start_events),
-      .late_events_i  (eg_late_events),
-      .cand_valid_i   (eg_cand_valid),
-      .cand_index_i   (eg_cand_index),
-      .cand_word_i    (eg_cand_word),
-      .link_tx_o      (eg_tx)
-  );
-
-  assign link_tx_o[0]    = tau_tx[0];
-  assign link_tx_o[1]    = tau_tx[1];
-  assign link_tx_o[2]    = eg_tx[0];
-  assign link_tx_o[3]    = eg_tx[1];
 
   // TAU FRAME TO THE EXCHANGE
-  assign frame_start_o   = start_pipe_q[FrameStartDelay-1];
+  assign frame_start_o   = frame_start;
   assign frame_xing_o    = sorted_xing;
   assign sort_overflow_o = sort_overflow;
   assign tau_valid_o     = cand_valid;

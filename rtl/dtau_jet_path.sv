@@ -35,7 +35,6 @@ module dtau_jet_path #(
   localparam int unsigned CoreRows = core_rows(Cfg);
   localparam int unsigned ProductBits = JetEtBits + CalFactorBits;
   localparam int unsigned EventBits = $clog2(3 * 2 + 1);
-  localparam int unsigned FrameStartDelay = 3;  // sorted list to word 0 formed
   localparam int unsigned PickToResult = 3;  // pair picked to its LUT words
   localparam int unsigned RowToWord0 = OutputOffset - JetRowOut;
 
@@ -278,17 +277,9 @@ module dtau_jet_path #(
   end
 
   // OUTPUT FRAMES
-  logic             [FrameStartDelay-1:0] start_pipe_q;
-  dtau_lut_events_t                       start_events;
-  dtau_lut_events_t                       late_events;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_pipe_q <= '0;
-    end else begin
-      start_pipe_q <= {start_pipe_q[FrameStartDelay-2:0], sorted_valid};
-    end
-  end
+  dtau_lut_events_t start_events;
+  dtau_lut_events_t late_events;
+  logic             frame_start;
 
   // The jet LUT events take the calibration places of the summary on link 5.
   always_comb begin
@@ -300,13 +291,14 @@ module dtau_jet_path #(
     late_events.cal_ded = jet_ded;
   end
 
-  dtau_out_framer #(
-      .Cfg (Cfg),
-      .Kind(KindJet)
-  ) u_jet_framer (
+  dtau_out_frames #(
+      .Cfg    (Cfg),
+      .Framers(1),
+      .Kinds  (KindJet)
+  ) u_frames (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .frame_start_i  (start_pipe_q[FrameStartDelay-1]),
+      .sorted_valid_i (sorted_valid),
       .xing_i         (sorted_xing),
       .sort_overflow_i(sort_overflow),
       .start_events_i (start_events),
@@ -314,6 +306,7 @@ module dtau_jet_path #(
       .cand_valid_i   (cand_valid),
       .cand_index_i   (cand_index),
       .cand_word_i    (jet_word),
+      .frame_start_o  (frame_start),
       .link_tx_o      (link_tx_o)
   );
 
@@ -321,7 +314,7 @@ module dtau_jet_path #(
   assign jet_valid_o     = cand_valid;
   assign jet_index_o     = cand_index;
   assign jet_word_o      = jet_word;
-  assign frame_start_o   = start_pipe_q[FrameStartDelay-1];
+  assign frame_start_o   = frame_start;
   assign frame_xing_o    = sorted_xing;
   assign sort_overflow_o = sort_overflow;
   assign jet_events_o    = late_events;
