@@ -17,6 +17,7 @@ rtl/dtau_clusterer.sv
 rtl/dtau_eg_cluster.sv
 rtl/dtau_isolation.sv
 rtl/dtau_veto.sv
+rtl/dtau_row_stream_sva.sv
 rtl/dtau_jet_finder.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv

@@ -378,24 +378,6 @@ module dtau_jet_finder #(
     else $fatal(1, "jet slots or sum width too small");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_q |-> !stream_q)
-  else $error("crossing arrived while the window is still stepping");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xing_valid_i |-> ##(JetRowOut - GridPresent) row_valid_o && row_index_o == '0)
-  else $error("core row 0 not at JetRowOut");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_valid_o && row_index_o != RowIdxBits'(CoreRows - 1)
-      |=> row_valid_o && row_index_o == $past(
-      row_index_o
-  ) + 1'b1)
-  else $error("core rows not consecutive");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_valid_o && row_index_o == RowIdxBits'(CoreRows - 1) |=> !row_valid_o)
-  else $error("row stream longer than the core");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_valid_o && row_index_o == '0 |-> xing_o == xing_hold_q)
   else $error("crossing summary replaced before its row 0");
@@ -403,10 +385,8 @@ module dtau_jet_finder #(
   for (genvar g = 0; g < Slots; g++) begin : g_assert_slot
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(select[g]))
     else $error("more than one seed in column group %0d", g);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !jets_o[g].valid |-> jets_o[g] == '0)
-    else $error("empty slot %0d not cleared", g);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        jets_o[g].valid |-> row_valid_o && jets_o[g].phi == row_index_o
+        jets_o[g].valid |-> jets_o[g].phi == row_index_o
         && jets_o[g].eta - EtaIdxBits'(g * GroupCols) < EtaIdxBits'(GroupCols))
     else $error("slot %0d holds a jet outside its row or column group", g);
   end
@@ -459,5 +439,21 @@ module dtau_jet_finder #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) seed_q[j] |-> near == '0)
     else $error("two jet seeds inside one window, core column %0d", j);
   end
+
+  dtau_row_stream_sva #(
+      .CoreRows(CoreRows),
+      .RowDelay(JetRowOut - GridPresent),
+      .Slots   (Slots),
+      .slot_t  (dtau_jet_t)
+  ) u_row_stream_sva (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .xing_valid_i(xing_valid_i),
+      .load_i      (load_q),
+      .stream_i    (stream_q),
+      .row_valid_i (row_valid_o),
+      .row_index_i (row_index_o),
+      .slots_i     (jets_o)
+  );
 
 endmodule

@@ -544,13 +544,6 @@ module dtau_row_pipe #(
     else $fatal(1, "stage plan does not fit");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xing_valid_i |-> ##(RowOut - GridPresent) row_valid_o && row_index_o == '0)
-  else $error("core row 0 not at RowOut");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !stream_q)
-  else $error("grid loaded while the previous crossing is still streaming");
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> veto_ready)
   else $error("grid loaded before the veto has resolved it");
 
@@ -561,25 +554,10 @@ module dtau_row_pipe #(
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_valid_o && row_index_o != RowIdxBits'(CoreRows - 1)
-      |=> row_valid_o && row_index_o == $past(
-      row_index_o
-  ) + 1'b1)
-  else $error("core rows not consecutive");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      row_valid_o && row_index_o == RowIdxBits'(CoreRows - 1) |=> !row_valid_o)
-  else $error("row stream longer than the core");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
       row_valid_o |-> xing_o.presort_overflow <= xing_o.seeds)
   else $error("pre-sort overflow exceeds the seed count");
 
   for (genvar k = 0; k < RowKeep; k++) begin : g_assert_slot
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !clus_o[k].valid |-> clus_o[k] == '0)
-    else $error("empty slot %0d not cleared", k);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) clus_o[k].valid |-> row_valid_o)
-    else $error("slot %0d valid outside a row", k);
     for (genvar i = 0; i < CoreCols; i++) begin : g_col
       assert property (@(posedge clk_i) disable iff (!rst_ni) sel[k][i] |-> $past(
           row_max[Cfg.HaloCols+i], SeedLatency - 1
@@ -606,5 +584,21 @@ module dtau_row_pipe #(
          (clus_o[k].seed_et == clus_o[k+1].seed_et && clus_o[k].eta < clus_o[k+1].eta)))
     else $error("slots %0d and %0d out of order", k, k + 1);
   end
+
+  dtau_row_stream_sva #(
+      .CoreRows(CoreRows),
+      .RowDelay(RowOut - GridPresent),
+      .Slots   (RowKeep),
+      .slot_t  (dtau_cluster_t)
+  ) u_row_stream_sva (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .xing_valid_i(xing_valid_i),
+      .load_i      (load),
+      .stream_i    (stream_q),
+      .row_valid_i (row_valid_o),
+      .row_index_i (row_index_o),
+      .slots_i     (clus_o)
+  );
 
 endmodule
