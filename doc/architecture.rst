@@ -279,6 +279,11 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   build. ``raw_et_o`` takes a last register of its own beside ``et_o``,
   except in the min build, where it is ``et_o`` itself.
 
+  The |ieta| bin of a grid column (abs(ieta) - 1) is ``ieta_bin(Cfg, col)``
+  in ``dtau_pkg``. The pile-up stage, ``dtau_clusterer`` and the jet finder
+  all call it, so their LUT addresses number the bins the same way. The
+  clusterer keeps the low four bits, which hold every core bin.
+
 ``dtau_row_pipe``
   Contains ``dtau_veto`` (maxima, resolution passes and owners over the
   whole grid), ``dtau_seed_finder``, ``dtau_clusterer``, ``dtau_eg_cluster``
@@ -353,6 +358,14 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   the jet kind leaves the pre-sort count out of header bit 18 and summary
   bits [13:7]. The shape and H/E events take the calibration and isolation
   places of the summary on link 3.
+
+  ``dtau_out_frames`` holds the frame start and the framers of both paths.
+  It delays the first sorted list of a crossing by three cycles into the
+  frame start (R + 45) and drives one ``dtau_out_framer`` per link pair,
+  with ``Framers`` and the kind of each framer as parameters. The candidate
+  path instantiates it with the tau and e/gamma framers and starts both
+  from the tau list, which the e/gamma list matches cycle for cycle. The
+  jet path instantiates it with the jet framer alone.
 
   The tau frame leaves the candidate path for the exchange as the tau
   framer sees it:
@@ -638,6 +651,12 @@ Assertions at the end of the module check that:
 - row 0 leaves JetRowOut - GridPresent cycles after the strobe, the rows
   follow one another and stop after the last core row, and every valid slot
   belongs to its row and its column group with empty slots all zero.
+
+The row stream checks (row 0 cycle, no load while the rows stream,
+consecutive rows, no row after the last, empty slots zero and no valid slot
+outside a row) are in ``dtau_row_stream_sva``, which the jet finder and
+``dtau_row_pipe`` instantiate at their end with their own row delay, slot
+count and slot type. The slot type must have a ``valid`` field.
 
 Synthesis of the unit alone in the full build (``make synth-unit-jet_finder``,
 revision c853103) gave these figures at the slow corner with a 2.5 ns clock:
