@@ -17,6 +17,7 @@ rtl/dtau_clusterer.sv
 rtl/dtau_eg_cluster.sv
 rtl/dtau_isolation.sv
 rtl/dtau_veto.sv
+rtl/dtau_row_stream_sva.sv
 rtl/dtau_jet_finder.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
@@ -32,6 +33,7 @@ rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_frame_words.sv
 rtl/dtau_out_framer.sv
+rtl/dtau_out_frames.sv
 rtl/dtau_tower_sums.sv
 rtl/dtau_sums_framer.sv
 rtl/dtau_jet_path.sv
