@@ -54,7 +54,8 @@ module dtau_tb #(
     logic [31:0] mask;
     logic [1:0]  resp;
     int          tries;
-    int          first;  // timed read: AR handshake cycle of its first table entry
+    int          first;  // timed read: AR handshake cycle of its first table entry, write: its
+                         // AW handshake cycle, or -1 when any is allowed
     int          entry;  // timed read: index of its first table entry
   } axi_cmd_t;
 
@@ -328,12 +329,14 @@ module dtau_tb #(
         resets.push_back('{at, count});
       end
       "W": begin
-        if (tokens.size() != 5 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
-            !parse_dec(tokens[4], resp) || resp > 3) begin
+        first = -1;
+        if (tokens.size() < 5 || tokens.size() > 6 || !parse_hex(tokens[2], addr) ||
+            !parse_hex(tokens[3], data) || !parse_dec(tokens[4], resp) || resp > 3 ||
+            (tokens.size() == 6 && !parse_dec(tokens[5], first))) begin
           why = "bad write line";
           return 0;
         end
-        axi_cmds.push_back('{AxiWrite, at, addr, data, '1, resp[1:0], 1, 0, 0});
+        axi_cmds.push_back('{AxiWrite, at, addr, data, '1, resp[1:0], 1, first, 0});
       end
       "R": begin
         if (tokens.size() != 6 || !parse_hex(tokens[2], addr) || !parse_hex(tokens[3], data) ||
@@ -853,15 +856,16 @@ module dtau_tb #(
   endfunction
 
   task automatic write_transfer(input logic [31:0] addr, input logic [31:0] data,
-                                output logic [1:0] resp, output bit done);
+                                output logic [1:0] resp, output int aw_cycle, output bit done);
     bit          aw_done = 0;
     bit          w_done = 0;
     int unsigned hold = draw_hold();
     int unsigned waited = 0;
     int          valid_at = cycle;
 
-    done = 0;
-    resp = '0;
+    done     = 0;
+    resp     = '0;
+    aw_cycle = -1;
     axil_req.awaddr  = addr;
     axil_req.awprot  = '0;
     axil_req.awvalid = 1'b1;
@@ -880,7 +884,8 @@ module dtau_tb #(
         axi_held_cycles++;
       end
       if (axil_req.awvalid && axil_rsp.awready === 1'b1) begin
-        aw_done = 1;
+        aw_done  = 1;
+        aw_cycle = cycle;
         check_ready("write", addr, valid_at);
       end
       if (axil_req.wvalid && axil_rsp.wready === 1'b1) w_done = 1;
@@ -943,10 +948,19 @@ module dtau_tb #(
   endtask
 
   task automatic axil_write(input logic [31:0] addr, input logic [31:0] data,
-                            input logic [1:0] exp_resp);
+                            input logic [1:0] exp_resp, input int taken_at);
     logic [1:0] resp;
+    int         aw_cycle;
     bit         done;
-    write_transfer(addr, data, resp, done);
+    write_transfer(addr, data, resp, aw_cycle, done);
+    if (done && taken_at >= 0 && aw_cycle != taken_at) begin
+      report_mismatch(aw_cycle, $sformatf(
+                      "AXI write %08h: expected AW handshake in cycle %0d, seen in cycle %0d",
+                      addr,
+                      taken_at,
+                      aw_cycle
+                      ));
+    end
     if (done && resp !== exp_resp) begin
       report_mismatch(axi_finish_cycle, $sformatf(
                       "AXI write %08h data %08h: expected resp %0d, seen resp %0d",
@@ -1064,7 +1078,7 @@ module dtau_tb #(
       axi_cmd_t cmd = axi_cmds[i];
       while (cycle < cmd.cycle || reset_low(cycle)) @(negedge clk);
       case (cmd.kind)
-        AxiWrite: axil_write(cmd.addr, cmd.data, cmd.resp);
+        AxiWrite: axil_write(cmd.addr, cmd.data, cmd.resp, cmd.first);
         AxiRead:  axil_read(cmd.addr, cmd.data, cmd.mask, cmd.resp);
         AxiRange: axil_range(cmd.addr, cmd.data, cmd.mask, cmd.resp);
         AxiTimed: axil_timed(cmd);

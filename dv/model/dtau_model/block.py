@@ -53,6 +53,7 @@ class AxiOp:
     seen: int = None
     timed: tuple = None       # (first cycle, [(data, mask)]) by AR handshake cycle
     handshake: tuple = None   # earliest and latest handshake cycle
+    taken_at: int = None      # handshake cycle the case needs, checked by the testbench too
 
 
 @dataclass
@@ -859,6 +860,9 @@ class Block:
                 return
             idle = self.reset_release + RESET_INSIDE
             op.handshake = (max(start_lo, idle) + AXI_READY, max(start_hi, idle) + AXI_READY)
+            if op.taken_at is not None and op.handshake != (op.taken_at, op.taken_at):
+                self.fail(f"{op.kind} {op.addr:#x} at {op.cycle}: case needs the handshake in "
+                          f"{op.taken_at}, model gives {op.handshake[0]}..{op.handshake[1]}")
             if op.kind == "W":
                 resp = self._write(op, cycle, op.handshake)
             else:

@@ -109,9 +109,9 @@ class Scenario:
         return (0x01000 <= addr < 0x09000 or WIN_EG_SHAPE_SHADOW <= addr < WIN_JET_ACTIVE + 0x1000
                 or addr >= WIN_SPY)
 
-    def write(self, addr, data, resp=None, within=None, note=""):
-        return self._queue(AxiOp("W", self.now, addr, data, resp=resp, within=within, note=note),
-                           self._window(addr))
+    def write(self, addr, data, resp=None, within=None, note="", taken_at=None):
+        return self._queue(AxiOp("W", self.now, addr, data, resp=resp, within=within, note=note,
+                                 taken_at=taken_at), self._window(addr))
 
     def read(self, addr, mask=0xFFFFFFFF, expect=None, resp=None, within=None, note=""):
         return self._queue(AxiOp("R", self.now, addr, mask=mask, resp=resp, expect_data=expect,
@@ -586,6 +586,8 @@ class Scenario:
         for order, op in enumerate(stim.axi):
             if op.kind == "W":
                 text = f"{op.cycle} W {op.addr:08x} {op.data & 0xFFFFFFFF:08x} {op.resp}"
+                if op.taken_at is not None:
+                    text += f" {op.taken_at}"
             elif op.kind == "R" and op.timed is not None:
                 first, values = op.timed
                 table = "".join(f" {data & mask:08x} {mask:08x}" for data, mask in values)
