@@ -6,7 +6,9 @@ sys.path.insert(0, str(HERE))
 
 import numpy as np  # noqa: E402
 
-from dtau_model import FULL, REDUCED, exchange  # noqa: E402
+from dtau_model import (FULL, REDUCED, REG_EXCH_MASK, REG_REGION_ID, WIN_CAL_SHADOW,  # noqa: E402
+                        ModelError, Scenario, exchange)
+from dtau_model.block import AXI_READY  # noqa: E402
 from dtau_model.frames import crc32_words  # noqa: E402
 from dtau_model.ditau import (NO_PAIR, RESET_RULE, DitauResult, PairRule, pair_result,  # noqa: E402
                               tau_word)
@@ -389,6 +391,47 @@ def test_mask_and_playback_only_stop_use():
     for masked, playback in ((True, False), (False, True)):
         lane, seen = run_lane([good] * 10, masked=masked, playback=playback)
         assert lane.state == exchange.UP and not any(s[1] for s in seen)
+
+
+def tag_scenario():
+    sc = Scenario("full", 1)
+    sc.wait_lut_init()
+    sc.configure(orbit_len=16)
+    sc.lock()
+    return sc
+
+
+def test_tag_takes_writes_up_to_two_cycles_before_the_release():
+    # handshake at R(n) + offset, and the first crossing expected to carry the value
+    steps = [(4, -3, 4), (6, -2, 6), (8, -1, 9), (11, 0, 12), (14, 1, 15)]
+    expected = [sum(1 for _, _, first in steps if first <= number) for number in range(17)]
+    for addr, field in ((REG_REGION_ID, "region_id"), (REG_EXCH_MASK, "exch_mask")):
+        sc = tag_scenario()
+        for value, (number, offset, _) in enumerate(steps, start=1):
+            handshake = sc.release(number) + offset
+            sc.sync()
+            sc.at(handshake - AXI_READY)
+            sc.write(addr, value, taken_at=handshake)
+        sc.end_after(17)
+        model = sc.finish()
+        seen = [getattr(model.crossing(number), field) for number in range(17)]
+        assert seen == expected, (field, seen)
+
+
+def test_tag_refuses_a_write_taken_on_either_side():
+    sc = tag_scenario()
+    sc.sync()
+    # the window write ends anywhere in 2 to 80 cycles, so the next handshake is open
+    sc.at(sc.release(6) - 30)
+    sc.write(WIN_CAL_SHADOW, 1)
+    sc.write(REG_EXCH_MASK, 1)
+    sc.end_after(12)
+    try:
+        sc.finish()
+    except ModelError as error:
+        assert "on either side of the tag" in str(error), error
+    else:
+        raise AssertionError("a write open across the tag sample was taken")
 
 
 if __name__ == "__main__":

@@ -193,6 +193,7 @@ class Block:
         self.ditau_wp = [0, 0]
         self.ditau_dr2 = [DITAU_DR2_RESET, DITAU_DR2_RESET]
         self.exch_lanes = [exchange.ExchLane(lane) for lane in range(NUM_EXCH_LANES)]
+        self.tag_writes = []          # (register, value, first and last handshake, source)
         self.exch_pending = []        # crossings released and not yet judged, in order
         self.seed_thr = [0, 0]
         self.ntt_thr = [0, 0]
@@ -377,6 +378,21 @@ class Block:
                 self._release(cycle, self.next_number)
                 self.next_number += 1
 
+    def _tag_value(self, key, release):
+        # The tag takes the value held in release - 1. A write takes effect on the edge
+        # that ends its handshake, so one taken in release - 1 waits for the next crossing.
+        sample = release - 1
+        value = 0
+        for addr, data, lo, hi, source in self.tag_writes:
+            if addr != key:
+                continue
+            if hi < sample:
+                value = data
+            elif lo < sample:
+                self.fail(f"{source} of {key:#x} may be taken in {lo}..{hi}, on either side "
+                          f"of the tag of the release at {release}")
+        return value
+
     def _lock(self, cycle):
         self.locked = True
         self.running = False
@@ -443,10 +459,8 @@ class Block:
         xing = Crossing(self.lock_count, number, cycle, bx, orbit, bank, lut_ready,
                         states, classes, valids)
         xing.lane_payload = [lane.payload for lane in self.lanes]
-        xing.region_id = self.regs[REG_REGION_ID]
-        xing.exch_mask = self.regs[REG_EXCH_MASK]
-        self.hw_reads.append((REG_REGION_ID, cycle - 1, cycle - 1, f"tag at {cycle}"))
-        self.hw_reads.append((REG_EXCH_MASK, cycle - 1, cycle - 1, f"tag at {cycle}"))
+        xing.region_id = self._tag_value(REG_REGION_ID, cycle)
+        xing.exch_mask = self._tag_value(REG_EXCH_MASK, cycle)
         xing.rule = ditau.PairRule.from_registers(self.ditau_thr[bank], self.ditau_wp[bank],
                                                   self.ditau_dr2[bank])
         slots_by_link = self._spy_release(xing, slots_by_link)
@@ -1078,6 +1092,8 @@ class Block:
                     REG_EXCH_MASK: (1 << NUM_EXCH_LANES) - 1}[addr]
             regs[addr] = data & bits
             self.touch(addr, 0, bits, lo, hi, source)
+            if addr != REG_EXCH_ID:
+                self.tag_writes.append((addr, data & bits, lo, hi, source))
             return OKAY
         if addr in (REG_DITAU_THR, REG_DITAU_WP, REG_DITAU_DR2):
             if self._pending(lo, hi, source):
