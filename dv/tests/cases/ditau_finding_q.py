@@ -4,39 +4,33 @@ from dtau_model.block import AXI_READY
 from dtau_model.ring import (Neighbours, ditau_fields, dr2_limits, lane_taus, own_taus,
                              set_region)
 
-# Finding Q of the Design review. REGION_ID and EXCH_MASK are written with the handshake
-# just before and just after the sampling point of crossing m, R(m) - 1, which is
-# R(m - 5) + 49, while links 6 and 7 of crossing m - 5 have still to leave. The model
-# takes a handshake in R(m) - 1 itself as a race, so the later writes start at R(m).
+# Finding Q of the Design review. The tag of crossing m takes REGION_ID and EXCH_MASK as
+# held in R(m) - 1, which is R(m - 5) + 49, while links 6 and 7 of crossing m - 5 have
+# still to leave. Each write has its handshake in R(m) - 2, the last cycle that reaches
+# crossing m, or in R(m) - 1, the first that reaches only m + 1.
 SEED = 37
 ORBIT = 16
 IDS = dict(below=10, ours=11, above=12)
 RULE = (0, 0, dr2_limits(1, 500))
 LAST = 60
-# (crossing m, register, value, handshake before the sampling point)
+# (crossing m, register, value, handshake cycle relative to R(m))
 WRITES = [
-    (22, REG_REGION_ID, 33, True),
-    (30, REG_REGION_ID, 44, False),
-    (38, REG_EXCH_MASK, 0b0101, True),
-    (46, REG_EXCH_MASK, 0b1010, False),
-    (52, REG_EXCH_MASK, 0, True),
+    (22, REG_REGION_ID, 33, -2),
+    (27, REG_REGION_ID, 44, -1),
+    (33, REG_EXCH_MASK, 0b0101, -2),
+    (39, REG_EXCH_MASK, 0b1010, -1),
+    (45, REG_EXCH_MASK, 0b0011, -2),
+    (51, REG_EXCH_MASK, 0, -1),
 ]
 UP = 2
 
 
-def schedule(initial):
-    """Value of REGION_ID and EXCH_MASK per crossing number."""
-    values = {}
-    for number in range(LAST + 2):
-        region_id, mask = initial
-        for first, addr, value, before in WRITES:
-            if number >= first + int(not before):
-                if addr == REG_REGION_ID:
-                    region_id = value
-                else:
-                    mask = value
-        values[number] = (region_id, mask)
-    return values
+def first_crossing(sc, handshake):
+    """First crossing whose tag holds a write taken in cycle handshake."""
+    number = 0
+    while sc.release(number) - 2 < handshake:
+        number += 1
+    return number
 
 
 def build(sc):
@@ -52,23 +46,44 @@ def build(sc):
     group.each(lambda s: s.configure(orbit_len=ORBIT))
     group.lock()
 
-    # The queue is idle, so each write is taken AXI_READY cycles after its issue. A write
-    # meant for crossing m is taken at R(m) - 2, the last cycle that still reaches it.
-    for number, addr, value, before in WRITES:
+    # Each write is issued on an idle queue, so it is taken AXI_READY cycles later. The
+    # model and the testbench both fail the case if the handshake lands elsewhere.
+    changes = []
+    for number, addr, value, offset in WRITES:
+        handshake = sc.release(number) + offset
         sc.sync()
-        sc.at(sc.release(number) - 2 - AXI_READY if before else sc.release(number))
-        sc.write(addr, value)
+        sc.at(handshake - AXI_READY)
+        sc.write(addr, value, taken_at=handshake)
+        changes.append((first_crossing(sc, handshake), addr, value))
+    assert [first for first, _, _ in changes] == [
+        number + int(offset == -1) for number, _, _, offset in WRITES]
     sc.end_after(LAST + 1)
     group.feed()
 
     rule = ditau.PairRule.from_registers(*RULE)
-    values = schedule((IDS["ours"], 0))
+    values = {}
+    region_id, mask = IDS["ours"], 0
+    for number in range(LAST + 2):
+        for first, addr, value in changes:
+            if first == number and addr == REG_REGION_ID:
+                region_id = value
+            elif first == number:
+                mask = value
+        values[number] = (region_id, mask)
 
     def one_id_and_mask_per_crossing(model):
         below, above = group.models
-        told = 0
+
+        def result(number, mask):
+            xing = model.crossing(number)
+            lanes = lane_taus(cfg, below.crossing(number)) + lane_taus(cfg, above.crossing(number))
+            used = [int(not mask >> lane & 1) for lane in range(4)]
+            return ditau.pair_result(cfg, rule, own_taus(cfg, xing), lanes, used)
+
+        # every crossing
         for number in range(ORBIT, LAST + 1):
             xing = model.crossing(number)
+            assert xing.release == sc.release(number), number
             region_id, mask = values[number]
             headers = [xing.frames[link][0] for link in range(8)]
             assert all(h >> 25 & 0x3F == region_id for h in headers), (number, region_id)
@@ -79,13 +94,17 @@ def build(sc):
                 assert (seen["state"], seen["cls"], seen["used"]) == (UP, 0, int(not masked)), (
                     number, lane, seen)
 
-            lanes = lane_taus(cfg, below.crossing(number)) + lane_taus(cfg, above.crossing(number))
-            result = ditau.pair_result(cfg, rule, own_taus(cfg, xing), lanes, fields["used"])
-            assert (result.lead, result.sub, result.count, result.dr2) == (
+            expected = result(number, mask)
+            assert (expected.lead, expected.sub, expected.count, expected.dr2) == (
                 fields["lead"], fields["sub"], fields["count"], fields["dr2"]), number
-            if mask:
-                told += int(ditau.pair_result(cfg, rule, own_taus(cfg, xing), lanes, [1] * 4)
-                            != result)
-        assert told >= 5, told
+
+        # both sides of every change
+        for first, addr, value in changes:
+            before, after = values[first - 1], values[first]
+            assert before != after, first
+            if addr == REG_EXCH_MASK:
+                for number in (first - 1, first):
+                    assert result(number, before[1]) != result(number, after[1]), (
+                        "mask change not visible in the pair result", first, number)
 
     sc.check(one_id_and_mask_per_crossing)
