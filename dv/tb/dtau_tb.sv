@@ -329,12 +329,19 @@ module dtau_tb #(
         resets.push_back('{at, count});
       end
       "W": begin
-        first = -1;
+        // Parse the optional handshake cycle on its own, because Verilator ran parse_dec
+        // behind a false && term and overwrote the default.
         if (tokens.size() < 5 || tokens.size() > 6 || !parse_hex(tokens[2], addr) ||
-            !parse_hex(tokens[3], data) || !parse_dec(tokens[4], resp) || resp > 3 ||
-            (tokens.size() == 6 && !parse_dec(tokens[5], first))) begin
+            !parse_hex(tokens[3], data) || !parse_dec(tokens[4], resp) || resp > 3) begin
           why = "bad write line";
           return 0;
+        end
+        first = -1;
+        if (tokens.size() == 6) begin
+          if (!parse_dec(tokens[5], first)) begin
+            why = "bad write line";
+            return 0;
+          end
         end
         axi_cmds.push_back('{AxiWrite, at, addr, data, '1, resp[1:0], 1, first, 0});
       end
