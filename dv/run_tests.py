@@ -5,6 +5,7 @@ import fcntl
 import json
 import os
 import re
+import resource
 import shlex
 import shutil
 import subprocess
@@ -102,6 +103,7 @@ class Test:
         self.reason = ""
         self.log = None
         self.seconds = 0.0
+        self.clock = [0.0]  # simulator run alone
 
 
 def discover(only, rtl_list, build, proof_sva=False, cover=False):
@@ -177,8 +179,11 @@ class Slots:
         self.semaphore.release()
 
 
-def run_logged(command, log, cwd, timeout, slots):
+def run_logged(command, log, cwd, timeout, slots, clock=None):
+    """Exit status of the command, or None on a time-out. Its run time, not
+    counting the wait for a slot, is added to clock[0] where given."""
     with slots, open(log, "a") as handle:
+        start = time.monotonic()
         handle.write("$ " + " ".join(shlex.quote(str(word)) for word in command) + "\n")
         handle.flush()
         try:
@@ -196,6 +201,9 @@ def run_logged(command, log, cwd, timeout, slots):
         except OSError as error:
             handle.write(f"\ncannot start: {error}\n")
             return 127
+        finally:
+            if clock is not None:
+                clock[0] += time.monotonic() - start
     return result.returncode
 
 
@@ -220,11 +228,11 @@ class Verilator:
         command += [f"+define+{define}" for define in defines]
         return run_logged(command, log, directory, timeout, slots)
 
-    def run(self, directory, run_dir, seed, plusargs, log, timeout, slots):
+    def run(self, directory, run_dir, seed, plusargs, log, timeout, slots, clock):
         command = [directory / "obj" / "sim", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
         if self.coverage:
             command.append(f"+verilator+coverage+file+{run_dir / 'coverage.dat'}")
-        return run_logged(command + plusargs, log, run_dir, timeout, slots)
+        return run_logged(command + plusargs, log, run_dir, timeout, slots, clock)
 
 
 class Hook:
@@ -239,9 +247,9 @@ class Hook:
         command += [word for dut in duts for word in ("--dut", dut)]
         return run_logged(command, log, ROOT, timeout, slots)
 
-    def run(self, directory, run_dir, seed, plusargs, log, timeout, slots):
+    def run(self, directory, run_dir, seed, plusargs, log, timeout, slots, clock):
         command = self.command + ["run", "--out", directory, "--seed", str(seed), "--"] + plusargs
-        return run_logged(command, log, run_dir, timeout, slots)
+        return run_logged(command, log, run_dir, timeout, slots, clock)
 
 
 # ---------------------------------------------------------------------------
@@ -278,7 +286,13 @@ class Runner:
 
             file_list = bench.directory / "files.f"
             file_list.write_text("\n".join(tokens) + "\n")
-            threads = self.args.jobs if bench.name == TOP_BENCH else max(1, self.args.jobs // max(1, bench_count))
+            # The two top-level benches build side by side with half the
+            # threads each, which also bounds the memory of their compilers.
+            large = bench.name in (TOP_BENCH, RING_BENCH)
+            if large:
+                threads = max(1, self.args.jobs // 2)
+            else:
+                threads = max(1, self.args.jobs // max(1, bench_count))
 
             start = time.monotonic()
             status = self.simulator.build(
@@ -337,6 +351,7 @@ class Runner:
 
             status = self.simulator.run(
                 test.bench.directory, run_dir, seed, plusargs, test.log, self.args.timeout, self.slots,
+                test.clock,
             )
             text = test.log.read_text(errors="replace")
             final = re.findall(r"^.*\bTEST (PASSED|FAILED)\b", text, re.M)
@@ -371,11 +386,23 @@ class Runner:
                 self.say(f"FAIL {test.name}: {test.reason}{where}")
 
     def go(self, benches, tests):
-        # Benches build while the cases are generated, runs wait for their bench
+        # Benches build while the cases are generated, runs wait for their bench.
+        # The two top-level benches take longest to build and most cases wait
+        # for them, so they claim the first slots.
         workers = len(benches) + len(tests) + 1
+        order = sorted(benches.values(), key=lambda bench: bench.name not in (RING_BENCH, TOP_BENCH))
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            jobs = [pool.submit(self.build_bench, bench, len(benches)) for bench in benches.values()]
-            jobs += [pool.submit(self.run_test, test) for test in tests]
+            jobs = []
+            for bench in order:
+                jobs.append(pool.submit(self.build_bench, bench, len(benches)))
+                # Slots go roughly in the order of arrival, so a short pause
+                # lets each large build take its slot first.
+                time.sleep(0.05)
+            # Ring cases run three tops and unit tests are short, so the long
+            # runs start first and the short ones fill the end.
+            rank = {RING_BENCH: 0, TOP_BENCH: 1}
+            runs = sorted(tests, key=lambda test: rank.get(test.bench.name, 2))
+            jobs += [pool.submit(self.run_test, test) for test in runs]
             for job in jobs:
                 job.result()
 
@@ -445,13 +472,20 @@ def main():
         else:
             failed.append(test.name)
 
+    seconds = time.monotonic() - start
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = usage.ru_utime + usage.ru_stime
     summary = {
         "build": args.build,
         "seed": args.seed,
         "simulator": args.sim,
-        "seconds": round(time.monotonic() - start, 1),
+        "seconds": round(seconds, 1),
+        "cpu_seconds": round(cpu, 1),
         "tests": {
-            test.name: {"passed": test.passed, "reason": test.reason, "seconds": round(test.seconds, 1)}
+            test.name: {
+                "passed": test.passed, "reason": test.reason, "seconds": round(test.seconds, 1),
+                "run_seconds": round(test.clock[0], 1),
+            }
             for test in tests
         },
     }
@@ -461,6 +495,7 @@ def main():
         print("no tests found")
         print("0 passed, 0 failed")
         return 1
+    print(f"{seconds:.0f} s, {cpu:.0f} s of processor time in builds, generation and runs")
     if failed:
         print("failed: " + " ".join(failed))
     print(f"{passed} passed, {len(failed)} failed")
