@@ -61,4 +61,16 @@ module dtau_out_frames #(
     assign link_tx_o[2*f+1] = framer_tx[1];
   end
 
+  // ASSERTIONS
+  // Lint takes the reset in the disable clause for a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sorted_valid_i |-> ##(StartDelay) frame_start_o)
+  else $error("dtau_out_frames: frame start not %0d cycles after the sorted list", StartDelay);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   frame_start_o |-> ##1 link_tx_o[0].valid && link_tx_o[0].sof)
+  else $error("dtau_out_frames: word 0 did not leave after the frame start");
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule
