@@ -3,29 +3,20 @@ import sys
 from pathlib import Path
 from types import SimpleNamespace
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from dtau_model.config import BUILDS  # noqa: E402
+from unit_check import run  # noqa: E402
 from dtau_model.ditau import NUM_LANES, PairRule, pair_result  # noqa: E402
 
 DUMP_NAME = "ditau.txt"
-MAX_REPORTED = 20
 SOURCE_NAMES = ("none", "own", "below", "above")
 
 
-def read_dump(path):
-    build = None
+def read_dump(records):
     crossings = []
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
+    for fields in records:
         tag = fields[0]
-        if tag == "CFG":
-            build = fields[1]
-        elif tag == "X":
+        if tag == "X":
             number, bank, thr, wp_lead, wp_sub, dr2_min, dr2_max = (int(value) for value in fields[1:8])
             used = int(fields[8], 16)
             crossings.append(SimpleNamespace(
@@ -42,9 +33,7 @@ def read_dump(path):
             crossings[-1].seen = SimpleNamespace(
                 valid=fields[1] == "1", lead=int(fields[2], 16), sub=int(fields[3], 16),
                 count=int(fields[4]), dr2=int(fields[5]))
-        elif tag == "END":
-            ended = True
-    return build, crossings, ended
+    return crossings
 
 
 def describe(word):
@@ -53,21 +42,8 @@ def describe(word):
     return f"{word:08x} ({SOURCE_NAMES[word & 3]})"
 
 
-def main():
-    run_dir = Path(sys.argv[1])
-    build, crossings, ended = read_dump(run_dir / DUMP_NAME)
-    problems = []
-    if build not in BUILDS:
-        problems.append(f"unknown build {build!r}")
-    if not ended:
-        problems.append("dump has no END line")
-    if not crossings:
-        problems.append("no crossings in the dump")
-    if problems:
-        print("\n".join(problems))
-        return 1
-
-    cfg = BUILDS[build]
+def check(cfg, records, problems):
+    crossings = read_dump(records)
     pairs = cfg.num_out // 2
     with_pair = 0
     with_lane_leg = 0
@@ -96,15 +72,9 @@ def main():
         if expected.count:
             with_pair += 1
             with_lane_leg += (expected.sub & 3) > 1
-
-    print(f"{len(crossings)} crossings, {with_pair} with a pair, {with_lane_leg} with a neighbour leg")
-    for text in problems[:MAX_REPORTED]:
-        print(text)
-    if len(problems) > MAX_REPORTED:
-        print(f"{len(problems) - MAX_REPORTED} more")
-    print(f"{len(problems)} mismatches")
-    return 1 if problems else 0
+    return (f"{len(crossings)} crossings, {with_pair} with a pair, "
+            f"{with_lane_leg} with a neighbour leg")
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/ditau/tb_ditau.sv

@@ -81,9 +81,10 @@ module tb_ditau;
   logic [Pairs-1:0][31:0] lane_drive[NumLanes][MaxCycles];
   int output_of[MaxCycles];  // crossing whose outputs are read in this cycle
 
-  int dump;
-  int errors;
+  int cycle;
   int checks;
+
+  `include "unit_dump.svh"
 
   // TAU WORDS
   function automatic logic [31:0] tau(input int et, input int eta, input int phi,
@@ -494,16 +495,10 @@ module tb_ditau;
 
   // RUN
   initial begin
-    int seed;
     int last;
-    int reported;
 
-    errors = 0;
     checks = 0;
-    reported = 0;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    dump = $fopen(DumpName, "w");
-    $fdisplay(dump, "CFG %s", (Cfg.NumLinks == 4) ? "reduced" : (Cfg.HasPileup ? "full" : "min"));
+    open_dump(DumpName);
 
     num_xings = 0;
     build_directed();
@@ -526,6 +521,7 @@ module tb_ditau;
       int own_of;
       @(posedge clk);
       #1;
+      cycle = c;
       rst_n = c >= 4;
       n = start_at[c];
       xing_start = n >= 0;
@@ -560,11 +556,7 @@ module tb_ditau;
 
       checks++;
       if (pair_valid !== (output_of[c] >= 0)) begin
-        errors++;
-        if (reported++ < 20) begin
-          $display("MISMATCH cycle %0d: pair_valid %b, expected %b", c, pair_valid,
-                   output_of[c] >= 0);
-        end
+        fail($sformatf("pair_valid %b, expected %b", pair_valid, output_of[c] >= 0));
       end
       if (output_of[c] >= 0) begin
         dump_case(output_of[c]);
@@ -572,16 +564,8 @@ module tb_ditau;
       end
     end
 
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("%0d crossings, %0d checks, %0d mismatches", num_xings, checks, errors);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1);
-    end
+    end_test("ditau");
   end
 
 endmodule

@@ -4,12 +4,16 @@ import sys
 import zlib
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from unit_check import run  # noqa: E402
+
 DUMP_NAME = "frames.txt"
 TAU, EG, JET = 0, 1, 2
 
 
 def expected_frames(cfg, crossing, cands, kind):
-    num_links, num_out = cfg
+    num_links, num_out = cfg.num_links, cfg.num_out
     (bx, bc0, bank, lut_ready, link_valid, seeds, presort, sort_over, ntt, ntt_comp,
      unmerged, early, late, region, playback) = crossing
     link_valid &= (1 << num_links) - 1
@@ -47,27 +51,11 @@ def expected_frames(cfg, crossing, cands, kind):
     return frames
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: check.py BUILD_DIR")
-        return 2
-    path = Path(sys.argv[1]) / DUMP_NAME
-    if not path.is_file():
-        print(f"check.py: no dump at {path}")
-        print("TEST FAILED")
-        return 1
-
-    cfg = None
+def check(cfg, records, errors):
     crossings = []
     seen = [[] for link in range(6)]
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
-        if fields[0] == "CFG":
-            cfg = (int(fields[1]), int(fields[2]))
-        elif fields[0] == "X":
+    for fields in records:
+        if fields[0] == "X":
             values = [int(field, 16) if position in (4, 11, 12) else int(field)
                       for position, field in enumerate(fields[1:])]
             crossings.append((values, {}))
@@ -75,37 +63,24 @@ def main():
             crossings[-1][1][int(fields[1])] = (int(fields[2], 16), int(fields[3], 16))
         elif fields[0] == "O":
             seen[int(fields[1])].append((int(fields[2]), int(fields[3], 16)))
-        elif fields[0] == "END":
-            ended = True
 
-    errors = 0
-    if cfg is None or not ended or not crossings:
-        print("check.py: dump incomplete")
-        errors += 1
-    else:
-        # Links 2 and 3 are the e/gamma framer and links 4 and 5 the jet
-        # framer, all on the same inputs.
-        for link in range(6):
-            words = seen[link]
-            if len(words) != 10 * len(crossings):
-                print(f"MISMATCH link {link}: {len(words)} words for {len(crossings)} frames")
-                errors += 1
-                continue
-            for number, (crossing, cands) in enumerate(crossings):
-                want = expected_frames(cfg, crossing, cands, link // 2)[link % 2]
-                got = words[10 * number:10 * number + 10]
-                for index, (sof, data) in enumerate(got):
-                    if sof != int(index == 0) or data != want[index]:
-                        print(f"MISMATCH frame {number} link {link} word {index}: "
-                              f"expected {want[index]:08x} sof {int(index == 0)}, "
-                              f"seen {data:08x} sof {sof}")
-                        errors += 1
-                        if errors >= 20:
-                            break
-    print(f"check.py: {len(crossings)} frames, {errors} mismatches")
-    print("TEST PASSED" if errors == 0 else "TEST FAILED")
-    return 0 if errors == 0 else 1
+    # Links 2 and 3 are the e/gamma framer and links 4 and 5 the jet
+    # framer, all on the same inputs.
+    for link in range(6):
+        words = seen[link]
+        if len(words) != 10 * len(crossings):
+            errors.append(f"link {link}: {len(words)} words for {len(crossings)} frames")
+            continue
+        for number, (crossing, cands) in enumerate(crossings):
+            want = expected_frames(cfg, crossing, cands, link // 2)[link % 2]
+            got = words[10 * number:10 * number + 10]
+            for index, (sof, data) in enumerate(got):
+                if sof != int(index == 0) or data != want[index]:
+                    errors.append(f"frame {number} link {link} word {index}: "
+                                  f"expected {want[index]:08x} sof {int(index == 0)}, "
+                                  f"seen {data:08x} sof {sof}")
+    return f"{len(crossings)} frames"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

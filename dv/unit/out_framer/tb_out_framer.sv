@@ -76,10 +76,10 @@ module tb_out_framer;
 
   // CLOCK, DUMP AND COUNTERS
   int cycle;
-  int errors;
-  int dump;
   int starts[$];
   int frames_seen;
+
+  `include "unit_dump.svh"
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -182,28 +182,24 @@ module tb_out_framer;
           eg_link_tx[1].valid !== link_tx[0].valid || eg_link_tx[1].sof !== link_tx[0].sof ||
           jet_link_tx[0].valid !== link_tx[0].valid || jet_link_tx[0].sof !== link_tx[0].sof ||
           jet_link_tx[1].valid !== link_tx[0].valid || jet_link_tx[1].sof !== link_tx[0].sof) begin
-        $error("MISMATCH cycle %0d: links out of step", cycle);
-        errors++;
+        fail("links out of step");
       end
       if (link_tx[0].sof) begin
         frame_due = (starts.size() != 0) ? starts.pop_front() : -1;
         if (frame_due + 1 != cycle || (word_count != 0 && word_count != FrameWords)) begin
-          $error("MISMATCH cycle %0d: word 0 expected at cycle %0d after %0d words", cycle,
-                 frame_due + 1, word_count);
-          errors++;
+          fail($sformatf("word 0 expected at cycle %0d after %0d words", frame_due + 1, word_count
+               ));
         end
         frames_seen++;
         word_count = 1;
       end else if (link_tx[0].valid) begin
         word_count++;
         if (word_count > FrameWords) begin
-          $error("MISMATCH cycle %0d: frame longer than ten words", cycle);
-          errors++;
+          fail("frame longer than ten words");
         end
       end else begin
         if (word_count != 0 && word_count != FrameWords) begin
-          $error("MISMATCH cycle %0d: frame of %0d words", cycle, word_count);
-          errors++;
+          fail($sformatf("frame of %0d words", word_count));
         end
         word_count = 0;
       end
@@ -212,15 +208,10 @@ module tb_out_framer;
 
   // SEQUENCE
   initial begin
-    int    seed;
     string path;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("dump=%s", path)) path = "frames.txt";
-    dump = $fopen(path, "w");
-    if (dump == 0) $fatal(1, "out_framer: cannot open %s", path);
-    $fdisplay(dump, "CFG %0d %0d", Cfg.NumLinks, Cfg.NumOut);
+    open_dump(path);
 
-    errors = 0;
     frames_seen = 0;
     word_count = 0;
     cycle = 0;
@@ -245,16 +236,9 @@ module tb_out_framer;
     cand_valid  = 1'b0;
     repeat (15) @(negedge clk);
 
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("out_framer: %0d frames seen, dumped to %s", frames_seen, path);
-    if (errors == 0 && frames_seen == Crossings && starts.size() == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "out_framer: %0d errors", errors);
-    end
-    $finish;
+    if (frames_seen != Crossings || starts.size() != 0) fail("frames missing");
+    end_test("out_framer");
   end
 
 endmodule

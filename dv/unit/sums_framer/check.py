@@ -4,9 +4,12 @@ import sys
 import zlib
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from unit_check import run  # noqa: E402
+
 DUMP_NAME = "frames.txt"
 KIND_SUMS = 3
-MAX_REPORTED = 20
 
 # Summary places of the jet LUT and pile-up events, from the event flags
 # {pu_ded, pu_sec, iso_ded, iso_sec, cal_ded, cal_sec}
@@ -46,19 +49,12 @@ def expected_frame(num_links, crossing):
     return words
 
 
-def read_dump(path):
-    num_links = None
+def read_dump(records):
     crossings = []
     frames = []
     current = []
-    ended = False
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if not fields:
-            continue
-        if fields[0] == "CFG":
-            num_links = int(fields[1])
-        elif fields[0] == "X":
+    for fields in records:
+        if fields[0] == "X":
             values = [int(field, 16) if position in (4, 7, 8) else int(field)
                       for position, field in enumerate(fields[1:])]
             if not values[-1]:
@@ -71,53 +67,33 @@ def read_dump(path):
             current.append((sof, data))
         elif fields[0] == "A":
             current = []
-        elif fields[0] == "END":
-            ended = True
     if current:
         frames.append(current)
-    return num_links, crossings, frames, ended
+    return crossings, frames
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: check.py RUN_DIR")
-        return 2
-    path = Path(sys.argv[1]) / DUMP_NAME
-    if not path.is_file():
-        print(f"check.py: no dump at {path}")
-        print("TEST FAILED")
-        return 1
-
-    num_links, crossings, frames, ended = read_dump(path)
-    errors = 0
-    signs = set()
-    if num_links is None or not ended or not crossings:
-        print("check.py: dump incomplete")
-        errors += 1
+def check(cfg, records, errors):
+    crossings, frames = read_dump(records)
+    if not crossings:
+        errors.append("no crossing ran without a reset")
     elif len(frames) != len(crossings):
-        print(f"MISMATCH {len(frames)} whole frames for {len(crossings)} crossings")
-        errors += 1
+        errors.append(f"{len(frames)} whole frames for {len(crossings)} crossings")
     else:
+        signs = set()
         for number, (crossing, got) in enumerate(zip(crossings, frames)):
-            want = expected_frame(num_links, crossing)
+            want = expected_frame(cfg.num_links, crossing)
             signs.update(value < 0 for value in (crossing[10], crossing[11], crossing[13], crossing[14]))
             if len(got) != len(want):
-                print(f"MISMATCH frame {number}: {len(got)} words")
-                errors += 1
+                errors.append(f"frame {number}: {len(got)} words")
                 continue
             for index, (sof, data) in enumerate(got):
                 if sof != int(index == 0) or data != want[index]:
-                    errors += 1
-                    if errors <= MAX_REPORTED:
-                        print(f"MISMATCH frame {number} word {index}: expected {want[index]:08x} "
-                              f"sof {int(index == 0)}, seen {data:08x} sof {sof}")
+                    errors.append(f"frame {number} word {index}: expected {want[index]:08x} "
+                                  f"sof {int(index == 0)}, seen {data:08x} sof {sof}")
         if signs != {False, True}:
-            print("check.py: the sums never took both signs")
-            errors += 1
-    print(f"check.py: {len(crossings)} frames, {errors} mismatches")
-    print("TEST PASSED" if errors == 0 else "TEST FAILED")
-    return 0 if errors == 0 else 1
+            errors.append("the sums never took both signs")
+    return f"{len(crossings)} frames"
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run(DUMP_NAME, check))

@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/sums_framer/tb_sums_framer.sv

@@ -39,8 +39,6 @@ module tb_sums_framer;
 
   // CLOCK, DUMP AND COUNTERS
   int cycle;
-  int errors;
-  int dump;
   int starts[$];
   int frames_seen;
   int frames_sent;
@@ -50,10 +48,7 @@ module tb_sums_framer;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $error("MISMATCH cycle %0d: %s", cycle, text);
-  endfunction
+  `include "unit_dump.svh"
 
   // STIMULUS
   function automatic logic [SumVecBits-1:0] random_vec();
@@ -187,13 +182,8 @@ module tb_sums_framer;
 
   // SEQUENCE
   initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    dump = $fopen(DumpName, "w");
-    if (dump == 0) $fatal(1, "sums_framer: cannot open %s", DumpName);
-    $fdisplay(dump, "CFG %0d", Cfg.NumLinks);
+    open_dump(DumpName);
 
-    errors = 0;
     frames_seen = 0;
     frames_sent = 0;
     word_count = 0;
@@ -220,18 +210,10 @@ module tb_sums_framer;
     frame_start = 1'b0;
     repeat (15) @(negedge clk);
 
-    $fdisplay(dump, "END");
-    $fclose(dump);
     $display("sums_framer: %0d frames seen of %0d sent, dumped to %s", frames_seen, frames_sent,
              DumpName);
     if (frames_seen != frames_sent || starts.size() != 0) fail("frames missing");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "sums_framer: %0d errors", errors);
-    end
-    $finish;
+    end_test("sums_framer");
   end
 
 endmodule
