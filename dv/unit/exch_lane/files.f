@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/exch_lane/tb_exch_lane.sv

@@ -134,22 +134,7 @@ module tb_exch_lane;
   int errors;
   int checks;
 
-  // REFERENCE CRC, bit by bit over the little-endian byte stream
-  function automatic logic [31:0] ref_crc(input logic [31:0] words[9]);
-    logic [31:0] crc;
-    logic [ 7:0] octet;
-    crc = 32'hFFFF_FFFF;
-    for (int w = 0; w < 9; w++) begin
-      for (int b = 0; b < 4; b++) begin
-        octet = words[w][8*b+:8];
-        crc   = crc ^ {24'h0, octet};
-        for (int k = 0; k < 8; k++) begin
-          crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
-        end
-      end
-    end
-    return ~crc;
-  endfunction
+  `include "link_frame.svh"
 
   function automatic int group_of(input int l);
     return l / 2;
@@ -262,15 +247,15 @@ module tb_exch_lane;
   task automatic render(input int n);
     for (int l = 0; l < NumLanes; l++) begin
       logic [31:0] words[9];
-      logic [31:0] crc;
+      frame_words_t frame;
       int c;
       if (place[n] == PlaceNone) continue;
       words[0] = header_of(n, l);
       for (int w = 1; w < 9; w++) words[w] = $urandom();
-      crc = ref_crc(words);
+      frame = frame_of(words);
       if (flaws[n][FlawCrc]) begin
-        if ($urandom_range(1)) crc ^= 32'(1) << $urandom_range(31);
-        else words[$urandom_range(8, 1)] ^= 32'(1) << $urandom_range(31);
+        if ($urandom_range(1)) frame[9] ^= 32'(1) << $urandom_range(31);
+        else frame[$urandom_range(8, 1)] ^= 32'(1) << $urandom_range(31);
       end
 
       case (place[n])
@@ -278,11 +263,11 @@ module tb_exch_lane;
         PlaceLate: c = start_cycle[n] + WindowLast + 1;
         PlaceTwoSof: begin
           c = start_cycle[n] + WindowFirst + 1 + (shift[n] % 2);
-          put(l, start_cycle[n] + WindowFirst, words[0], 1'b1, 1'b1, n);
+          put(l, start_cycle[n] + WindowFirst, frame[0], 1'b1, 1'b1, n);
         end
         default: c = start_cycle[n] + WindowFirst + shift[n];
       endcase
-      for (int w = 0; w < 10; w++) put(l, c + w, (w == 9) ? crc : words[w], 1'b1, w == 0, n);
+      for (int w = 0; w < 10; w++) put(l, c + w, frame[w], 1'b1, w == 0, n);
       if (place[n] == PlaceGap) pin_valid[l][c+position[n]] = 1'b0;
       if (place[n] == PlaceEarlySof) pin_sof[l][c+position[n]] = 1'b1;
     end
@@ -776,9 +761,7 @@ module tb_exch_lane;
       xing_start = start_at[c] >= 0;
       held_tag = held_at[c] >= 0 ? tag[held_at[c]] : dtau_tag_t'({$urandom(), $urandom(), $urandom()});
       for (int l = 0; l < NumLanes; l++) begin
-        link[l].data = pin_data[l][c];
-        link[l].valid = pin_valid[l][c];
-        link[l].sof = pin_sof[l][c];
+        link[l] = on_pins(link[l], pin_data[l][c], pin_valid[l][c], pin_sof[l][c]);
         expect_id[l] = id_drive[group_of(l)][c];
       end
       #6;

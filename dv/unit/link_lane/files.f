@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/link_lane/tb_link_lane.sv

@@ -93,22 +93,7 @@ module tb_link_lane;
   int errors = 0;
   int checks = 0;
 
-  // REFERENCE CRC, bit by bit over the little-endian byte stream
-  function automatic logic [31:0] ref_crc(input logic [31:0] words[9]);
-    logic [31:0] crc;
-    logic [ 7:0] octet;
-    crc = 32'hFFFF_FFFF;
-    for (int w = 0; w < 9; w++) begin
-      for (int b = 0; b < 4; b++) begin
-        octet = words[w][8*b+:8];
-        crc   = crc ^ {24'h0, octet};
-        for (int k = 0; k < 8; k++) begin
-          crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
-        end
-      end
-    end
-    return ~crc;
-  endfunction
+  `include "link_frame.svh"
 
   function automatic logic [31:0] payload(input int n, input int w);
     logic [31:0] x;
@@ -180,7 +165,7 @@ module tb_link_lane;
     for (int i = 0; i < num_xings + XingBase + 4; i++) begin
       int n, bx, id, h;
       logic [31:0] words[9];
-      logic [31:0] crc;
+      frame_words_t frame;
       n  = i - XingBase;
       bx = bx_of(n);
       id = Lane;
@@ -190,13 +175,13 @@ module tb_link_lane;
       words[0] = header(bx, id);
       if (plan[i] == PlanBx) words[0][HdrBc0Bit] = bx_of(n) == 0;
       for (int w = 1; w < 9; w++) words[w] = payload(n, w);
-      crc = ref_crc(words);
-      if (plan[i] == PlanCrc) crc = crc ^ 32'h0000_0100;
+      frame = frame_of(words);
+      if (plan[i] == PlanCrc) frame[9] = frame[9] ^ 32'h0000_0100;
       h = release_cycle(n) - anchor_age + plan_shift[i];
       for (int w = 0; w < 10; w++) begin
         logic [31:0] data;
         bit valid, sof;
-        data  = (w == 9) ? crc : words[w];
+        data  = frame[w];
         valid = 1'b1;
         sof   = (w == 0);
         if (plan[i] == PlanGap && w == 4) valid = 1'b0;
@@ -453,11 +438,9 @@ module tb_link_lane;
     #1;
     rst_n = 1'b1;
     for (int c = 1; c <= last; c++) begin
-      link.data  = pin_data[c];
-      link.valid = pin_valid[c];
-      link.sof   = pin_sof[c];
-      rel        = timing_at(c);
-      drop       = c == drop_cycle;
+      link = on_pins(link, pin_data[c], pin_valid[c], pin_sof[c]);
+      rel  = timing_at(c);
+      drop = c == drop_cycle;
       model_cycle(c);
       check_cycle(c);
       @(posedge clk);
