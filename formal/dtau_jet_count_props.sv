@@ -45,18 +45,15 @@ module dtau_jet_count_props #(
   end
 
   // FRAME POSITION
-  logic [3:0] word_q;  // index of the next word
   logic [3:0] word;
 
-  assign word = link_tx[0].sof ? '0 : word_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_q <= '0;
-    end else if (link_tx[0].valid) begin
-      word_q <= word + 1'b1;
-    end
-  end
+  dtau_frame_count u_frame (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .link_tx(link_tx),
+      .word_o (word),
+      .sent_o ()
+  );
 
   // SUMMARY FIELDS
   logic [JetCountBits-1:0] jets;

@@ -9,33 +9,18 @@ module dtau_seed_count_props #(
   import dtau_pkg::*;
 
   localparam int unsigned SummaryWord = 8;
-  localparam int unsigned FirstCandWord = 2;
-  localparam int unsigned LastCandWord = 7;
 
   // FRAME POSITION AND SENT CANDIDATES
-  logic [3:0] word_q;  // index of the next word
-  logic [4:0] sent_q;
   logic [3:0] word;
   logic [4:0] sent;
 
-  assign word = link_tx[0].sof ? '0 : word_q;
-
-  always_comb begin
-    sent = link_tx[0].sof ? '0 : sent_q;
-    if (link_tx[0].valid && word >= FirstCandWord && word <= LastCandWord) begin
-      sent = sent + 5'(link_tx[0].data[CandValidBit]) + 5'(link_tx[1].data[CandValidBit]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_q <= '0;
-      sent_q <= '0;
-    end else if (link_tx[0].valid) begin
-      word_q <= word + 1'b1;
-      sent_q <= sent;
-    end
-  end
+  dtau_frame_count u_frame (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .link_tx(link_tx),
+      .word_o (word),
+      .sent_o (sent)
+  );
 
   // SUMMARY FIELDS
   logic [SeedCountBits-1:0] seeds;

@@ -9,7 +9,7 @@ timeout 900
 abc bmc3
 
 [script]
-read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_grid_seeds.sv dtau_eg_seed_props.sv dtau_seed_count_props.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_eg_seed_props --top dtau_seed_count_props --top dtau_presort_props
+read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_frame_count.sv dtau_grid_seeds.sv dtau_eg_seed_props.sv dtau_seed_count_props.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_eg_seed_props --top dtau_seed_count_props --top dtau_presort_props
 read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_eg_seed_bind.sv --top dtau_top
 prep -top dtau_top
 chformal -assert2assume dtau_presort_props
@@ -26,6 +26,7 @@ cutpoint w:jet_row_valid w:jet_row_index w:jet_row w:jet_xing
 [files]
 rtl
 formal/dtau_formal_reset.sv
+formal/dtau_frame_count.sv
 formal/dtau_grid_seeds.sv
 formal/dtau_eg_seed_props.sv
 formal/dtau_seed_count_props.sv

@@ -9,7 +9,7 @@ timeout 1800
 abc bmc3
 
 [script]
-read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_grid_hold_env.sv dtau_jet_ref.sv dtau_jet_seeds_props.sv dtau_jet_count_props.sv dtau_jet_conserve_props.sv --top dtau_formal_reset --top dtau_grid_hold_env --top dtau_jet_seeds_props --top dtau_jet_count_props --top dtau_jet_conserve_props
+read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_frame_count.sv dtau_grid_hold_env.sv dtau_jet_ref.sv dtau_jet_seeds_props.sv dtau_jet_count_props.sv dtau_jet_conserve_props.sv --top dtau_formal_reset --top dtau_grid_hold_env --top dtau_jet_seeds_props --top dtau_jet_count_props --top dtau_jet_conserve_props
 read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p dtau_jet_count.sv --top dtau_jet_count
 prep -top dtau_jet_count
 chformal -assert2assume dtau_jet_seeds_props
@@ -19,6 +19,7 @@ cutpoint -blackbox
 [files]
 rtl
 formal/dtau_formal_reset.sv
+formal/dtau_frame_count.sv
 formal/dtau_grid_hold_env.sv
 formal/dtau_jet_ref.sv
 formal/dtau_jet_seeds_props.sv
