@@ -1,6 +1,7 @@
 [tasks]
 crossings top
 sums top
+ditau top
 cal_lut
 iso_lut
 shape_lut
@@ -12,6 +13,8 @@ crossings: mode bmc
 crossings: depth 60
 sums: mode bmc
 sums: depth 60
+ditau: mode bmc
+ditau: depth 60
 cal_lut: mode prove
 iso_lut: mode prove
 shape_lut: mode prove
@@ -22,6 +25,7 @@ timeout 1800
 [engines]
 crossings: abc bmc3
 sums: abc bmc3
+ditau: abc bmc3
 cal_lut: abc pdr
 iso_lut: abc pdr
 shape_lut: abc pdr
@@ -36,12 +40,15 @@ top: cutpoint -blackbox
 top: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr
 top: cutpoint w:u_cand_path.shape_lookup_addr w:u_cand_path.hoe_lookup_addr
 top: cutpoint w:u_jet_path.lookup_addr
-# The jet and energy sums reads have a task of their own, so the two sets
-# run side by side.
+# The jet and energy sums reads and the pair rule have tasks of their own,
+# so the three sets run side by side.
 crossings: select -set sums dtau_bank_props/*jet_* dtau_bank_props/*sum_* dtau_bank_props/*coef_* dtau_bank_props/*ht_*
-crossings: chformal -remove @sums
+crossings: select -set ditau dtau_bank_props/*ditau_*
+crossings: chformal -remove @sums @ditau
 sums: select -set sums dtau_bank_props/*jet_* dtau_bank_props/*sum_* dtau_bank_props/*coef_* dtau_bank_props/*ht_*
 sums: chformal -remove dtau_bank_props/t:$check @sums %d
+ditau: select -set ditau dtau_bank_props/*ditau_*
+ditau: chformal -remove dtau_bank_props/t:$check @ditau %d
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_lut_bank_props.sv --top dtau_formal_reset --top dtau_lut_bank_props
 cal_lut: read_slang -D DTAU_BUILD_REDUCED -G Words=256 -G Width=10 -G Ports=2 -G Default=256 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_lut.sv dtau_lut_bank_bind.sv --top dtau_lut
 cal_lut: prep -top dtau_lut

@@ -53,7 +53,10 @@ bind dtau_top dtau_bank_props u_bank_props (
     .hoe_win_write(u_cand_path.u_eg_hoe_lut.win_issue && u_cand_path.u_eg_hoe_lut.win_req_i.write),
     .hoe_win_bank(u_cand_path.u_eg_hoe_lut.win_bank),
     .jet_win_write(u_jet_path.u_jet_lut.win_issue && u_jet_path.u_jet_lut.win_req_i.write),
-    .jet_win_bank(u_jet_path.u_jet_lut.win_bank)
+    .jet_win_bank(u_jet_path.u_jet_lut.win_bank),
+    .ditau_rule(ditau_rule),
+    .ditau_step(|u_exchange.u_ditau.test_sel),
+    .ditau_rule_used(u_exchange.u_ditau.rule)
 );
 
 bind dtau_top dtau_formal_reset u_reset (.*);

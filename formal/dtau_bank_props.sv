@@ -53,7 +53,10 @@ module dtau_bank_props #(
     input logic hoe_win_write,
     input logic hoe_win_bank,
     input logic jet_win_write,
-    input logic jet_win_bank
+    input logic jet_win_bank,
+    input dtau_pkg::dtau_pair_rule_t [1:0] ditau_rule,
+    input logic ditau_step,  // pair tests of one lane word
+    input dtau_pkg::dtau_pair_rule_t ditau_rule_used
 );
 
   import dtau_pkg::*;
@@ -82,7 +85,9 @@ module dtau_bank_props #(
   localparam int unsigned JetCoefFirst = JetWordOut;
   localparam int unsigned JetCoefLast = JetCoefFirst + Pairs - 1;
   localparam int unsigned HtFirst = JetWordOut + 1;
-  localparam int unsigned LastRead = HtFirst + Pairs - 1;
+  localparam int unsigned HtLast = HtFirst + Pairs - 1;
+  localparam int unsigned DitauFirst = 52;  // lane word 0 at the pair finder
+  localparam int unsigned LastRead = DitauFirst + Pairs - 1;
 
   // RELEASE HISTORY
   // Entry d holds the release of d cycles ago, entry 0 the current cycle.
@@ -157,6 +162,7 @@ module dtau_bank_props #(
   logic [1:0][ThrBits-1:0] sum_thr_q;
   logic [1:0][HtThrBits-1:0] ht_thr_q;
   dtau_coef_t [1:0][MaxCoreRows-1:0] sum_coef_q;
+  dtau_pair_rule_t [1:0] ditau_rule_q;
 
   always_ff @(posedge clk_i) begin
     seed_thr_q  <= seed_thr;
@@ -167,6 +173,7 @@ module dtau_bank_props #(
     sum_thr_q   <= sum_thr;
     ht_thr_q    <= ht_thr;
     sum_coef_q  <= sum_coef;
+    ditau_rule_q <= ditau_rule;
   end
 
   // PROPERTIES
@@ -181,6 +188,7 @@ module dtau_bank_props #(
   logic coef_slot_bank;
   logic jet_coef_slot_bank;
   logic ht_slot_bank;
+  logic ditau_slot_bank;
 
   assign mask_bank          = bank_in(MaskFirst, MaskLast);
   assign ntt_bank           = bank_in(NttFirst, NttLast);
@@ -192,7 +200,8 @@ module dtau_bank_props #(
   assign sum_slot_bank      = bank_in(SumFirst, SumLast);
   assign coef_slot_bank     = bank_in(CoefFirst, CoefLast);
   assign jet_coef_slot_bank = bank_in(JetCoefFirst, JetCoefLast);
-  assign ht_slot_bank       = bank_in(HtFirst, LastRead);
+  assign ht_slot_bank       = bank_in(HtFirst, HtLast);
+  assign ditau_slot_bank    = bank_in(DitauFirst, LastRead);
 
   for (genvar link = 0; link < Links; link++) begin : g_lane
     always_comb begin
@@ -279,8 +288,16 @@ module dtau_bank_props #(
       jet_coef_of_tag_bank : assert (jet_coef_bank == jet_coef_slot_bank);
     end
     if (rst_n && ht_step) begin
-      ht_slot_of_one_crossing : assert (one_release_in(HtFirst, LastRead));
+      ht_slot_of_one_crossing : assert (one_release_in(HtFirst, HtLast));
       ht_threshold_of_tag_bank : assert (ht_bank == ht_slot_bank);
+    end
+  end
+
+  // PAIR RULE
+  always_comb begin
+    if (rst_n && ditau_step) begin
+      ditau_slot_of_one_crossing : assert (one_release_in(DitauFirst, LastRead));
+      ditau_rule_of_tag_bank : assert (ditau_rule_used == ditau_rule[ditau_slot_bank]);
     end
   end
 
@@ -295,6 +312,7 @@ module dtau_bank_props #(
         sum_thr_held : assert (sum_thr[b] == sum_thr_q[b]);
         ht_thr_held : assert (ht_thr[b] == ht_thr_q[b]);
         sum_coef_held : assert (sum_coef[b][CoreRows-1:0] == sum_coef_q[b][CoreRows-1:0]);
+        ditau_rule_held : assert (ditau_rule[b] == ditau_rule_q[b]);
       end
     end
   end

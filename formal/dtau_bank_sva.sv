@@ -47,7 +47,9 @@ module dtau_bank_sva #(
   localparam int unsigned CoefFirst = GridPresent + CoefTap + 1;
   localparam int unsigned CoefLast = CoefFirst + CoreRows - 1;
   localparam int unsigned HtFirst = JetWordOut + 1;
-  localparam int unsigned LastRead = HtFirst + Pairs - 1;
+  localparam int unsigned HtLast = HtFirst + Pairs - 1;
+  localparam int unsigned DitauFirst = 52;  // lane word 0 at the pair finder
+  localparam int unsigned LastRead = DitauFirst + Pairs - 1;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -138,6 +140,15 @@ module dtau_bank_sva #(
   assign jet_bank = u_jet_path.lookup_bank;
   assign jet_win_write = u_jet_path.u_jet_lut.win_issue && u_jet_path.u_jet_lut.win_req_i.write;
   assign jet_win_bank = u_jet_path.u_jet_lut.win_bank;
+
+  // PAIR RULE READS AND REGISTERS
+  dtau_pair_rule_t [1:0] ditau_rule;
+  logic                  ditau_step;
+  dtau_pair_rule_t       ditau_rule_used;
+
+  assign ditau_rule = u_csr.ditau_rule_o;
+  assign ditau_step = |u_exchange.u_ditau.test_sel;
+  assign ditau_rule_used = u_exchange.u_ditau.rule;
 
   // RELEASES OF THE LAST CYCLES
   logic              release_start;
@@ -260,6 +271,13 @@ module dtau_bank_sva #(
     ) |-> ##HtFirst(ht_step && ht_bank == b) [* Pairs];
   endproperty
 
+  property ditau_rule_in_bank;
+    logic b;
+    (release_start,
+    b = rel.tag.bank
+    ) |-> ##DitauFirst(ditau_step && ditau_rule_used == ditau_rule[b]) [* Pairs];
+  endproperty
+
   property pu_lookup_in_bank;
     logic b;
     (release_start && rel.tag.lut_ready,
@@ -345,7 +363,13 @@ module dtau_bank_sva #(
   assert property (ht_threshold_in_bank);
 
   ht_slot_of_one_crossing :
-  assert property (reads_in_slot(started_q, ht_step, HtFirst, LastRead));
+  assert property (reads_in_slot(started_q, ht_step, HtFirst, HtLast));
+
+  ditau_rule_of_tag_bank :
+  assert property (ditau_rule_in_bank);
+
+  ditau_slot_of_one_crossing :
+  assert property (reads_in_slot(started_q, ditau_step, DitauFirst, LastRead));
 
   // NO WRITE BEFORE THE LAST READ
   logic       [1:0][    ThrBits-1:0] seed_thr_q;
@@ -356,6 +380,7 @@ module dtau_bank_sva #(
   logic       [1:0][    ThrBits-1:0] sum_thr_q;
   logic       [1:0][  HtThrBits-1:0] ht_thr_q;
   dtau_coef_t [1:0][MaxCoreRows-1:0] sum_coef_q;
+  dtau_pair_rule_t [1:0]             ditau_rule_q;
   logic       [1:0]                  held;
 
   always_ff @(posedge clk_i) begin
@@ -367,13 +392,15 @@ module dtau_bank_sva #(
     sum_thr_q   <= sum_thr;
     ht_thr_q    <= ht_thr;
     sum_coef_q  <= sum_coef;
+    ditau_rule_q <= ditau_rule;
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_held
     assign held[b] = seed_thr[b] == seed_thr_q[b] && ntt_thr[b] == ntt_thr_q[b]
         && eg_thr[b] == eg_thr_q[b] && link_mask[b] == link_mask_q[b]
         && jet_thr[b] == jet_thr_q[b] && sum_thr[b] == sum_thr_q[b] && ht_thr[b] == ht_thr_q[b]
-        && sum_coef[b][CoreRows-1:0] == sum_coef_q[b][CoreRows-1:0];
+        && sum_coef[b][CoreRows-1:0] == sum_coef_q[b][CoreRows-1:0]
+        && ditau_rule[b] == ditau_rule_q[b];
   end
 
   property registers_stable;
