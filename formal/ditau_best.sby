@@ -1,22 +1,39 @@
-# Bounded to 26 cycles: two crossings 10 cycles apart, the first started in
-# cycle 1, the earliest after reset, each up to its result.
+# The claim is proved in two parts that run side by side: tests, each pair
+# result against the pair rule, and fold, the pair and count from the pair
+# results, which are cut free. Both are bounded to one crossing started in
+# cycle 1, the earliest after reset, up to its result: 11 cycles for tests
+# and 16 for fold.
+[tasks]
+tests
+fold
+
 [options]
 mode bmc
-depth 26
+tests: depth 11
+fold: depth 16
 timeout 1800
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_ditau_env.sv dtau_ditau_ref.sv dtau_ditau_props.sv --top dtau_formal_reset --top dtau_ditau_env --top dtau_ditau_props
-read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_ditau_best.sv --top dtau_ditau_best
+read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_ditau_env.sv dtau_ditau_rule_pkg.sv dtau_ditau_ref.sv dtau_ditau_props.sv dtau_ditau_test_props.sv dtau_ditau_fold_ref.sv dtau_ditau_fold_props.sv --top dtau_formal_reset --top dtau_ditau_env --top dtau_ditau_props --top dtau_ditau_test_props --top dtau_ditau_fold_props
+read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_ditau_best.sv dtau_ditau_parts_bind.sv --top dtau_ditau_best
 prep -top dtau_ditau_best
+chformal -remove dtau_ditau_props
+tests: chformal -remove dtau_ditau_fold_props
+fold: chformal -remove dtau_ditau_test_props
+fold: cutpoint w:u_ditau.lane_pass_q w:u_ditau.lane_dr2_q w:u_ditau.own_pass_q w:u_ditau.own_dr2_q
 
 [files]
 rtl
 formal/dtau_formal_reset.sv
 formal/dtau_ditau_env.sv
+formal/dtau_ditau_rule_pkg.sv
+formal/dtau_ditau_test_props.sv
+formal/dtau_ditau_fold_ref.sv
+formal/dtau_ditau_fold_props.sv
 formal/dtau_ditau_ref.sv
 formal/dtau_ditau_props.sv
 formal/dtau_ditau_best.sv
+formal/dtau_ditau_parts_bind.sv

@@ -18,8 +18,12 @@ formal/dtau_jet_sva_bind.sv
 formal/dtau_sums_ref.sv
 formal/dtau_sums_et_sva.sv
 formal/dtau_sums_sva_bind.sv
+formal/dtau_ditau_rule_pkg.sv
 formal/dtau_ditau_ref.sv
+formal/dtau_ditau_fold_ref.sv
 formal/dtau_ditau_sva.sv
 formal/dtau_ditau_sva_bind.sv
+formal/dtau_ditau_parts_sva.sv
+formal/dtau_ditau_parts_sva_bind.sv
 formal/dtau_exch_lanes_sva.sv
 formal/dtau_exch_sva_bind.sv
