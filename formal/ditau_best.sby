@@ -1,8 +1,8 @@
 # The claim is proved in two parts that run side by side: tests, each pair
-# result against the pair rule, and fold, the pair and count from the pair
-# results, which are cut free. Both are bounded to one crossing started in
-# cycle 1, the earliest after reset, up to its result: 11 cycles for tests
-# and 16 for fold.
+# result against the pair rule, and fold, the count, partials and result
+# from the pair results, which are cut free. Both are bounded to one
+# crossing started in cycle 1, the earliest after reset: 11 cycles for tests,
+# up to its last fold cycle, and 16 for fold, up to its result.
 [tasks]
 tests
 fold
@@ -14,7 +14,8 @@ fold: depth 16
 timeout 1800
 
 [engines]
-smtbmc yices
+tests: abc bmc3
+fold: smtbmc yices
 
 [script]
 read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_ditau_env.sv dtau_ditau_rule_pkg.sv dtau_ditau_ref.sv dtau_ditau_props.sv dtau_ditau_test_props.sv dtau_ditau_fold_ref.sv dtau_ditau_fold_props.sv --top dtau_formal_reset --top dtau_ditau_env --top dtau_ditau_props --top dtau_ditau_test_props --top dtau_ditau_fold_props

@@ -23,11 +23,12 @@ module dtau_ditau_boundary_props #(
 
   // OWN TAUS IN THE CORE
   // The specification places every own tau in a core row.
-  always_comb begin
-    for (int region = 0; region < 2; region++) begin
-      for (int link = 0; link < 2; link++) begin
+  for (genvar region = 0; region < 2; region++) begin : g_region
+    for (genvar link = 0; link < 2; link++) begin : g_link
+      always_comb begin
         if (tau_word_i[region][link][CandValidBit]) begin
-          own_tau_in_core : assume (int'(tau_word_i[region][link][CandPhiLsb+:PhiIdxBits]) < CoreRows);
+          own_tau_in_core :
+          assume (int'(tau_word_i[region][link][CandPhiLsb+:PhiIdxBits]) < CoreRows);
         end
       end
     end

@@ -21,7 +21,8 @@ module dtau_ditau_fold_props #(
     input logic [Lanes-1:0][NumOut-1:0][dtau_pkg::Dr2Bits-1:0]           lane_dr2_q,
     input logic                      [Testers-1:0]                       own_pass_q,
     input logic                      [Testers-1:0][dtau_pkg::Dr2Bits-1:0] own_dr2_q,
-    input logic                      [Testers-1:0][2*RankBits-1:0]       own_order_of_q
+    input logic                      [Testers-1:0][2*RankBits-1:0]       own_order_of_q,
+    input logic [Lanes:0][dtau_pkg::CalEtBits+6+dtau_pkg::EtaIdxBits+RankBits+64+dtau_pkg::Dr2Bits:0] best_q
 );
 
   import dtau_pkg::*;
@@ -61,6 +62,10 @@ module dtau_ditau_fold_props #(
   logic [      Dr2Bits-1:0] dr2_ref;
   logic                     chosen_found;
   logic                     chosen_beaten;
+  logic [    Lanes:0]       part_found;
+  logic [    Lanes:0]       part_top;
+  logic                     result_found;
+  logic                     result_top;
 
   dtau_ditau_fold_ref #(
       .Cfg(Cfg)
@@ -78,21 +83,37 @@ module dtau_ditau_fold_props #(
       .own_pass_q    (own_pass_q),
       .own_dr2_q     (own_dr2_q),
       .own_order_of_q(own_order_of_q),
+      .best_q        (best_q),
       .count_ref     (count_ref),
       .lead_ref      (lead_ref),
       .sub_ref       (sub_ref),
       .dr2_ref       (dr2_ref),
       .chosen_found  (chosen_found),
-      .chosen_beaten (chosen_beaten)
+      .chosen_beaten (chosen_beaten),
+      .part_found    (part_found),
+      .part_top      (part_top),
+      .result_found  (result_found),
+      .result_top    (result_top)
   );
 
   // PROPERTIES
+  // The count and the partials, then the result from the partials. The
+  // ranking order is a lexicographic order, so a pair below its partial and
+  // a partial below the result leave the pair below the result.
   always_comb begin
     if (rst_ni && pair_valid_o) begin
       fold_count_of_pairs : assert (count_o == count_ref);
-      fold_best_qualifies : assert (count_o == '0 || chosen_found);
-      fold_none_above_best : assert (count_o == '0 || !chosen_beaten);
-      fold_best_as_ranked : assert (lead_o == lead_ref && sub_o == sub_ref && dr2_o == dr2_ref);
+      result_is_available_part : assert (result_found);
+      result_above_parts : assert (result_top);
+    end
+  end
+
+  for (genvar part = 0; part <= Lanes; part++) begin : g_part
+    always_comb begin
+      if (rst_ni && pair_valid_o) begin
+        partial_is_folded_pair : assert (part_found[part]);
+        partial_above_its_pairs : assert (part_top[part]);
+      end
     end
   end
 

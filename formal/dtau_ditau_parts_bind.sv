@@ -2,8 +2,6 @@ bind dtau_ditau dtau_ditau_test_props u_test_props (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .xing_start_i  (xing_start_i),
-    .xing_bank_i   (xing_tag_i.bank),
-    .rule_i        (rule_i),
     .tau_word_i    (tau_word_i),
     .lane_tau_i    (lane_tau_i),
     .pair_valid_o  (pair_valid_o),
@@ -36,5 +34,6 @@ bind dtau_ditau dtau_ditau_fold_props u_fold_props (
     .lane_dr2_q    (lane_dr2_q),
     .own_pass_q    (own_pass_q),
     .own_dr2_q     (own_dr2_q),
-    .own_order_of_q(own_order_of_q)
+    .own_order_of_q(own_order_of_q),
+    .best_q        ({lane_best_q, own_best_q})
 );

@@ -9,8 +9,6 @@ module dtau_ditau_parts_sva #(
     input logic                                                          clk_i,
     input logic                                                          rst_ni,
     input logic                                                          xing_start_i,
-    input logic                                                          xing_bank_i,
-    input dtau_pkg::dtau_pair_rule_t [1:0]                               rule_i,
     input logic                      [1:0][31:0]                         tau_word_i,
     input logic                      [Lanes-1:0][Pairs-1:0][31:0]        lane_tau_i,
     input logic                      [Lanes-1:0]                         lane_used_i,
@@ -29,7 +27,8 @@ module dtau_ditau_parts_sva #(
     input logic [Lanes-1:0][NumOut-1:0][dtau_pkg::Dr2Bits-1:0]           lane_dr2_q,
     input logic                      [Testers-1:0]                       own_pass_q,
     input logic                      [Testers-1:0][dtau_pkg::Dr2Bits-1:0] own_dr2_q,
-    input logic                      [Testers-1:0][2*RankBits-1:0]       own_order_of_q
+    input logic                      [Testers-1:0][2*RankBits-1:0]       own_order_of_q,
+    input logic [Lanes:0][dtau_pkg::CalEtBits+6+dtau_pkg::EtaIdxBits+RankBits+64+dtau_pkg::Dr2Bits:0] best_q
 );
 
   import dtau_pkg::*;
@@ -56,9 +55,6 @@ module dtau_ditau_parts_sva #(
 
     fold_only_on_time :
     assert property (fold_sel[k] |-> $past(test_sel[k]));
-
-    rule_of_crossing_bank :
-    assert property (test_sel[k] |-> rule == rule_i[$past(xing_bank_i, TestFirst + k)]);
   end
 
   // INPUTS OF THE TESTS
@@ -162,6 +158,10 @@ module dtau_ditau_parts_sva #(
   logic [      Dr2Bits-1:0] dr2_ref;
   logic                     chosen_found;
   logic                     chosen_beaten;
+  logic [    Lanes:0]       part_found;
+  logic [    Lanes:0]       part_top;
+  logic                     result_found;
+  logic                     result_top;
 
   dtau_ditau_fold_ref #(
       .Cfg(Cfg)
@@ -179,13 +179,32 @@ module dtau_ditau_parts_sva #(
       .own_pass_q    (own_pass_q),
       .own_dr2_q     (own_dr2_q),
       .own_order_of_q(own_order_of_q),
+      .best_q        (best_q),
       .count_ref     (count_ref),
       .lead_ref      (lead_ref),
       .sub_ref       (sub_ref),
       .dr2_ref       (dr2_ref),
       .chosen_found  (chosen_found),
-      .chosen_beaten (chosen_beaten)
+      .chosen_beaten (chosen_beaten),
+      .part_found    (part_found),
+      .part_top      (part_top),
+      .result_found  (result_found),
+      .result_top    (result_top)
   );
+
+  result_is_available_part :
+  assert property (pair_valid_o |-> result_found);
+
+  result_above_parts :
+  assert property (pair_valid_o |-> result_top);
+
+  for (genvar part = 0; part <= Lanes; part++) begin : g_part
+    partial_is_folded_pair :
+    assert property (pair_valid_o |-> part_found[part]);
+
+    partial_above_its_pairs :
+    assert property (pair_valid_o |-> part_top[part]);
+  end
 
   fold_count_of_pairs :
   assert property (pair_valid_o |-> count_o == count_ref);

@@ -4,8 +4,6 @@ bind dtau_ditau dtau_ditau_parts_sva #(
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .xing_start_i  (xing_start_i),
-    .xing_bank_i   (xing_tag_i.bank),
-    .rule_i        (rule_i),
     .tau_word_i    (tau_word_i),
     .lane_tau_i    (lane_tau_i),
     .lane_used_i   (lane_used_i),
@@ -24,5 +22,6 @@ bind dtau_ditau dtau_ditau_parts_sva #(
     .lane_dr2_q    (lane_dr2_q),
     .own_pass_q    (own_pass_q),
     .own_dr2_q     (own_dr2_q),
-    .own_order_of_q(own_order_of_q)
+    .own_order_of_q(own_order_of_q),
+    .best_q        ({lane_best_q, own_best_q})
 );

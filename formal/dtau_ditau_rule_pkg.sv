@@ -48,17 +48,15 @@ package dtau_ditau_rule_pkg;
   endfunction
 
   // PAIR RULE
-  function automatic bit qualifies(logic [31:0] lead, logic [31:0] sub, logic [1:0] source,
-                                   dtau_pair_rule_t rule);
+  function automatic bit qualifies_at(logic [31:0] lead, logic [31:0] sub, logic [1:0] source,
+                                      dtau_pair_rule_t rule, square_t dr2);
     position_t deta;
     position_t dphi;
-    square_t   dr2;
     bit        lead_wp;
     bit        sub_wp;
     bit        both_merged;
     deta = magnitude(eta_of(lead) - eta_of(sub));
     dphi = magnitude(phi_of(lead, 2'd1) - phi_of(sub, source));
-    dr2 = distance(lead, sub, source);
     lead_wp = (!rule.wp_lead[0] || lead[9]) && (!rule.wp_lead[1] || lead[10]);
     sub_wp = (!rule.wp_sub[0] || sub[9]) && (!rule.wp_sub[1] || sub[10]);
     both_merged = source != 2'd1 && lead[7] && sub[7];
@@ -70,6 +68,11 @@ package dtau_ditau_rule_pkg;
         lead, 2'd1, sub, source
     ) && (deta > 1 || dphi > 2) && (!both_merged || deta > 2 || dphi > 4) &&
         dr2 >= square_t'(rule.dr2_min) && dr2 <= square_t'(rule.dr2_max);
+  endfunction
+
+  function automatic bit qualifies(logic [31:0] lead, logic [31:0] sub, logic [1:0] source,
+                                   dtau_pair_rule_t rule);
+    return qualifies_at(lead, sub, source, rule, distance(lead, sub, source));
   endfunction
 
   // Sub-leading key first, then leading key

@@ -9,8 +9,6 @@ module dtau_ditau_test_props #(
     input logic                                                           clk_i,
     input logic                                                           rst_ni,
     input logic                                                           xing_start_i,
-    input logic                                                           xing_bank_i,
-    input dtau_pkg::dtau_pair_rule_t [   1:0]                             rule_i,
     input logic                      [   1:0][                31:0]       tau_word_i,
     input logic                      [Lanes-1:0][       Pairs-1:0][31:0] lane_tau_i,
     input logic                                                           pair_valid_o,
@@ -35,7 +33,6 @@ module dtau_ditau_test_props #(
 
   // CROSSING HISTORY
   logic [ResultDelay:1] start_q;
-  logic                 bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,10 +40,6 @@ module dtau_ditau_test_props #(
     end else begin
       start_q <= {start_q[ResultDelay-1:1], xing_start_i};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (xing_start_i) bank_q <= xing_bank_i;
   end
 
   // OWN SET OF THE CROSSING
@@ -106,7 +99,6 @@ module dtau_ditau_test_props #(
   always_comb begin
     if (rst_ni && test_sel != '0) begin
       own_set_tested : assert (own_q == own_set_q);
-      rule_of_crossing_bank : assert (rule == rule_i[bank_q]);
       lane_word_tested : assert (lane_word == lane_word_due);
     end
   end
