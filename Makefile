@@ -65,12 +65,12 @@ $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 
 # FORMAL
 
-PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid jet_seeds jet_count jet_conserved sums_et exch_lanes
+PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid jet_seeds jet_count jet_conserved sums_et exch_lanes exch_unused ditau_best ditau_boundary
 PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
 FORMAL_JOBS ?= 4
 
 # Left out of make formal for their run time, each is run by its own target.
-SLOW_PROOFS = eg_seed_count ditau_best exch_unused
+SLOW_PROOFS = eg_seed_count ditau_boundary_finders
 SLOW_PROOF_TARGETS = $(addprefix formal-,$(SLOW_PROOFS))
 .PHONY: $(PROOF_TARGETS) $(SLOW_PROOF_TARGETS)
 

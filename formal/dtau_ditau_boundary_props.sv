@@ -17,8 +17,8 @@ module dtau_ditau_boundary_props #(
 );
 
   import dtau_pkg::*;
+  import dtau_ditau_rule_pkg::*;
 
-  localparam int CoreRows = int'(core_rows(Cfg));
   localparam int unsigned TestFirst = 7;  // R + 52, after the start at R + 45
 
   // OWN TAUS IN THE CORE
@@ -74,43 +74,6 @@ module dtau_ditau_boundary_props #(
     end
   end
 
-  // PAIR RULE ACROSS THE BOUNDARY
-  // Phi counts from the first core row of the region below, so a tau of the
-  // region above sits CoreRows higher. The leg with the greater key leads.
-  function automatic bit pair_qualifies(logic [31:0] below, logic [31:0] above,
-                                        dtau_pair_rule_t rule);
-    int below_phi;
-    int above_phi;
-    int deta;
-    int dphi;
-    int distance;
-    bit below_leads;
-    logic [31:0] lead;
-    logic [31:0] sub;
-    below_phi = int'(below[CandPhiLsb+:PhiIdxBits]);
-    above_phi = int'(above[CandPhiLsb+:PhiIdxBits]) + CoreRows;
-    if (below[CandEtLsb+:CalEtBits] != above[CandEtLsb+:CalEtBits]) begin
-      below_leads = below[CandEtLsb+:CalEtBits] > above[CandEtLsb+:CalEtBits];
-    end else if (below_phi != above_phi) begin
-      below_leads = below_phi < above_phi;
-    end else begin
-      below_leads = below[CandEtaLsb+:EtaIdxBits] < above[CandEtaLsb+:EtaIdxBits];
-    end
-    lead = below_leads ? below : above;
-    sub = below_leads ? above : below;
-    deta = int'(below[CandEtaLsb+:EtaIdxBits]) - int'(above[CandEtaLsb+:EtaIdxBits]);
-    dphi = above_phi - below_phi;
-    deta = deta < 0 ? -deta : deta;
-    distance = deta * deta + dphi * dphi;
-    return lead[CandValidBit] && sub[CandValidBit] &&
-        lead[CandEtLsb+:CalEtBits] > rule.thr && sub[CandEtLsb+:CalEtBits] > rule.thr &&
-        (rule.wp_lead & ~{lead[CandTightBit], lead[CandLooseBit]}) == 0 &&
-        (rule.wp_sub & ~{sub[CandTightBit], sub[CandLooseBit]}) == 0 &&
-        (deta > 1 || dphi > 2) &&
-        (!(lead[CandQMergedBit] && sub[CandQMergedBit]) || deta > 2 || dphi > 4) &&
-        distance >= int'(rule.dr2_min) && distance <= int'(rule.dr2_max);
-  endfunction
-
   // PROPERTIES
   // Tau j above meets the region below on lane 2 + j / Pairs in fold cycle
   // j % Pairs, and tau i below meets the region above on lane i / Pairs in
@@ -122,7 +85,7 @@ module dtau_ditau_boundary_props #(
           pair_found_once :
           assert (2'(below_at[above%Pairs][2+above/Pairs][below]) +
                   2'(above_at[below%Pairs][below/Pairs][above]) ==
-                  2'(pair_qualifies(own_i[0][below], own_i[1][above], rule_q)));
+                  2'(boundary_qualifies(own_i[0][below], own_i[1][above], rule_q)));
         end
       end
     end

@@ -92,4 +92,41 @@ package dtau_ditau_rule_pkg;
     return lane < NumExchLanes / 2 ? 2'd2 : 2'd3;
   endfunction
 
+  // PAIR RULE ACROSS A BOUNDARY
+  // Phi counts from the first core row of the region below, so a tau of the
+  // region above sits CoreRows higher. The leg with the greater key leads.
+  function automatic bit boundary_qualifies(logic [31:0] below, logic [31:0] above,
+                                            dtau_pair_rule_t rule);
+    int below_phi;
+    int above_phi;
+    int deta;
+    int dphi;
+    int distance;
+    bit below_leads;
+    logic [31:0] lead;
+    logic [31:0] sub;
+    below_phi = int'(below[CandPhiLsb+:PhiIdxBits]);
+    above_phi = int'(above[CandPhiLsb+:PhiIdxBits]) + CoreRows;
+    if (below[CandEtLsb+:CalEtBits] != above[CandEtLsb+:CalEtBits]) begin
+      below_leads = below[CandEtLsb+:CalEtBits] > above[CandEtLsb+:CalEtBits];
+    end else if (below_phi != above_phi) begin
+      below_leads = below_phi < above_phi;
+    end else begin
+      below_leads = below[CandEtaLsb+:EtaIdxBits] < above[CandEtaLsb+:EtaIdxBits];
+    end
+    lead = below_leads ? below : above;
+    sub = below_leads ? above : below;
+    deta = int'(below[CandEtaLsb+:EtaIdxBits]) - int'(above[CandEtaLsb+:EtaIdxBits]);
+    dphi = above_phi - below_phi;
+    deta = deta < 0 ? -deta : deta;
+    distance = deta * deta + dphi * dphi;
+    return lead[CandValidBit] && sub[CandValidBit] &&
+        lead[CandEtLsb+:CalEtBits] > rule.thr && sub[CandEtLsb+:CalEtBits] > rule.thr &&
+        (rule.wp_lead & ~{lead[CandTightBit], lead[CandLooseBit]}) == 0 &&
+        (rule.wp_sub & ~{sub[CandTightBit], sub[CandLooseBit]}) == 0 &&
+        (deta > 1 || dphi > 2) &&
+        (!(lead[CandQMergedBit] && sub[CandQMergedBit]) || deta > 2 || dphi > 4) &&
+        distance >= int'(rule.dr2_min) && distance <= int'(rule.dr2_max);
+  endfunction
+
 endpackage
