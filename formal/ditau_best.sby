@@ -1,11 +1,13 @@
-# The claim is proved in two parts that run side by side: tests, each pair
-# result against the pair rule, and fold, the count, partials and result
-# from the pair results, which are cut free. Both are bounded to one
-# crossing started in cycle 1, the earliest after reset: 11 cycles for tests,
-# up to its last fold cycle, and 16 for fold, up to its result.
+# The claim is proved in parts that run side by side: tests, each pair
+# result against the pair rule, and the fold of the pair results, which are
+# cut free, as fold_parts, the partial of each part, and fold_result, the
+# count and the result from the partials. All are bounded to one crossing
+# started in cycle 1, the earliest after reset: 11 cycles for tests, up to
+# its last fold cycle, and 16 for the fold tasks, up to its result.
 [tasks]
 tests
-fold
+fold_parts fold
+fold_result fold
 
 [options]
 mode bmc
@@ -24,6 +26,8 @@ prep -top dtau_ditau_best
 chformal -remove dtau_ditau_props
 tests: chformal -remove dtau_ditau_fold_props
 fold: chformal -remove dtau_ditau_test_props
+fold_parts: chformal -remove dtau_ditau_fold_props/fold_count_of_pairs dtau_ditau_fold_props/result_*
+fold_result: chformal -remove dtau_ditau_fold_props/g_part*
 fold: cutpoint w:u_ditau.lane_pass_q w:u_ditau.lane_dr2_q w:u_ditau.own_pass_q w:u_ditau.own_dr2_q
 
 [files]
