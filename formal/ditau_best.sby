@@ -21,7 +21,7 @@ fold: smtbmc yices
 
 [script]
 read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_ditau_env.sv dtau_ditau_rule_pkg.sv dtau_ditau_ref.sv dtau_ditau_props.sv dtau_ditau_test_props.sv dtau_ditau_fold_ref.sv dtau_ditau_fold_props.sv --top dtau_formal_reset --top dtau_ditau_env --top dtau_ditau_props --top dtau_ditau_test_props --top dtau_ditau_fold_props
-read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_ditau_best.sv dtau_ditau_parts_bind.sv --top dtau_ditau_best
+read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_held_tag.sv dtau_ditau_best.sv dtau_ditau_parts_bind.sv --top dtau_ditau_best
 prep -top dtau_ditau_best
 chformal -remove dtau_ditau_props
 tests: chformal -remove dtau_ditau_fold_props
@@ -41,4 +41,5 @@ formal/dtau_ditau_fold_props.sv
 formal/dtau_ditau_ref.sv
 formal/dtau_ditau_props.sv
 formal/dtau_ditau_best.sv
+formal/dtau_held_tag.sv
 formal/dtau_ditau_parts_bind.sv

@@ -19,22 +19,15 @@ module dtau_exch_lanes #(
   dtau_exch_status_t [NumExchLanes-1:0]                  status;
 
   // TAG AS HELD BY THE EXCHANGE, R + 49 TO R + 58
-  logic              [             2:0]                  tag_start_q;
-  dtau_tag_t                                             xing_tag_q;
-  dtau_tag_t                                             held_tag_q;
+  dtau_tag_t                                             held_tag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_start_q <= '0;
-    end else begin
-      tag_start_q <= {tag_start_q[1:0], xing_start_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (xing_start_i) xing_tag_q <= xing_tag_i;
-    if (tag_start_q[2]) held_tag_q <= xing_tag_q;
-  end
+  dtau_held_tag u_held_tag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .xing_start_i(xing_start_i),
+      .xing_tag_i  (xing_tag_i),
+      .tag_o       (held_tag)
+  );
 
   for (genvar lane = 0; lane < NumExchLanes; lane++) begin : gen_lane
     dtau_exch_lane #(
@@ -46,7 +39,7 @@ module dtau_exch_lanes #(
         .link_i        (link_i[lane]),
         .drop_i        (drop_i),
         .xing_start_i  (xing_start_i),
-        .tag_i         (held_tag_q),
+        .tag_i         (held_tag),
         .expect_id_i   (exch_id_i[lane/(NumExchLanes/2)]),
         .tau_o         (lane_tau[lane]),
         .result_valid_o(result_valid[lane]),

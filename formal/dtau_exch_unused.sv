@@ -20,22 +20,15 @@ module dtau_exch_unused #(
   import dtau_pkg::*;
 
   // BANK AS HELD BY THE EXCHANGE, R + 49 TO R + 58
-  logic [2:0] bank_start_q;
-  logic       xing_bank_q;
-  logic       held_bank_q;
+  dtau_tag_t held_tag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_start_q <= '0;
-    end else begin
-      bank_start_q <= {bank_start_q[1:0], xing_start_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (xing_start_i) xing_bank_q <= xing_tag_i.bank;
-    if (bank_start_q[2]) held_bank_q <= xing_bank_q;
-  end
+  dtau_held_tag u_held_tag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .xing_start_i(xing_start_i),
+      .xing_tag_i  (xing_tag_i),
+      .tag_o       (held_tag)
+  );
 
   // WORDS OF THE REPLACED LANES
   logic [NumExchLanes-1:0][Pairs-1:0][31:0] swapped_tau;
@@ -60,7 +53,7 @@ module dtau_exch_unused #(
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .xing_start_i(xing_start_i),
-        .bank_i      (held_bank_q),
+        .bank_i      (held_tag.bank),
         .rule_i      (rule_i),
         .tau_valid_i (tau_valid_i),
         .tau_index_i (tau_index_i),

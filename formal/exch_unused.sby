@@ -12,7 +12,7 @@ smtbmc yices
 
 [script]
 read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_ditau_env.sv dtau_exch_unused_props.sv dtau_exch_unused_cut.sv --top dtau_formal_reset --top dtau_ditau_env --top dtau_exch_unused_props --top dtau_exch_unused_cut
-read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_exch_unused.sv dtau_exch_unused_bind.sv --top dtau_exch_unused
+read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_held_tag.sv dtau_exch_unused.sv dtau_exch_unused_bind.sv --top dtau_exch_unused
 prep -top dtau_exch_unused
 cutpoint w:*u_ditau.lane_pass_q w:*u_ditau.lane_dr2_q w:*u_ditau.own_pass_q w:*u_ditau.own_dr2_q
 
@@ -23,4 +23,5 @@ formal/dtau_ditau_env.sv
 formal/dtau_exch_unused_props.sv
 formal/dtau_exch_unused_cut.sv
 formal/dtau_exch_unused.sv
+formal/dtau_held_tag.sv
 formal/dtau_exch_unused_bind.sv
