@@ -119,6 +119,17 @@ switch $unit {
       pu_cap_addr_i jet_lut_i}
     set registered_outputs {}
   }
+  dtau_exchange {
+    # Drop copy of lane group 0 in the timing unit, the tau frame exports of
+    # the candidate path (its frame start, sorter and pair lookup output
+    # registers) and the region ID and pair rule registers of the register
+    # block. The lane status reaches the event counters of the register block
+    # through logic, and the exchange inputs and link 7 are top ports, so
+    # those keep half the cycle.
+    set registered_inputs {drop_i frame_start_i frame_xing_i sort_overflow_i
+      tau_valid_i tau_index_i tau_word_i exch_id_i rule_i}
+    set registered_outputs {}
+  }
   dtau_csr {
     # Lane and exchange lane status registers, the response registers of the
     # six LUTs and the drop registers of the three sorters. The timing status,
