@@ -117,6 +117,9 @@ switch $unit {
       cal_win_req_i iso_win_req_i eg_shape_win_req_i eg_hoe_win_req_i
       pu_init_done_i pu_sec_count_i pu_ded_count_i pu_cap_valid_i pu_cap_bank_i
       pu_cap_addr_i jet_lut_i}
+
+    # The tau frame exports reach the exchange through its capture enables and
+    # the pair finder's index decode, so they keep half the cycle.
     set registered_outputs {}
   }
   dtau_exchange {
