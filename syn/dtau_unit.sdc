@@ -117,6 +117,20 @@ switch $unit {
       cal_win_req_i iso_win_req_i eg_shape_win_req_i eg_hoe_win_req_i
       pu_init_done_i pu_sec_count_i pu_ded_count_i pu_cap_valid_i pu_cap_bank_i
       pu_cap_addr_i jet_lut_i}
+
+    # The tau frame exports reach the exchange through its capture enables and
+    # the pair finder's index decode, so they keep half the cycle.
+    set registered_outputs {}
+  }
+  dtau_exchange {
+    # Drop copy of lane group 0 in the timing unit, the tau frame exports of
+    # the candidate path (its frame start, sorter and pair lookup output
+    # registers) and the region ID and pair rule registers of the register
+    # block. The lane status reaches the event counters of the register block
+    # through logic, and the exchange inputs and link 7 are top ports, so
+    # those keep half the cycle.
+    set registered_inputs {drop_i frame_start_i frame_xing_i sort_overflow_i
+      tau_valid_i tau_index_i tau_word_i exch_id_i rule_i}
     set registered_outputs {}
   }
   dtau_csr {
