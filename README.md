@@ -13,18 +13,16 @@ runs on one 400 MHz clock, ten cycles per bunch crossing, on a fixed
 schedule that never stalls. Only the AXI4-Lite
 register port has backpressure.
 
-Release 1.1 is tagged `v1.1`. It adds the first three features of the
-requirements' later work to release 1.0 of the tau block (tagged `v1.0`,
-commit f9d253e): e/gamma identification, the 9 x 9 jet finder and the
-regional energy sums. Each came with its unit testbenches and top-level
-cases, proofs, mutant rows, cover points, synthesis of every build, layouts
-of the units it added or changed and of the reduced top, and a gate-level
-run. The di-tau exchange across phi, the last item of the later work, is
-built on main with its unit testbenches, top-level cases and a ring
-testbench of three regions. Its proofs, mutant rows, cover points,
-synthesis and layouts are not done yet (see Known issues), so it is not
-part of a release. The measured results name the revision they were taken
-on.
+Release 1.2 completes the requirements' later work with the di-tau
+candidate exchange across phi. It came with its unit testbenches, top-level
+cases and a ring testbench of three regions, proofs of the pair finder and
+the exchange lanes, mutant rows, cover points, synthesis of every build,
+layouts of the units it added or changed and of the reduced top (the
+routed exchange still lacks its equivalence proof, see Known issues), and a
+gate-level run with all eight links. Release 1.1 (commit 1c98719) added
+e/gamma identification, the 9 x 9 jet finder and the regional energy sums
+to release 1.0 of the tau block (commit f9d253e). The measured results name
+the revision they were taken on.
 
 ```
  link_rx_i[36]                                                             link_tx_o[0..3]
@@ -162,16 +160,18 @@ CI (`.ci/run`) installs what a fresh machine lacks, checks that the
 simulators, synthesis and proof tools are on the path, and runs
 
 ```
+make formal & make mutants              (beside all that follows)
 make lint & make elab & make test BUILD=reduced
-make test
-make test BUILD=min
-make coverage & make formal & make mutants
+make coverage
+make test & make test BUILD=min
 ```
 
 so every unit test and top-level case runs in both simulators: `make test`
 runs them in the team simulator and `make coverage` runs them again in
 Verilator. Targets on one line run side by side, and their logs are
-printed when they are done. CI stops after the first group that fails.
+printed when they are done. CI stops if lint, elaboration or the reduced
+unit tests fail. After that every target runs to its end, and CI fails if
+any of them failed.
 
 | Target | What it does |
 |---|---|
@@ -181,8 +181,8 @@ printed when they are done. CI stops after the first group that fails.
 | `make coverage` | the whole suite of the full build in Verilator with line, branch and cover point counts, report in `build/coverage/report.txt`, fails below 90% of lines or branches of `rtl/` or on a cover point never hit |
 | `make mutants` | applies each one-line fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks the outcome the table gives it: killed by its test, equivalent to the RTL from reset at a unit's ports, or waived |
 | `make formal` | SymbiYosys proofs on the reduced build, fails on a proof that fails, is undecided or times out |
-| `make formal-eg_seed_count` | proof outside CI: the e/gamma seed count from the loaded grid to link 2 on the reduced top, about 8 to 13 minutes |
-| `make formal-ditau_best`, `make formal-exch_unused` | proofs outside CI of the di-tau pair finder, undecided so far (see Known issues) |
+| `make formal-eg_seed_count` | proof outside CI: the e/gamma seed count from the loaded grid to link 2 on the reduced top, about 8 to 15 minutes |
+| `make formal-ditau_boundary_finders` | proof outside CI: two whole adjacent pair finders fed each other's taus report every boundary pair once, about 4 minutes |
 | `make synth` | synthesis and timing of the whole top at the slow corner, `BUILD=` selects the build |
 | `make synth-units` | the same for each large unit on its own |
 | `make pnr` | release run outside CI: synthesis and layout of the reduced top at the WC and BC corners, report check, equivalence of the routed netlist with its RTL, then `make synth gate` |
@@ -215,9 +215,9 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision fa6597d, with the di-tau exchange, unless the row says
-otherwise.
-Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
+main at revision 07cbc55 with an empty HOME, unless the row says otherwise.
+Main differs from that revision in the layout notes and constraints and in
+one shared module of the exchange proofs, whose proofs were rerun.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -230,20 +230,20 @@ Rows marked `v1.0` were measured on release 1.0, before e/gamma was added.
 | Di-tau pair | leg words, count, DR2 and the status byte of every lane on link 7 equal to the model in every crossing of every case, with flights of 0 to 2 cycles, every exchange frame class, masked lanes, playback, a relocked neighbour, pair-rule commits under traffic and a ring of three regions; the unit testbenches check 708 exchange lane crossings and 430 pair finder crossings (count up to 354) | | `make test` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
 | Unit tests and top-level cases, team simulator | 107 passed, 0 failed in the full build, 107 passed, 0 failed in the min build, 20 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator | full build 107 passed, 0 failed; min build 107 passed, 0 failed (revision 66a458b); reduced build 19 of 20 unit tests passed at fa6597d, and `cand_path`, which failed on a bench bug (undriven upper bits of its tau index), passed after the fix in 66a458b | | `make coverage`, `make test SIM=verilator BUILD=min`, `make test SIM=verilator BUILD=reduced` |
-| Line and branch coverage of `rtl/` | lines 99.7% (2,925 of 2,935), branches 98.7% (847 of 858), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 50 rows: 41 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36); the exchange rows M45 to M50 and M10 (by `spy_capture`) are killed | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 25 proof tasks pass on the reduced build, `top_latency` on all eight links, the exchange lane use (`exch_lanes`), the jet seeds, jet count and conservation, the tower ET of the sums frame and the bank commit over the jet and sums registers among them, depths in the Verification notes; about 570 s beside coverage. The pair finder proofs are undecided (see Known issues) | | `make formal` |
-| E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 460 s and 792 s in two runs on the shared machine | | `make formal-eg_seed_count` |
+| Unit tests and top-level cases, Verilator | full build 107 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.7% (2,891 of 2,899), branches 98.9% (837 of 846), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | 50 rows: 41 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 31 proof tasks pass on the reduced build, among them `top_latency` on all eight links, the pair finder in parts (`ditau_best`: the pair tests, the fold into the partials and into the result), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers; depths in the Verification notes | | `make formal` |
+| E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 7114afd, before the di-tau exchange | full build +95 ps by the layout estimate of synthesis and +73 ps with ideal clocks (628,364 cells, 34 macros); min build +19 ps and +119 ps (544,532 cells, 24 macros); reduced build +107 ps and +232 ps (176,837 cells, 10 macros) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision ab6fa9e | full build +15 ps by the layout estimate of synthesis and -48 ps with ideal clocks (649,196 cells, 34 macros); min build +12 ps and +53 ps (561,062 cells, 24 macros); reduced build +11 ps and +131 ps (190,046 cells, 10 macros). The ideal figure of the full build misses on an unbuffered net (see Known issues) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
-| Layout of the units added or changed by the jets and sums, full build, WC and BC | jet finder, energy sums, row pipeline, pile-up stage, candidate path, register block and spy unit: every net routed, no router DRC violation, setup at WC from +106 ps (spy unit) to +671 ps, hold from +0.6 ps (candidate path, WC) to +48 ps, every routed netlist equal to its RTL; revisions in the Synthesis and layout notes | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the other units | grid (with e/gamma), timing unit and lane (`v1.0`): met, routed netlists equal to their RTL | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision 2719246, with the jets and sums | every net routed, no router DRC violation, setup +155 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists of revision 7114afd, before the di-tau exchange | full and min builds: `good_crossing` passes with latency 40 on links 0 to 5 and 45 on link 6, all seven output links checked word by word, and every control output is known from reset; full build: `sums_uniform_sector` and `sums_tower_per_row` pass | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=sums_uniform_sector` |
-| CI, `.ci/run` on a clean clone with an empty HOME | passed in 39 min 57 s: lint, elab and the reduced unit tests side by side 116 s, tests 521 s full and 558 s min, coverage with formal (about 570 s) and mutants beside it 1,202 s, on a machine that also ran a Verilator test run at low priority | about 30 minutes | `.ci/run` |
+| Layout of the units of release 1.2, full build, WC and BC, revision ab6fa9e | exchange, candidate path, energy sums, jet finder, pile-up stage and row pipeline: every net routed, no router DRC violation, setup at WC from +30 ps (candidate path) to +754 ps, hold from +6 ps (jet finder, BC) to +36 ps; every routed netlist equal to its RTL except the exchange, whose proof ended without an answer (see Known issues) | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the units the exchange changed, full build, revision 5edd18f | link lane, timing unit, spy unit, grid and register block: every net routed, no router DRC violation, setup at WC from +44 ps (grid) to +882 ps, hold from +8 ps (register block, BC) to +55 ps, every routed netlist equal to its RTL (the register block from reset); their RTL has not changed since | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision ab6fa9e | every net routed, no router DRC violation, setup +276 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL from any state | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
+| Gate level, synthesized netlists of revision ab6fa9e | full and min builds: `good_crossing` and `ditau_lane_errors` pass with latency 40 on links 0 to 5, 45 on link 6 and 48 on link 7, all eight output links checked word by word, and every control output is known from reset; full build: `ditau_finding_p` passes (a pair on link 7 in 136 of 180 frames); reduced build: the reset test passes | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=ditau_finding_p` |
+| CI, `.ci/run` on a clean clone with an empty HOME | passed in 43 min 33 s on a machine that also ran layouts, their equivalence checks and four proofs for the first half hour: lint, elab and the reduced unit tests 345 s, coverage done at 1,746 s (the ring bench built in 1,365 s), both test builds side by side in 867 s (6,262 s of processor time), proofs and mutants done beside them | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -251,41 +251,66 @@ and layout notes (`syn/README.rst`).
 
 ## Known issues
 
-- The di-tau exchange is not closed yet. Its pair finder has no passing
-  proof: `make formal-ditau_best` (the best pair qualifies, none beats it,
-  the count is exact) and `make formal-exch_unused` (an unused lane adds
-  nothing) stayed undecided at their first checked step after 12 to 22
-  minutes on a loaded machine, so they are kept out of `make formal` and
-  count as not proved. Their properties run as concurrent assertions in
-  every top-level test in the team simulator. `make formal` proves the lane
-  side (`exch_lanes`: a lane whose frame fails the window, framing, ID, BX,
-  playback or bank check, or that is masked, is not used; the CRC class is
-  left to the unit testbench), and the exactly-once proof across a boundary
-  is not written. The bank commit proof does not cover DITAU_THR, DITAU_WP
-  and DITAU_DR2.
-- The di-tau exchange has no synthesis of the whole top, unit layouts or
-  gate-level run yet. The exchange lane and the exchange wrapper were
-  synthesized alone once (full build, +99 ps and +33 ps with ideal
-  clocks). The layouts of the units it changed (link lane, candidate path,
-  register block, timing unit, grid, spy unit) were not redone, so their
-  figures below predate it.
+- The pair finder claim (the best pair qualifies, none beats it, the count
+  is exact) is proved in parts on the reduced build, for one crossing from
+  reset: `ditau_best` proves every pair test against the rule (depth 11),
+  and the fold of the cut pair results into the partials and into the
+  result (depth 16). The finder against the whole reference as one proof,
+  or its fold as one task, stays undecided. Later crossings rest on the
+  concurrent copies that run in every top-level test.
+- The tie rule of the pair finder (lower part, then lower word) is not
+  proved. Only the simulator copy of the whole-finder reference checks it.
+- `exch_unused` (a lane that is not used adds nothing to the pair or the
+  count) covers one crossing at depth 16. The two-finder proofs across a
+  boundary have no simulator copy, since each needs two finders.
+- Exactly once across a boundary is proved on the ownership rule for any
+  two taus and any rule (`ditau_boundary`, unbounded). The proof of two
+  whole adjacent finders (`make formal-ditau_boundary_finders`, depth 11,
+  219 s alone) runs outside `make formal`, and the lane wiring between
+  regions is checked only by the ring testbench.
+- The `ditau` task of the bank commit proof reaches only the pair rule
+  reads of the first crossing within its depth of 60.
+- Fifteen of the new di-tau properties have not been run against a planted
+  fault. The Verification notes name them.
+- The routed netlist of the exchange (`make pnr-unit-exchange`) has no
+  equivalence proof, so that target fails at its last step. Four attempts
+  (from any state, from reset, from reset with the registers that no reset
+  sets left free, and with the x of the reference free as well) ended
+  without an answer after 656 s to 1,757 s, finding no difference and no
+  relation between the registers either. The layout itself meets every
+  check. The reduced top, which holds the exchange, is proved equal from
+  any state.
+- The pair finder reads its own taus (`own_q`, 12 entries in the full
+  build) with a 4-bit rank taken from its constant pair plan
+  (`rtl/dtau_ditau.sv`, the own candidate). The rank register is loaded
+  from the plan in every cycle, so only its state before the first clock
+  can hold a rank past 11, where the RTL reads x and synthesis warns. This
+  may be why the exchange proof above stays open.
+- With ideal clocks the full build misses by 48 ps at the CRC register of
+  exchange lane 3, whose frame pick flop (`pick_q`) drives 36 loads
+  unbuffered, and by 1.5 ps at the jet LUT address. Both meet by the
+  layout estimate of synthesis (+15 ps for the whole top), and the exchange
+  laid out alone has +754 ps at WC. A copy of the pick flop for the CRC
+  input, as the link lanes copy their start of frame, would take the first
+  one off the list.
 - The cover point of the largest pair count (354) is hit only by the pair
   finder's unit testbench, and no top-level case reaches it.
 - The status word of link 7 is formed from the CRC check of a lane whose
-  frame came two cycles late in the same cycle, so that path runs from the
-  exchange input register through the CRC compare and the class into the
-  framer's output register. It met the clock when the exchange was
-  synthesized alone, and has not been timed in the whole top.
-- The testbench places an AXI write handshake within a few cycles of its
-  issue, so the cases write REGION_ID and EXCH_MASK with the handshake
-  clear of the sampling cycle R(n) - 1 on each side, and the model refuses
-  a write that could land in it. The sampling cycle itself is checked by
-  the timing unit's testbench only.
+  frame came two cycles late in the same cycle. In the whole full top the
+  path from the exchange input register into the framer's output register
+  has +1,307 ps with ideal clocks (`build/synth/full/exchange_status.txt`
+  of `make synth`).
+- The model refuses a REGION_ID or EXCH_MASK write whose handshake it can
+  place only somewhere from R(n) - 2 to R(n) - 1, which happens when the
+  write is queued behind a command whose response time is left open, so
+  the cases issue these writes on an idle queue.
 - The tie rule for two equal neighbour keys (lower lane, then lower word)
   cannot be seen at the outputs, since the two words and their source are
   then equal, so no test checks it.
-- The ring testbench (three full tops) takes about 13 minutes to build in
-  Verilator, which lengthens `make coverage`.
+- The ring testbench (three full tops) is the longest Verilator build:
+  13 minutes with one thread on a quiet machine, and 23 minutes with four
+  threads in the last CI run, beside layouts and proofs. It sets the length
+  of `make coverage`.
 - The link 7 part of `top_latency` has not been seen to fail: a copy of the
   proof with the offset one cycle off ran out of its 900 s limit without a
   counterexample, as for link 6.
@@ -321,9 +346,6 @@ and layout notes (`syn/README.rst`).
 - The existing cases leave SUM_THR, HT_THR and every coefficient at 0, so
   they check Ex, Ey, MHTx and MHTy only as 0. The vector sums are checked by
   the ten `sums_*` cases and the unit testbenches.
-- The candidate path laid out alone meets hold at WC by 0.6 ps only, with a
-  hold repair margin of 20 ps. The first layout missed by 0.75 ps with the
-  usual 5 ps.
 - The jet path testbench plants no LUT upset and swaps no bank under
   traffic. The jet LUT SEC and DED bits and factor 256 on an uncorrectable
   word are checked by the top-level jet cases only.
@@ -337,16 +359,10 @@ and layout notes (`syn/README.rst`).
 - The review case of raw jet ET 41,391 cannot occur: the towers ahead of a
   seed in its window must be lower, so the largest raw ET is 41,351, which
   `jet_saturation` checks, together with an all-511 grid that has no jet.
-- Some jet and sums code repeats code beside it: the frame start and
-  framer hookup of `dtau_jet_path` that of `dtau_cand_path`, the row
-  stream assertions of `dtau_jet_finder` those of
-  `dtau_row_pipe`, the |ieta| bin function of the pile-up stage, the set-up
-  of the two region pair cases, and the dump and compare code of the new
-  unit testbenches that of the jet finder and jet path benches. Each could
-  be shared. The di-tau work added more of the kind in the tests: the two
-  boosted pair cases share their set-up, the exchange checks of the register
-  block testbench repeat one block per register group, and the exchange
-  lane testbench repeats the frame helpers of the link lane testbench.
+- The link lane testbench never drives a frame start on a word with bit 31
+  set, so a lane that lost such a start would pass it. The exchange lane
+  testbench, whose headers set that bit, catches the same fault in the
+  shared frame helpers.
 - The jet LUT address is compressed from the raw ET in the cycle that
   picks the pair, behind the pair select. It meets the clock with 117 to
   178 ps to spare with ideal clocks in the full build (the Synthesis and
@@ -381,7 +397,12 @@ and layout notes (`syn/README.rst`).
   one, with the ports that a neighbour's flop drives or captures budgeted
   from that flop and the others at half a cycle (the Synthesis and layout
   notes, Constraints). The 300 ps wire allowance of those budgets has not
-  been checked against a layout of the whole top.
+  been checked against a layout of the whole top. A path straight from an
+  input port to an output port of a unit pays the clock insertion delay on
+  the input side only (the candidate path's `jet_lut_i` to `lut_status_o`
+  has +30 ps at WC).
+- The jet path has never been laid out alone. It is laid out only inside
+  the reduced top.
 - The pile-up stage laid out alone has a die sized for its 21,660 ports at
   4% utilization.
 - The routed netlist of the pile-up stage is proved equal to its RTL from
@@ -417,11 +438,13 @@ and layout notes (`syn/README.rst`).
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
-- CI takes about 40 minutes, over the half hour it aims at. The two test
-  builds (about 9 minutes each) and coverage (20 minutes, with the proofs
-  and mutants run beside it) hold most of it. The di-tau exchange added 15
-  cases, eight cycles to every case, and the ring testbench, whose
-  Verilator build alone takes about 13 minutes.
+- CI took 43 min 33 s in its last run, over the half hour it aims at,
+  though layouts and proofs shared the machine for its first half hour.
+  The proofs and the mutants now start first and run beside everything
+  else, coverage follows lint, elaboration and the reduced unit tests, and
+  the two test builds run side by side, which used 7.2 of the 8 cores. The
+  ring bench build holds the critical path of coverage. A run on a quiet
+  machine has not been measured.
 
 ## Tool flow
 
