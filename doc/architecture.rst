@@ -1785,3 +1785,58 @@ cycle the request arrives, so only its response moves, by one cycle.
 In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
 from 256 x 128 macros would save that half column, but one tile shape keeps
 the wrapper simple, and the payload RAM is the only user.
+
+Readout
+-------
+
+The readout taps ``link_tx_o`` as sent and has no path back into the trigger
+units, so it cannot move an output frame. It is one wrapper,
+``dtau_readout``, with four units. Every cycle figure below counts from the
+cycle c of the L1A strobe or from the release R of a crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``dtau_l1a``
+     - strobe sampling, event number, ECR, accepted crossing and its BX and
+       orbit flywheel, the recorded test, the decision of each L1A, pending
+       gap bit
+   * - ``dtau_latency_buffer``
+     - skew registers, SECDED encoders, the one-port RAM, write and read
+       slots, the rows of an accepted crossing to the derandomizer
+   * - ``dtau_derand``
+     - payload RAM, descriptor FIFO, occupancies and their marks, busy
+   * - ``dtau_frag_sender``
+     - fragment words, SECDED decode, CRC-32, the DAQ handshake
+
+Interfaces inside the wrapper:
+
+- ``dtau_l1a`` takes STATUS.locked and the phase 0 strobe of the timing unit
+  (``bx_start``) and samples ORBIT_LEN, RELEASE_LAT and L1A_LAT in every
+  unlocked cycle, as the timing unit does. In cycle c + 1 of an L1A it gives
+  one pulse of the queued fragment (its descriptor and whether it carries
+  data), of a lost or skipped L1A, and, for a fragment with data, a read
+  request with the buffer slot n mod D. It decides with the occupancies P
+  and Q that ``dtau_derand`` holds in registers.
+- ``dtau_latency_buffer`` counts the releases of the current lock and keeps
+  the slot of each released crossing until its link 7 frame starts, at most
+  six crossings later. It writes row p when link 7 completes pair p. A read
+  request in cycle c + 1 starts a read group in the first cycle g at or
+  after c + 2 that is nine cycles after a link 7 frame start (release phase
+  3), and reads rows 0 to 4 in g, g + 1, g + 3, g + 5 and g + 7. The group
+  start is counted down from cycle c + 1, so a new lock during the group
+  cannot move it. It hands each row on, in order, by cycle c + 20.
+- ``dtau_derand`` increments P and Q on the edge that ends cycle c + 1 and
+  writes the rows of a data fragment to its payload slot. The descriptor
+  reaches the sender so that word 0 can leave in cycle c + 24. Rows arrive
+  in fixed release phases, so the sender reads the payload RAM in the other
+  phases and never meets a row write.
+- ``dtau_frag_sender`` holds the row being sent and the next one, so the
+  next fragment's row 0 is read while the last row of a fragment is sent and
+  fragments follow each other with no idle cycle.
+
+A testbench reaches a stored row at ``u_readout.u_latency_buffer.u_ram.mem[A]``
+and ``u_readout.u_derand.u_ram.mem[A]`` below the top, with the addresses
+of the Interface specification, Readout.

@@ -129,6 +129,26 @@ Ports
      - out
      - logic
      - level interrupt, OR of enabled sticky errors
+   * - ``l1a_i``
+     - in
+     - logic
+     - level-1 accept strobe from the timing system
+   * - ``ecr_i``
+     - in
+     - logic
+     - event counter reset strobe from the timing system
+   * - ``daq_tx_o``
+     - out
+     - ``dtau_daq_t``
+     - readout fragments: ``data`` (32), ``valid``, ``sof``, ``eof``
+   * - ``daq_ready_i``
+     - in
+     - logic
+     - ready of the DAQ link
+   * - ``busy_o``
+     - out
+     - logic
+     - throttle to the timing system, see Readout
 
 All inputs are sampled on the rising edge of ``clk_i``. All outputs come
 straight from flops.
@@ -141,14 +161,17 @@ block, on the second rising edge of ``clk_i`` after it rises. There is one
 clock domain and one reset, so a reset always resets the whole block.
 
 While reset is asserted, and until it has been released inside, the block
-drives ``link_tx_o`` valid low, ``irq_o`` low and every AXI ready and valid
-low, so no port accepts a transfer while the logic behind it is in reset. Input
-links and exchange inputs are ignored. After reset:
+drives ``link_tx_o`` valid low, ``daq_tx_o`` valid low, ``busy_o`` high,
+``irq_o`` low and every AXI ready and valid low, so no port accepts a
+transfer while the logic behind it is in reset. Input links, exchange inputs,
+``l1a_i``, ``ecr_i`` and ``daq_ready_i`` are ignored. After reset:
 
 - the timing unit is unlocked and nothing is released,
 - every lane and every exchange lane is DOWN with zero counters,
 - every register holds its reset value,
 - the LUT init pass starts (see Protected LUTs).
+- the readout is empty, with event number 0 and the not-synchronised flag
+  set (see Readout).
 
 RAM contents are not reset. The first AXI access after reset is served
 normally, whatever cycle it arrives in, once ready rises.
@@ -1498,8 +1521,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO
      - build
      - [0] spy built, [1] pile-up built, [2] e/gamma built, [3] jets built,
-       [4] energy sums built, [5] di-tau exchange built (2 to 5 are 1 in
-       every build), [13:8] links,
+       [4] energy sums built, [5] di-tau exchange built, [6] readout built
+       (2 to 6 are 1 in every build), [13:8] links,
        [20:16] grid rows, [29:24] grid columns
    * - 0x00008
      - CTRL
@@ -1658,6 +1681,46 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - 0
      - [15:0] C(i), [31:16] S(i) of core row i, signed with 14 fraction
        bits (i below 8, 4 in the reduced build)
+   * - 0x000A0
+     - READOUT_CTRL
+     - RW
+     - see fields
+     - [0] ENABLE (reset 0), [13:4] L1A_LAT in crossings (reset 20), [21:16]
+       BUSY_ON (reset Fp - K), [29:24] BUSY_OFF (reset Fp / 4), see Readout.
+       A write is refused when L1A_LAT is below 6 or above D + 107, BUSY_ON
+       is 0 or above Fp - K, or BUSY_OFF is 0 or above BUSY_ON
+   * - 0x000A4
+     - READOUT_STATUS
+     - RO, write clears the marks
+     - 0
+     - [5:0] payload occupancy P, [13:8] descriptor occupancy Q, [21:16]
+       highest P, [29:24] highest Q, [30] ``busy_o``, [31] not synchronised
+   * - 0x000A8
+     - READOUT_EVENT
+     - RO
+     - 0
+     - [23:0] event number of the next L1A, [31] pending gap bit
+   * - 0x000AC
+     - READOUT_L1A_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] L1As, [31:16] fragments sent, saturating
+   * - 0x000B0
+     - READOUT_LOSS_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] truncated fragments, [31:16] lost L1As, saturating
+   * - 0x000B4
+     - READOUT_SKIP_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] fragments without data (truncated ones not included), [31:16]
+       skipped L1As, saturating
+   * - 0x000B8
+     - READOUT_ECC_COUNT
+     - RO, write clears
+     - 0
+     - [15:0] corrected pairs, [31:16] uncorrectable pairs, saturating
    * - 0x00100 + 4k
      - LINK_STATUS[k]
      - RO, write clears
@@ -1775,6 +1838,12 @@ Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
      - an unmasked exchange lane leaving UP for DOWN (not by relock)
    * - 15
      - a counted playback or bank frame of an unmasked exchange lane
+   * - 16
+     - a lost L1A
+   * - 17
+     - ``l1a_i`` or ``ecr_i`` while locked in a phase other than 0
+   * - 18
+     - an uncorrectable pair in a readout fragment
 
 ``irq_o`` is high while any sticky bit is set together with its enable.
 
@@ -1801,7 +1870,8 @@ Access rules
   registers), a write with WSTRB other than 0xF, a value of ORBIT_LEN outside
   16 to 4095, a window or register of an option that is not built, a write to
   a shadowed register or window while a commit is pending, a write to
-  LUT_COMMIT while a commit is pending, a spy window access while
+  LUT_COMMIT while a commit is pending, a READOUT_CTRL value outside its
+  range, a spy window access while
   SPY_CTRL.BUSY is 1, a write to SPY_CTRL that has ARM or PLAYBACK 1 while
   the other is 1 or written as 1, and a window read that meets an
   uncorrectable word (the data is then 0). A link beyond NumLinks, a LUT
@@ -1848,6 +1918,13 @@ Access rules
   shadowed. REGION_ID and EXCH_MASK are sampled into the crossing tag (see
   Local timing) and EXCH_ID is read by the header check (see Exchange
   frames).
+- Readout registers. L1A_LAT is used from the next lock, and ENABLE,
+  BUSY_ON and BUSY_OFF at once. The L1A, truncated, lost, no-data and
+  skipped counts move on the edge that ends cycle c + 1 of their L1A, and
+  the fragments sent on the edge that ends the handshake of a fragment's
+  last word. The error counts and sticky bit 18 of a fragment have moved by
+  the edge that ends the handshake of its trailer word. A write to
+  READOUT_STATUS sets each high-water mark to its occupancy after that edge.
 - Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
   access waits for a capture or a playback to end. SPY_CTRL itself is always
   served.
@@ -1952,3 +2029,275 @@ The SPY window holds word 512x + 8k + w at byte address 0x20000 +
 
 Every other word of a crossing is unmapped. Bits that read as zero ignore
 writes. A window write of one word leaves every other word unchanged.
+
+Readout
+-------
+
+On every level-1 accept (L1A) the block sends a fragment on the DAQ port
+that holds words 0 to 8 of the eight output frames of the accepted crossing,
+exactly as they left on ``link_tx_o``. A latency buffer keeps the frames of
+the last D crossings, a derandomizer queues the fragments, and ``busy_o``
+throttles the timing system before anything is lost. The readout never
+stalls the trigger path and never moves a trigger output, so every output
+frame and its latency are the same as without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Symbol
+     - full and min
+     - reduced
+   * - crossings held by the latency buffer
+     - D
+     - 512
+     - 16
+   * - fragments with data held by the derandomizer
+     - Fp
+     - 16
+     - 4
+   * - fragments queued in all (descriptors)
+     - Fd
+     - 32
+     - 8
+   * - L1As the timing system may still send after busy rises
+     - K
+     - 8
+     - 2
+   * - readout latency, L1A to fragment word 0
+     - F
+     - 24 cycles
+     - 24 cycles
+
+Strobes
+~~~~~~~
+
+``l1a_i`` and ``ecr_i`` are one-cycle strobes from the timing system. The
+timing unit is locked in cycle c when STATUS.locked read in cycle c would be
+1, so the lock cycle t0 itself is not locked and cycle t0 + 10m is for every
+m > 0 until the lock drops.
+
+- While locked, a strobe counts only in phase 0 of a local BX, that is in a
+  cycle t0 + 10m. A strobe of either kind in any other phase is ignored and
+  sets sticky bit 17.
+- While unlocked there is no phase. Every ``l1a_i`` strobe is an L1A whose
+  fragment has no data, and every ``ecr_i`` strobe is an ECR.
+- Strobes are ignored while reset is asserted and until it has been released
+  inside, and are taken from the first cycle after that.
+
+The event number E is 24 bits. Every L1A takes E as its event number and E
+then increments modulo 2^24, whatever happens to the L1A (queued, lost or
+skipped), so the DAQ can count the L1As it missed. An ECR sets E to 0 and
+clears the not-synchronised flag, which reset sets. When an ECR and an L1A
+count in the same cycle, the ECR applies first, so that L1A has event number
+0 and no not-synchronised flag. An ECR changes nothing else.
+
+Accepted crossing
+~~~~~~~~~~~~~~~~~
+
+An L1A counted in cycle t0 + 10m of a lock (local crossing m) accepts
+crossing n = m - A of that lock, where A is READOUT_CTRL.L1A_LAT sampled in
+the lock cycle, like ORBIT_LEN and RELEASE_LAT. Its BX and orbit are those of
+the crossing tag, n mod OL and the number of BX wraps since lock. For n < 0,
+and for every L1A while unlocked, both are 0.
+
+Let L be the release latency in use (RELEASE_LAT, or 1 when it is 0) and
+q = floor((L + 1) / 10). Crossing n is recorded for the L1A when
+
+- n >= 0, and
+- 6 + q <= A <= D + 5 + q.
+
+The bounds come from the buffer schedule. Word 8 of link 7 of crossing n
+leaves at R(n) + 62, and the buffer writes pair p of every link of crossing
+n at R(n) + 55 + 2p (p below 4) and at R(n) + 62 (p = 4). The reads of an
+L1A take rows 0 to 4 in cycles R(k) + 53, 54, 56, 58 and 60 of the first
+crossing k with R(k) + 53 at or after cycle c + 2, which is k = m - 5 - q,
+so they never meet a write. Crossing n is complete
+before them when n <= k - 1, and crossing n + D overwrites each row after
+it is read when n >= k - D. With RELEASE_LAT at its reset value of 64, A runs
+from 12 to 523 (12 to 27 in the reduced build). For any other A, for n < 0
+and while unlocked, the fragment has no data. An L1A never reads a crossing
+that is not complete or has been overwritten.
+
+Decision
+~~~~~~~~
+
+An L1A in cycle c is decided with the register values and occupancies held
+in cycle c + 1, so a register write whose handshake is in cycle c or earlier
+applies to it. In this order:
+
+#. READOUT_CTRL.ENABLE is 0. The L1A is skipped. Nothing is queued, it
+   counts in SKIPPED, and the pending gap bit is set.
+#. The descriptor occupancy Q is Fd. The L1A is lost. It counts in LOST,
+   sets sticky bit 16 and the pending gap bit.
+#. Otherwise a fragment is queued. Its gap flag is the pending gap bit, which
+   then clears. It has no data when its crossing is not recorded (NO_DATA
+   count). A recorded crossing with the payload occupancy P equal to Fp
+   gives a truncated fragment, header only (TRUNCATED count). Any other
+   fragment carries the crossing's data.
+
+Every L1A counts in L1As. The pending gap bit survives ECR and is cleared
+only by reset and by the next fragment queued.
+
+P counts the queued fragments with data, and Q all queued fragments. A
+fragment is queued until the handshake of its last word. Both change on the
+edge that ends cycle c + 1 of a queued L1A (Q + 1, and P + 1 for data) and
+on the edge that ends the handshake cycle of a fragment's last word (Q - 1,
+and P - 1 for data). So a fragment that ends in cycle c + 1 does not make
+room for an L1A in cycle c.
+
+Busy
+~~~~
+
+``busy_o`` comes from a flop. A hold flag H, 0 after reset, follows the
+occupancies with hysteresis on P:
+
+- H is set for cycle t + 1 when P >= BUSY_ON or Q >= Fd - K in cycle t,
+- H is cleared for cycle t + 1 when P < BUSY_OFF and Q < Fd - K in cycle t,
+- otherwise H keeps its value.
+
+``busy_o`` is high in cycle t + 1 when the timing unit is unlocked in cycle
+t, or when READOUT_CTRL.ENABLE is 1 in cycle t and H is set for cycle t + 1.
+It is high while reset is asserted and until it has been released inside. So
+an L1A in cycle c that brings P to BUSY_ON raises ``busy_o`` in cycle c + 3.
+
+The timing system's reaction rule: when ``busy_o`` rises in cycle b, it
+sends no L1A in cycle b + 10K or later while ``busy_o`` stays high, so at
+most K more L1As follow (80 cycles in the full and min builds, 20 in the
+reduced build). With BUSY_ON at most Fp - K, as the register enforces, a
+timing system that keeps this rule never meets a truncated or lost L1A.
+
+Fragment
+~~~~~~~~
+
+A fragment with data has 77 words, and one without (no data or truncated) has
+5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header
+   * - 1
+     - event number in [23:0], other bits zero
+   * - 2
+     - orbit number of the accepted crossing
+   * - 3 + 16p + 2k + h
+     - word 2p + h of link k, for p = 0 to 3, k = 0 to 7, h = 0 or 1
+   * - 67 + k
+     - word 8 of link k
+   * - 75 (3 without data)
+     - trailer: [15:0] number of words in the fragment (77 or 5), [16] at
+       least one pair corrected, [17] at least one pair uncorrectable, other
+       bits zero
+   * - 76 (4 without data)
+     - CRC-32 of every earlier word of the fragment, same code as the links
+
+Header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11:0]
+     - BX number of the accepted crossing
+   * - [12]
+     - no data
+   * - [13]
+     - truncated
+   * - [14]
+     - gap: lost or skipped L1As came before this one
+   * - [15]
+     - not synchronised: no ECR since reset
+   * - [21:16]
+     - REGION_ID held in cycle c + 1
+   * - [23:22]
+     - zero
+   * - [31:24]
+     - fragment marker 0xA5
+
+Word 2p and word 2p + 1 of one link are stored as one pair, with 64 data
+bits (word 2p in [31:0], word 2p + 1 in [63:32]) protected by the SECDED
+code of the Protected LUTs (72 bits). The pair of word 8 holds word 8 in
+[31:0] and zero in [63:32]. The readout decodes every pair of a fragment
+once, on its way to the port. A single-bit error is corrected and sent
+corrected, and an uncorrectable pair is sent with its stored data bits. Each
+pair with an error counts once in READOUT_ECC_COUNT, and an uncorrectable one
+sets sticky bit 18. Because a pair is decoded only as it leaves, the error
+flags are in the trailer, not in the header.
+
+Storage
+~~~~~~~
+
+Backdoor tests need the layout of the two RAMs. Each RAM word is a row of 576
+bits, with the pair of link k in bits [72k + 71:72k].
+
+- The latency buffer keeps pair p of crossing n at address p x D + (n mod
+  D), crossings counted from the lock.
+- The derandomizer keeps pair p of a fragment with data at address
+  p x Fp + s. Fragments with data take payload slots s = 0, 1, ... in turn,
+  from 0 after reset, modulo Fp.
+
+Port
+~~~~
+
+``daq_tx_o`` carries ``data`` (32 bits), ``valid``, ``sof`` on word 0 and
+``eof`` on the last word of a fragment. A word moves in a cycle with
+``valid`` and ``daq_ready_i`` both high. While ``valid`` is high and
+``daq_ready_i`` low, ``data``, ``sof`` and ``eof`` hold. Once word 0 is on
+the port, ``valid`` stays high until the handshake of the last word, so a
+fragment has no gap while ``daq_ready_i`` stays high. Fragments leave in the
+order of their L1As.
+
+Word 0 of a fragment is on the port (``valid`` high) in the first cycle that
+is at or after c + F and after the handshake of the last word of the fragment
+before it, where c is the cycle of its L1A. So with nothing queued and the
+DAQ ready, word 0 leaves F = 24 cycles after the L1A. A fragment with data
+then holds the port for 77 cycles, so with ``daq_ready_i`` always high an L1A
+every eight crossings is sustained with at most one fragment queued, and
+``busy_o`` stays low.
+
+State, reset, relock and the enable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Reset
+     - Relock
+     - ENABLE cleared
+   * - queued fragments, P, Q, payload slot
+     - emptied, 0
+     - kept and sent
+     - kept and sent
+   * - ``daq_tx_o`` valid, ``busy_o``
+     - low, high
+     - fragments continue, busy high while unlocked
+     - fragments continue, busy follows only the lock
+   * - event number, not-synchronised flag
+     - 0, set
+     - kept
+     - kept, L1As still counted
+   * - pending gap bit
+     - clear
+     - kept
+     - set by every skipped L1A
+   * - recorded crossings
+     - none until written after the next lock
+     - none until written after the next lock
+     - kept
+   * - counters, high-water marks, READOUT_CTRL
+     - 0, 0, reset values
+     - kept
+     - kept
+   * - RAM contents
+     - kept, unknown after power-up
+     - kept
+     - kept
+
+A change of READOUT_CTRL.ENABLE takes effect for the next L1A decided after
+the write, so an enable never acts in the middle of an L1A.

@@ -20,6 +20,10 @@ package dtau_pkg;
     int unsigned IetaBinBits;  // |ieta| bin width in LUT addresses
     int unsigned NttShift;     // compressed nTT = min(nTT >> NttShift, 7)
     int unsigned JetHalf;      // jet window is 2*JetHalf+1 square
+    int unsigned ReadoutXings;     // crossings held by the latency buffer
+    int unsigned DerandFragments;  // fragments held by the derandomizer payload
+    int unsigned DerandDescs;      // descriptor FIFO entries
+    int unsigned BusyReaction;     // L1As the timing system may send after busy rises
     bit          HasSpy;
     bit          HasPileup;
   } dtau_cfg_t;
@@ -39,6 +43,10 @@ package dtau_pkg;
       IetaBinBits: 4,
       NttShift: 5,
       JetHalf: 4,
+      ReadoutXings: 512,
+      DerandFragments: 16,
+      DerandDescs: 32,
+      BusyReaction: 8,
       HasSpy: 1'b1,
       HasPileup: 1'b1
   };
@@ -58,6 +66,10 @@ package dtau_pkg;
       IetaBinBits: 4,
       NttShift: 5,
       JetHalf: 4,
+      ReadoutXings: 512,
+      DerandFragments: 16,
+      DerandDescs: 32,
+      BusyReaction: 8,
       HasSpy: 1'b0,
       HasPileup: 1'b0
   };
@@ -77,6 +89,10 @@ package dtau_pkg;
       IetaBinBits: 2,
       NttShift: 2,
       JetHalf: 1,
+      ReadoutXings: 16,
+      DerandFragments: 4,
+      DerandDescs: 8,
+      BusyReaction: 2,
       HasSpy: 1'b1,
       HasPileup: 1'b1
   };
@@ -602,6 +618,7 @@ package dtau_pkg;
 
   typedef struct packed {
     logic                 locked;
+    logic                 bx_start;        // locked, local phase 0
     logic                 running;         // release timeline running
     logic                 ev_bc0_error;    // misplaced or missing bc0_i
     logic [OrbitBits-1:0] orbit;           // local orbit counter
@@ -626,6 +643,87 @@ package dtau_pkg;
     logic [SeedCountBits-1:0] presort;
     logic [4:0]               sort;
   } dtau_drop_t;
+
+  // ---------------------------------------------------------------------------
+  // READOUT
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned EventNumBits = 24;
+  localparam int unsigned ReadoutLinks = 8;  // output links stored per crossing
+  localparam int unsigned ReadoutRows = 5;  // word pairs 0-1, 2-3, 4-5, 6-7, 8 and spare
+  localparam int unsigned ReadoutWords = 9;  // words 0-8 of each link
+  localparam int unsigned PairDataBits = 2 * WordBits;
+  localparam int unsigned PairCodeBits = 72;  // SECDED of one word pair
+  localparam int unsigned ReadoutRowBits = ReadoutLinks * PairCodeBits;
+  localparam int unsigned FragmentWords = 77;
+  localparam int unsigned HeaderOnlyWords = 5;
+  localparam int unsigned FragmentCountBits = 16;
+  localparam logic [7:0] FragmentMarker = 8'hA5;
+  localparam int unsigned ReadoutLatency = 24;  // L1A to fragment word 0
+  localparam int unsigned ReadoutSkewLinks = 8;  // links 0-5 delayed to link 7
+  localparam int unsigned ReadoutSkewSums = 3;  // link 6 delayed to link 7
+  localparam int unsigned L1aLatBits = 10;
+  localparam int unsigned L1aLatMin = 6;  // legal for some release latency
+  localparam int unsigned L1aLatReset = 20;
+  localparam int unsigned OccBits = 6;  // occupancies and thresholds, up to 32
+  localparam int unsigned ReadoutCountBits = 16;
+
+  // Row p of a stored crossing: pair p of link k in bits [72k+71:72k]
+  typedef logic [ReadoutRowBits-1:0] dtau_readout_row_t;
+
+  // DAQ port word
+  typedef struct packed {
+    logic [WordBits-1:0] data;
+    logic                valid;
+    logic                sof;  // fragment header
+    logic                eof;  // fragment CRC word
+  } dtau_daq_t;
+
+  // READOUT_CTRL
+  typedef struct packed {
+    logic [OccBits-1:0]    busy_off;
+    logic [OccBits-1:0]    busy_on;
+    logic [L1aLatBits-1:0] l1a_lat;
+    logic                  enable;
+  } dtau_readout_ctrl_t;
+
+  // Fragment header flags
+  typedef struct packed {
+    logic not_sync;   // no ECR since reset
+    logic gap;        // lost or skipped L1As before this one
+    logic truncated;  // payload full at the L1A
+    logic no_data;    // accepted crossing not recorded
+  } dtau_frag_flags_t;
+
+  // One queued fragment
+  typedef struct packed {
+    logic [EventNumBits-1:0]    event_num;
+    logic [BxBits-1:0]       bx;
+    logic [OrbitBits-1:0]    orbit;
+    logic [RegionIdBits-1:0] region_id;
+    dtau_frag_flags_t        flags;
+  } dtau_frag_desc_t;
+
+  // Readout state and one-cycle events for the register block
+  typedef struct packed {
+    logic [OccBits-1:0]   payload_occ;
+    logic [OccBits-1:0]   desc_occ;
+    logic [OccBits-1:0]   payload_high;
+    logic [OccBits-1:0]   desc_high;
+    logic                 busy;
+    logic                 not_sync;
+    logic                 gap_pending;
+    logic [EventNumBits-1:0] next_event;
+    logic                 ev_l1a;        // every L1A taken
+    logic                 ev_sent;       // fragment CRC word handshake
+    logic                 ev_truncated;
+    logic                 ev_lost;
+    logic                 ev_no_data;
+    logic                 ev_skipped;
+    logic                 ev_sec;        // pair corrected at the sender
+    logic                 ev_ded;        // uncorrectable pair at the sender
+    logic                 ev_strobe;     // l1a_i or ecr_i out of phase 0
+  } dtau_readout_status_t;
 
   // ---------------------------------------------------------------------------
   // AXI4-LITE
@@ -715,6 +813,13 @@ package dtau_pkg;
   localparam logic [AddrBits-1:0] RegDitauWp = 18'h00078;
   localparam logic [AddrBits-1:0] RegDitauDr2 = 18'h0007C;
   localparam logic [AddrBits-1:0] RegSumCoef = 18'h00080;  // + 4 * core row
+  localparam logic [AddrBits-1:0] RegReadoutCtrl = 18'h000A0;
+  localparam logic [AddrBits-1:0] RegReadoutStatus = 18'h000A4;
+  localparam logic [AddrBits-1:0] RegReadoutEvent = 18'h000A8;
+  localparam logic [AddrBits-1:0] RegReadoutL1aCount = 18'h000AC;
+  localparam logic [AddrBits-1:0] RegReadoutLossCount = 18'h000B0;
+  localparam logic [AddrBits-1:0] RegReadoutSkipCount = 18'h000B4;
+  localparam logic [AddrBits-1:0] RegReadoutEccCount = 18'h000B8;
   localparam logic [AddrBits-1:0] RegLinkStatus = 18'h00100;  // + 4 * link
   localparam logic [AddrBits-1:0] RegExchStatus = 18'h00200;  // + 8 * lane
   localparam logic [AddrBits-1:0] RegExchCount = 18'h00204;  // + 8 * lane
@@ -751,6 +856,9 @@ package dtau_pkg;
   localparam int unsigned ErrExchWindow = 13;
   localparam int unsigned ErrExchDown = 14;
   localparam int unsigned ErrExchUnusable = 15;
+  localparam int unsigned ErrReadoutLost = 16;
+  localparam int unsigned ErrReadoutStrobe = 17;
+  localparam int unsigned ErrReadoutDed = 18;
   localparam int unsigned ErrBits = 16;
 
 endpackage

@@ -341,6 +341,7 @@ module dtau_timing
   end
 
   assign status_o.locked = locked_q;
+  assign status_o.bx_start = locked_q && phase_q == '0;
   assign status_o.running = rel_q.active;
   assign status_o.ev_bc0_error = bc0_error_q;
   assign status_o.orbit = orbit_q;
