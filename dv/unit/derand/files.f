@@ -1,0 +1,2 @@
++incdir+dv/unit
+dv/unit/derand/tb_derand.sv
