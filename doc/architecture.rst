@@ -1840,3 +1840,57 @@ Interfaces inside the wrapper:
 A testbench reaches a stored row at ``u_readout.u_latency_buffer.u_ram.mem[A]``
 and ``u_readout.u_derand.u_ram.mem[A]`` below the top, with the addresses
 of the Interface specification, Readout.
+
+Fragment sender
+~~~~~~~~~~~~~~~
+
+``dtau_frag_sender`` sits inside ``dtau_derand`` and has three stages, each
+with its own valid bit, so a stage fills whenever the one after it has room
+and the DAQ handshake only ever stalls the port register.
+
+- Two row registers are used in turn. A row read from the payload RAM lands
+  one cycle after the read in the register that is free. A read starts only
+  when a register is free for it, counting a read still in flight. Rows
+  are read in order, rows 0 to 4 of each data fragment that the
+  derandomizer has released for reading.
+- The pair register holds one decoded pair ahead of the port. Pair k of the
+  head row register is decoded into it while the pair before is being sent,
+  and the row register is freed when pair 7 is taken. A pair of rows 0 to 3
+  feeds two words and a pair of row 4 one word.
+- The port register is ``daq_tx_o``. It loads a new word when it is empty
+  or its word is taken in that cycle.
+
+The word sequence is header, event number, orbit, the data words (fragments
+with data only), trailer and CRC. Word 0 is loaded from the head of the
+descriptor queue when the derandomizer marks it as ready to start, and the
+event number and orbit are kept for words 1 and 2. The CRC register takes
+every word at its handshake except the CRC word itself, with the all-ones
+seed ORed in on the header. The CRC word is loaded from the CRC of the
+trailer in the cycle of the trailer handshake, so it needs no extra cycle.
+
+The error flags of a pair are kept with the decoded pair and reach the
+fragment, and the ``ev_sec`` and ``ev_ded`` pulses, only when the pair's
+last word is loaded into the port. The pair register may already hold pair
+0 of the next fragment while the trailer of the current one is pending, so
+flags taken at decode time could land in the wrong trailer. Each pair is
+decoded once, so it counts once.
+
+Row 0 of the next fragment is read as soon as a row register frees up in
+row 3 or 4 of the current fragment, and its first pair is decoded before
+the current trailer leaves. Fragments therefore follow one another with no
+idle cycle. With ``daq_ready_i`` high, the words of a fragment whose word 0
+is on the port in cycle s are on the port in cycles s to s + 76 (s + 4
+without data).
+
+Things that are easy to miss:
+
+- ``sent_o`` (``ev_sent`` of the readout) is combinational from
+  ``daq_ready_i``, because the fragments-sent count and the occupancies
+  move on the edge that ends the handshake of the last word.
+  ``daq_ready_i`` also enables the port, pair and row registers, so it has
+  a fan-out of about a hundred flops in the same cycle.
+- ``daq_tx_o.data`` is zero while ``valid`` is low, so no unwritten queue
+  entry reaches the pins after reset.
+- A stall of the pair stage inside a fragment would put a gap on the port.
+  It cannot happen with the derandomizer's read timing, and the assertions
+  ``a_no_gap`` and ``a_pair_ahead`` check it.

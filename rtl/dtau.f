@@ -22,6 +22,7 @@ rtl/dtau_jet_finder.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
+rtl/dtau_frag_sender.sv
 rtl/dtau_lut_window.sv
 rtl/dtau_lut.sv
 rtl/dtau_pileup_lut.sv
