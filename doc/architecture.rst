@@ -1841,6 +1841,84 @@ A testbench reaches a stored row at ``u_readout.u_latency_buffer.u_ram.mem[A]``
 and ``u_readout.u_derand.u_ram.mem[A]`` below the top, with the addresses
 of the Interface specification, Readout.
 
+Derandomizer
+~~~~~~~~~~~~
+
+``dtau_derand`` holds the payload RAM, the descriptor queue, the occupancies
+P and Q with their high-water marks, the busy flag, and the sender.
+
+A queued pulse in cycle c + 1 writes the descriptor and its data bit into a
+queue of Fd entries in flops, and moves P and Q on the edge that ends the
+cycle. The entry leaves the queue when its word 0 is loaded into the port,
+but P and Q drop only at the handshake of its last word, so the queue never
+holds more than Q entries. A high-water mark takes the new occupancy when
+that is higher, and a write to READOUT_STATUS sets it to the new occupancy.
+
+An age line of flops carries the queued pulse and its data bit. Two taps
+release the fragment to the sender:
+
+- in cycle c + 19 its rows may be read,
+- in cycle c + 23 its word 0 may be loaded, so it is on the port in c + 24
+  when the port is free.
+
+The read tap relies on the latency buffer handing rows over one per cycle,
+in order, all by c + 20. Row p has then been written by c + 17 + p, and the
+sender cannot read it before c + 19 + p.
+
+Rows are written at address p x Fp + s. The slot s of the writes advances
+after every row 4, not at every queued data fragment, because the rows of
+one L1A may still arrive after the next L1A has been queued. The slot of
+the reads advances after the sender has read row 4. Both start at 0 after
+reset and follow the data fragments in order, so they give the slots of the
+Interface specification.
+
+The RAM has one port. An arriving row is held one cycle and written in the
+next, so the write cycles are known from a flop and the sender reads only
+in the cycles without a write. While locked, the read groups of the
+latency buffer start in one release phase and are at least a crossing
+apart, so rows are written in five fixed phases of every crossing and never
+in more than two cycles in a row. A read therefore waits at most two
+cycles.
+
+The busy flag follows the Interface specification, Busy. The hold flag H
+is computed from the registered P and Q with BUSY_ON, BUSY_OFF and
+Fd - K, and ``busy_o`` is a flop that is high in reset, high while
+unlocked and ENABLE and H otherwise. A set and a clear in one cycle, which
+the register ranges rule out, give a set.
+
+Cycles, for an L1A in cycle c with nothing queued and ``daq_ready_i`` high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output or step
+     - Cycle
+   * - ``queue_i``, descriptor written
+     - c + 1
+   * - ``payload_occ_o``, ``desc_occ_o``, marks up
+     - c + 2
+   * - ``busy_o`` up, when the L1A sets H
+     - c + 3
+   * - row written, for ``row_valid_i`` in cycle t
+     - t + 1
+   * - rows 0 and 1 read
+     - from c + 19, in cycles without a row write
+   * - word 0 on ``daq_tx_o``
+     - c + 24, or the cycle after the last handshake of the fragment
+       before
+   * - word w on ``daq_tx_o``
+     - c + 24 + w
+   * - ``ev_sec_o``, ``ev_ded_o``
+     - the first cycle the pair's last word is on the port
+   * - ``ev_sent_o``, last word handshake
+     - c + 100 (c + 28 without data)
+   * - ``payload_occ_o``, ``desc_occ_o`` down
+     - c + 101 (c + 29 without data)
+
+The assertions at the end of both files check the handshake hold, that the
+port has no gap inside a fragment, that the queue never overflows or
+underflows, P <= Fp, P <= Q <= Fd, and that no read meets a row write.
+
 Fragment sender
 ~~~~~~~~~~~~~~~
 

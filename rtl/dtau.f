@@ -23,6 +23,7 @@ rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
 rtl/dtau_frag_sender.sv
+rtl/dtau_derand.sv
 rtl/dtau_lut_window.sv
 rtl/dtau_lut.sv
 rtl/dtau_pileup_lut.sv
