@@ -1840,3 +1840,135 @@ Interfaces inside the wrapper:
 A testbench reaches a stored row at ``u_readout.u_latency_buffer.u_ram.mem[A]``
 and ``u_readout.u_derand.u_ram.mem[A]`` below the top, with the addresses
 of the Interface specification, Readout.
+
+Derandomizer
+~~~~~~~~~~~~
+
+``dtau_derand`` holds the payload RAM, the descriptor queue, the occupancies
+P and Q with their high-water marks, the busy flag, and the sender.
+
+A queued pulse in cycle c + 1 writes the descriptor and its data bit into a
+queue of Fd entries in flops, and moves P and Q on the edge that ends the
+cycle. The entry leaves the queue when its word 0 is loaded into the port,
+but P and Q drop only at the handshake of its last word, so the queue never
+holds more than Q entries. A high-water mark takes the new occupancy when
+that is higher, and a write to READOUT_STATUS sets it to the new occupancy.
+
+An age line of flops carries the queued pulse and its data bit. Two taps
+release the fragment to the sender:
+
+- in cycle c + 19 its rows may be read,
+- in cycle c + 23 its word 0 may be loaded, so it is on the port in c + 24
+  when the port is free.
+
+The read tap relies on the latency buffer handing rows over one per cycle,
+in order, all by c + 20. Row p has then been written by c + 17 + p, and the
+sender cannot read it before c + 19 + p.
+
+Rows are written at address p x Fp + s. The slot s of the writes advances
+after every row 4, not at every queued data fragment, because the rows of
+one L1A may still arrive after the next L1A has been queued. The slot of
+the reads advances after the sender has read row 4. Both start at 0 after
+reset and follow the data fragments in order, so they give the slots of the
+Interface specification.
+
+The RAM has one port. An arriving row is held one cycle and written in the
+next, so the write cycles are known from a flop and the sender reads only
+in the cycles without a write. While locked, the read groups of the
+latency buffer start in one release phase and are at least a crossing
+apart, so rows are written in five fixed phases of every crossing and never
+in more than two cycles in a row. A read therefore waits at most two
+cycles.
+
+The busy flag follows the Interface specification, Busy. The hold flag H
+is computed from the registered P and Q with BUSY_ON, BUSY_OFF and
+Fd - K, and ``busy_o`` is a flop that is high in reset, high while
+unlocked and ENABLE and H otherwise. A set and a clear in one cycle, which
+the register ranges rule out, give a set.
+
+Cycles, for an L1A in cycle c with nothing queued and ``daq_ready_i`` high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output or step
+     - Cycle
+   * - ``queue_i``, descriptor written
+     - c + 1
+   * - ``payload_occ_o``, ``desc_occ_o``, marks up
+     - c + 2
+   * - ``busy_o`` up, when the L1A sets H
+     - c + 3
+   * - row written, for ``row_valid_i`` in cycle t
+     - t + 1
+   * - rows 0 and 1 read
+     - from c + 19, in cycles without a row write
+   * - word 0 on ``daq_tx_o``
+     - c + 24, or the cycle after the last handshake of the fragment
+       before
+   * - word w on ``daq_tx_o``
+     - c + 24 + w
+   * - ``ev_sec_o``, ``ev_ded_o``
+     - the first cycle the pair's last word is on the port
+   * - ``ev_sent_o``, last word handshake
+     - c + 100 (c + 28 without data)
+   * - ``payload_occ_o``, ``desc_occ_o`` down
+     - c + 101 (c + 29 without data)
+
+The assertions at the end of both files check the handshake hold, that the
+port has no gap inside a fragment, that the queue never overflows or
+underflows, P <= Fp, P <= Q <= Fd, and that no read meets a row write.
+
+Fragment sender
+~~~~~~~~~~~~~~~
+
+``dtau_frag_sender`` sits inside ``dtau_derand`` and has three stages, each
+with its own valid bit, so a stage fills whenever the one after it has room
+and the DAQ handshake only ever stalls the port register.
+
+- Two row registers are used in turn. A row read from the payload RAM lands
+  one cycle after the read in the register that is free. A read starts only
+  when a register is free for it, counting a read still in flight. Rows
+  are read in order, rows 0 to 4 of each data fragment that the
+  derandomizer has released for reading.
+- The pair register holds one decoded pair ahead of the port. Pair k of the
+  head row register is decoded into it while the pair before is being sent,
+  and the row register is freed when pair 7 is taken. A pair of rows 0 to 3
+  feeds two words and a pair of row 4 one word.
+- The port register is ``daq_tx_o``. It loads a new word when it is empty
+  or its word is taken in that cycle.
+
+The word sequence is header, event number, orbit, the data words (fragments
+with data only), trailer and CRC. Word 0 is loaded from the head of the
+descriptor queue when the derandomizer marks it as ready to start, and the
+event number and orbit are kept for words 1 and 2. The CRC register takes
+every word at its handshake except the CRC word itself, with the all-ones
+seed ORed in on the header. The CRC word is loaded from the CRC of the
+trailer in the cycle of the trailer handshake, so it needs no extra cycle.
+
+The error flags of a pair are kept with the decoded pair and reach the
+fragment, and the ``ev_sec`` and ``ev_ded`` pulses, only when the pair's
+last word is loaded into the port. The pair register may already hold pair
+0 of the next fragment while the trailer of the current one is pending, so
+flags taken at decode time could land in the wrong trailer. Each pair is
+decoded once, so it counts once.
+
+Row 0 of the next fragment is read as soon as a row register frees up in
+row 3 or 4 of the current fragment, and its first pair is decoded before
+the current trailer leaves. Fragments therefore follow one another with no
+idle cycle. With ``daq_ready_i`` high, the words of a fragment whose word 0
+is on the port in cycle s are on the port in cycles s to s + 76 (s + 4
+without data).
+
+Things that are easy to miss:
+
+- ``sent_o`` (``ev_sent`` of the readout) is combinational from
+  ``daq_ready_i``, because the fragments-sent count and the occupancies
+  move on the edge that ends the handshake of the last word.
+  ``daq_ready_i`` also enables the port, pair and row registers, so it has
+  a fan-out of about a hundred flops in the same cycle.
+- ``daq_tx_o.data`` is zero while ``valid`` is low, so no unwritten queue
+  entry reaches the pins after reset.
+- A stall of the pair stage inside a fragment would put a gap on the port.
+  It cannot happen with the derandomizer's read timing, and the assertions
+  ``a_no_gap`` and ``a_pair_ahead`` check it.
