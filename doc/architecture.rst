@@ -1734,7 +1734,9 @@ bits to the PDK's one-port macros. An array of up to 256 words of up to 32
 bits takes one 256 x 32 macro (the H/E and jet replicas of the full and min builds),
 and any other array up to 39 bits wide one 2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
 address bits selecting a row of tiles and a registered copy of them choosing
-the read data.
+the read data. When the number of tile rows is not a power of two (ten in
+the latency buffer of the full build), a code of that register beyond the
+last row reads row 0, so the select is defined in every state.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
 clock edge.
 

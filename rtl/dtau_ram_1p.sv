@@ -130,7 +130,12 @@ module dtau_ram_1p #(
       end
     end
 
-    assign rdata_o = tile_rdata[read_row_q][Width-1:0];
+    // A tile row count that is not a power of two leaves codes of read_row_q
+    // without a tile, which read row 0.
+    logic [TileRowBits-1:0] read_row;
+
+    assign read_row = 32'(read_row_q) < TileRows ? read_row_q : '0;
+    assign rdata_o  = tile_rdata[read_row][Width-1:0];
   end else begin : gen_flop_out
     assign rdata_o = flop_rdata;
   end
