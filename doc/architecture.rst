@@ -1842,3 +1842,68 @@ Interfaces inside the wrapper:
 A testbench reaches a stored row at ``u_readout.u_latency_buffer.u_ram.mem[A]``
 and ``u_readout.u_derand.u_ram.mem[A]`` below the top, with the addresses
 of the Interface specification, Readout.
+
+L1A unit
+~~~~~~~~
+
+``dtau_l1a`` registers the strobes in the cycle c in which they arrive and
+decides in c + 1. While locked a strobe counts only with
+``timing_i.bx_start`` high. In any other cycle it only raises
+``ev_strobe_o`` in c + 1. While unlocked, the lock cycle included, every
+strobe counts and an L1A has no data.
+
+ORBIT_LEN, RELEASE_LAT and L1A_LAT are sampled in every unlocked cycle, as
+in the timing unit, so the values in use are those of the lock cycle. Two
+register stages then form q = floor((L + 1) / 10) as ((L + 1) x 205) >> 11,
+which is exact for L + 1 up to 1,024, and the recorded range
+6 + q <= A <= D + 5 + q. The range flag has settled three cycles after the
+lock, and the first strobe that can count comes at t0 + 10. An assertion
+compares the flag with a true divide at every phase 0.
+
+We track the accepted crossing with a flywheel instead of computing m - A.
+Its registers describe the crossing n of the next phase 0 strobe, which is
+m = 1 while unlocked. A lead counter is loaded with A - 1 and counts down
+at each strobe until n reaches 0. From then on BX, orbit and slot (n mod D)
+start at zero and advance at each strobe, the BX wrapping after OL - 1 and
+the orbit counting the wraps. Neither m nor n is stored, and there is no
+subtraction or divide on them.
+
+The decision takes ENABLE, P, Q and REGION_ID as they are in c + 1 and
+follows the order of the Interface specification, Readout. The outputs of
+c + 1 are therefore combinational from those inputs and the strobe
+registers. The event number, the not-synchronised flag and the pending gap
+bit move on the edge that ends c + 1, together with the counts, so
+back-to-back L1As while unlocked get consecutive numbers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - every unlocked cycle
+     - lock values sampled, flywheel loaded for m = 1
+   * - t0 + 2, t0 + 3
+     - q, then the recorded range flag, settled
+   * - c
+     - strobe taken, recorded flag, BX, orbit and slot of the accepted
+       crossing registered
+   * - c + 1
+     - ``queue_o``, ``desc_o``, ``data_o``, ``read_slot_o`` and the L1A
+       event pulses, ``ev_strobe_o`` for a strobe of c that did not count
+   * - c + 2
+     - ``next_event_o``, ``not_sync_o`` and ``gap_pending_o`` show the
+       effect of the L1A or ECR of c
+
+``desc_o`` and ``read_slot_o`` are meaningful only with ``queue_o`` and with
+``queue_o`` and ``data_o``. ``desc_o.flags.no_data`` is set for a crossing
+that is not recorded and ``desc_o.flags.truncated`` for a recorded one with
+the payload full, so a truncated fragment has the no-data bit clear.
+
+READOUT_CTRL refuses A below 6, but the flywheel is also loaded correctly
+for A of 0 and 1, so that no value leaves it in an undefined state.
+
+In a unit synthesis run the paths from ``payload_occ_i``, ``desc_occ_i``,
+``ctrl_i.enable`` and ``region_id_i`` to the outputs of c + 1 go through
+the unit without a register. Each port is given half the cycle, so such
+paths fail that run by construction. In the wrapper they start at the
+derandomizer and register block flops and pass a few gates.
