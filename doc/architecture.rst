@@ -1907,3 +1907,78 @@ In a unit synthesis run the paths from ``payload_occ_i``, ``desc_occ_i``,
 the unit without a register. Each port is given half the cycle, so such
 paths fail that run by construction. In the wrapper they start at the
 derandomizer and register block flops and pass a few gates.
+
+Latency buffer
+~~~~~~~~~~~~~~
+
+``dtau_latency_buffer`` taps ``link_tx_o`` as sent. Skew registers delay
+links 0 to 5 by 8 cycles and link 6 by 3, so word w of every link lines up
+with word w of link 7 in R + 54 + w. Each link has a SECDED encoder on the
+pair {word 2p + 1, word 2p}, with word 2p taken from a register of the
+previous aligned word and word 2p + 1 from the aligned word of the cycle.
+Row 4 encodes {0, word 8}. A row is written whole, with no write mask, in
+the cycle in which link 7 shows word 2p + 1 (word 8 for row 4), so the
+encoder of link 7 is fed from the pins. Those pins leave the di-tau framer
+flops, and the path is that flop, the encoder and the RAM input.
+
+The write slot of a crossing is its release count since lock, modulo D. We
+push it into an eight-entry queue at the release start and pop it at the
+start of the link 7 frame, 54 cycles later, so at most six slots wait. The
+write schedule is keyed on that frame start alone, not on the release
+timeline. The queue is never flushed, because the crossings released before
+a relock still send their frames and are written with their own slots. The
+last of them is written at R + 62, before the first write of a new lock at
+R(0) + 55, which is at least 66 cycles after the last old release.
+
+A phase counter follows ``rel_i.start`` and keeps counting when the timeline
+stops. In cycle c + 1 of a read request it gives the distance to the next
+release phase 3, nine cycles after a link 7 frame start, and a countdown
+register takes over from there. A relock or a new release start during the
+wait therefore cannot move the group. The reads fall on release phases 3,
+4, 6, 8 and 0 and the writes on phases 5, 7, 9, 1 and 2, so they never
+meet. Request, write enable, address and row of the RAM are decided one
+cycle ahead and leave flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R(n)
+     - slot n mod D pushed
+   * - R(n) + 54
+     - link 7 word 0 on the pins, slot popped
+   * - R(n) + 55, 57, 59, 61
+     - rows 0 to 3 of crossing n written
+   * - R(n) + 62
+     - row 4 written
+   * - c + 1
+     - ``read_i`` and ``read_slot_i``, group start g = c + 2 + ((L + 1)
+       mod 10) counted from here, which is R(k) + 53
+   * - g, g + 1, g + 3, g + 5, g + 7
+     - rows 0 to 4 read
+   * - g + 2, g + 3, g + 5, g + 7, g + 9
+     - ``row_valid_o`` with ``row_index_o`` 0 to 4 and ``row_o``
+       (R(k) + 55, 56, 58, 60 and 62, release phases 5, 6, 8, 0 and 2)
+
+The read row is registered after the RAM, so the last row is out by
+g + 9, at most c + 20. ``row_o`` holds until the next row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits, full and min builds
+     - Reduced build
+     - With ``DTAU_RAM_MACROS``
+   * - latency buffer, row p x D + slot
+     - 2,560 x 576
+     - 80 x 576
+     - 256 x 256 macros, 10 rows of 3 (1 row of 3 in the reduced build)
+
+The skew registers, the previous-word register and the output row are data
+and have no reset. Only control state is reset. A link 7 frame start with
+an empty slot queue, a read that meets a write, an address out of range, a
+second request while a group waits, overlapping groups, rows out of order
+and links 0 to 6 whose frames do not start with the skew in front of link
+7 are caught by assertions.
