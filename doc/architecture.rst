@@ -1913,13 +1913,21 @@ Latency buffer
 
 ``dtau_latency_buffer`` taps ``link_tx_o`` as sent. Skew registers delay
 links 0 to 5 by 8 cycles and link 6 by 3, so word w of every link lines up
-with word w of link 7 in R + 54 + w. Each link has a SECDED encoder on the
-pair {word 2p + 1, word 2p}, with word 2p taken from a register of the
-previous aligned word and word 2p + 1 from the aligned word of the cycle.
-Row 4 encodes {0, word 8}. A row is written whole, with no write mask, in
-the cycle in which link 7 shows word 2p + 1 (word 8 for row 4), so the
-encoder of link 7 is fed from the pins. Those pins leave the di-tau framer
-flops, and the path is that flop, the encoder and the RAM input.
+with word w of link 7 in R + 54 + w. The pair of a link is
+{word 2p + 1, word 2p}, with word 2p taken from a register of the previous
+aligned word and word 2p + 1 from the aligned word of the cycle. Row 4
+holds {0, word 8}. A row is written whole, with no write mask, in the cycle
+in which link 7 shows word 2p + 1 (word 8 for row 4), so the pair of link 7
+is encoded from the pins. Those pins leave the di-tau framer flops.
+
+The SECDED code is linear, so we encode each half of a pair on its own and
+join the two codes by XOR. A link has three encoders: the word of the cycle
+as the high half, the previous word as the low half, and the word of the
+cycle as the low half for row 4. The row 4 select comes from a flop and
+acts after the encoders, and a pin passes only an encoder of 32 data bits
+before the RAM. With one 64-bit encoder behind the select, the select
+spread to all 256 data bits in front of the XOR trees and was the longest
+path of the unit.
 
 The write slot of a crossing is its release count since lock, modulo D. We
 push it into an eight-entry queue at the release start and pop it at the

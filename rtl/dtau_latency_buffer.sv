@@ -240,6 +240,7 @@ module dtau_latency_buffer
   logic                                ram_write_q;
   logic              [RamAddrBits-1:0] ram_addr_q;
   logic              [    RowBits-1:0] ram_row_q;
+  logic                                last_pair_q;  // row 4 is written
   logic              [RamAddrBits-1:0] write_addr;
   logic              [RamAddrBits-1:0] read_addr;
   dtau_readout_row_t                   write_row;
@@ -254,29 +255,52 @@ module dtau_latency_buffer
       ram_write_q <= 1'b0;
       ram_addr_q  <= '0;
       ram_row_q   <= '0;
+      last_pair_q <= 1'b0;
     end else begin
       ram_req_q   <= write_next || read_next;
       ram_write_q <= write_next;
       ram_addr_q  <= write_next ? write_addr : read_addr;
       ram_row_q   <= write_next ? write_row_next : read_row_next;
+      last_pair_q <= write_next && write_row_next == LastRow;
     end
   end
 
   // The encoders take the aligned words without a register, because a row is
   // written in the cycle of its odd word. On link 7 that word comes straight
-  // from the pins.
+  // from the pins. The code is linear, so each half is encoded on its own
+  // and the halves are joined by XOR. The row 4 select then acts after the
+  // encoders, and the pins only pass a 32-bit encoder.
   for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_encode
-    logic [PairDataBits-1:0] pair;
-
-    assign pair = ram_row_q == LastRow ? {WordBits'(0), word[link]} : {word[link], last_word_q[link]};
+    logic [PairCodeBits-1:0] high_code;  // word of the cycle as word 2p + 1
+    logic [PairCodeBits-1:0] low_code;  // previous word as word 2p
+    logic [PairCodeBits-1:0] last_code;  // word of the cycle as word 8
 
     dtau_secded_enc #(
         .Cfg     (Cfg),
         .DataBits(PairDataBits)
-    ) u_encode (
-        .data_i(pair),
-        .code_o(write_row[link*PairCodeBits+:PairCodeBits])
+    ) u_high (
+        .data_i({word[link], WordBits'(0)}),
+        .code_o(high_code)
     );
+
+    dtau_secded_enc #(
+        .Cfg     (Cfg),
+        .DataBits(PairDataBits)
+    ) u_low (
+        .data_i({WordBits'(0), last_word_q[link]}),
+        .code_o(low_code)
+    );
+
+    dtau_secded_enc #(
+        .Cfg     (Cfg),
+        .DataBits(PairDataBits)
+    ) u_last (
+        .data_i({WordBits'(0), word[link]}),
+        .code_o(last_code)
+    );
+
+    assign write_row[link*PairCodeBits+:PairCodeBits] = last_pair_q ? last_code
+        : high_code ^ low_code;
   end
 
   dtau_ram_1p #(
