@@ -1734,7 +1734,9 @@ bits to the PDK's one-port macros. An array of up to 256 words of up to 32
 bits takes one 256 x 32 macro (the H/E and jet replicas of the full and min builds),
 and any other array up to 39 bits wide one 2048 x 39 macro. A wider array is tiled from 256 x 256 macros, with the upper
 address bits selecting a row of tiles and a registered copy of them choosing
-the read data.
+the read data. When the number of tile rows is not a power of two (ten in
+the latency buffer of the full build), a code of that register beyond the
+last row reads row 0, so the select is defined in every state.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
 clock edge.
 
@@ -1972,3 +1974,151 @@ Things that are easy to miss:
 - A stall of the pair stage inside a fragment would put a gap on the port.
   It cannot happen with the derandomizer's read timing, and the assertions
   ``a_no_gap`` and ``a_pair_ahead`` check it.
+
+L1A unit
+~~~~~~~~
+
+``dtau_l1a`` registers the strobes in the cycle c in which they arrive and
+decides in c + 1. While locked a strobe counts only with
+``timing_i.bx_start`` high. In any other cycle it only raises
+``ev_strobe_o`` in c + 1. While unlocked, the lock cycle included, every
+strobe counts and an L1A has no data.
+
+ORBIT_LEN, RELEASE_LAT and L1A_LAT are sampled in every unlocked cycle, as
+in the timing unit, so the values in use are those of the lock cycle. Two
+register stages then form q = floor((L + 1) / 10) as ((L + 1) x 205) >> 11,
+which is exact for L + 1 up to 1,024, and the recorded range
+6 + q <= A <= D + 5 + q. The range flag has settled three cycles after the
+lock, and the first strobe that can count comes at t0 + 10. An assertion
+compares the flag with a true divide at every phase 0.
+
+We track the accepted crossing with a flywheel instead of computing m - A.
+Its registers describe the crossing n of the next phase 0 strobe, which is
+m = 1 while unlocked. A lead counter is loaded with A - 1 and counts down
+at each strobe until n reaches 0. From then on BX, orbit and slot (n mod D)
+start at zero and advance at each strobe, the BX wrapping after OL - 1 and
+the orbit counting the wraps. Neither m nor n is stored, and there is no
+subtraction or divide on them.
+
+The decision takes ENABLE, P, Q and REGION_ID as they are in c + 1 and
+follows the order of the Interface specification, Readout. The outputs of
+c + 1 are therefore combinational from those inputs and the strobe
+registers. The event number, the not-synchronised flag and the pending gap
+bit move on the edge that ends c + 1, together with the counts, so
+back-to-back L1As while unlocked get consecutive numbers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - every unlocked cycle
+     - lock values sampled, flywheel loaded for m = 1
+   * - t0 + 2, t0 + 3
+     - q, then the recorded range flag, settled
+   * - c
+     - strobe taken, recorded flag, BX, orbit and slot of the accepted
+       crossing registered
+   * - c + 1
+     - ``queue_o``, ``desc_o``, ``data_o``, ``read_slot_o`` and the L1A
+       event pulses, ``ev_strobe_o`` for a strobe of c that did not count
+   * - c + 2
+     - ``next_event_o``, ``not_sync_o`` and ``gap_pending_o`` show the
+       effect of the L1A or ECR of c
+
+``desc_o`` and ``read_slot_o`` are meaningful only with ``queue_o`` and with
+``queue_o`` and ``data_o``. ``desc_o.flags.no_data`` is set for a crossing
+that is not recorded and ``desc_o.flags.truncated`` for a recorded one with
+the payload full, so a truncated fragment has the no-data bit clear.
+
+READOUT_CTRL refuses A below 6, but the flywheel is also loaded correctly
+for A of 0 and 1, so that no value leaves it in an undefined state.
+
+In a unit synthesis run the paths from ``payload_occ_i``, ``desc_occ_i``,
+``ctrl_i.enable`` and ``region_id_i`` to the outputs of c + 1 go through
+the unit without a register. Each port is given half the cycle, so such
+paths fail that run by construction. In the wrapper they start at the
+derandomizer and register block flops and pass a few gates.
+
+Latency buffer
+~~~~~~~~~~~~~~
+
+``dtau_latency_buffer`` taps ``link_tx_o`` as sent. Skew registers delay
+links 0 to 5 by 8 cycles and link 6 by 3, so word w of every link lines up
+with word w of link 7 in R + 54 + w. The pair of a link is
+{word 2p + 1, word 2p}, with word 2p taken from a register of the previous
+aligned word and word 2p + 1 from the aligned word of the cycle. Row 4
+holds {0, word 8}. A row is written whole, with no write mask, in the cycle
+in which link 7 shows word 2p + 1 (word 8 for row 4), so the pair of link 7
+is encoded from the pins. Those pins leave the di-tau framer flops.
+
+The SECDED code is linear, so we encode each half of a pair on its own and
+join the two codes by XOR. A link has three encoders: the word of the cycle
+as the high half, the previous word as the low half, and the word of the
+cycle as the low half for row 4. The row 4 select comes from a flop and
+acts after the encoders, and a pin passes only an encoder of 32 data bits
+before the RAM. With one 64-bit encoder behind the select, the select
+spread to all 256 data bits in front of the XOR trees and was the longest
+path of the unit.
+
+The write slot of a crossing is its release count since lock, modulo D. We
+push it into an eight-entry queue at the release start and pop it at the
+start of the link 7 frame, 54 cycles later, so at most six slots wait. The
+write schedule is keyed on that frame start alone, not on the release
+timeline. The queue is never flushed, because the crossings released before
+a relock still send their frames and are written with their own slots. The
+last of them is written at R + 62, before the first write of a new lock at
+R(0) + 55, which is at least 66 cycles after the last old release.
+
+A phase counter follows ``rel_i.start`` and keeps counting when the timeline
+stops. In cycle c + 1 of a read request it gives the distance to the next
+release phase 3, nine cycles after a link 7 frame start, and a countdown
+register takes over from there. A relock or a new release start during the
+wait therefore cannot move the group. The reads fall on release phases 3,
+4, 6, 8 and 0 and the writes on phases 5, 7, 9, 1 and 2, so they never
+meet. Request, write enable, address and row of the RAM are decided one
+cycle ahead and leave flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R(n)
+     - slot n mod D pushed
+   * - R(n) + 54
+     - link 7 word 0 on the pins, slot popped
+   * - R(n) + 55, 57, 59, 61
+     - rows 0 to 3 of crossing n written
+   * - R(n) + 62
+     - row 4 written
+   * - c + 1
+     - ``read_i`` and ``read_slot_i``, group start g = c + 2 + ((L + 1)
+       mod 10) counted from here, which is R(k) + 53
+   * - g, g + 1, g + 3, g + 5, g + 7
+     - rows 0 to 4 read
+   * - g + 2, g + 3, g + 5, g + 7, g + 9
+     - ``row_valid_o`` with ``row_index_o`` 0 to 4 and ``row_o``
+       (R(k) + 55, 56, 58, 60 and 62, release phases 5, 6, 8, 0 and 2)
+
+The read row is registered after the RAM, so the last row is out by
+g + 9, at most c + 20. ``row_o`` holds until the next row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits, full and min builds
+     - Reduced build
+     - With ``DTAU_RAM_MACROS``
+   * - latency buffer, row p x D + slot
+     - 2,560 x 576
+     - 80 x 576
+     - 256 x 256 macros, 10 rows of 3 (1 row of 3 in the reduced build)
+
+The skew registers, the previous-word register and the output row are data
+and have no reset. Only control state is reset. A link 7 frame start with
+an empty slot queue, a read that meets a write, an address out of range, a
+second request while a group waits, overlapping groups, rows out of order
+and links 0 to 6 whose frames do not start with the skew in front of link
+7 are caught by assertions.
