@@ -22,6 +22,8 @@ rtl/dtau_jet_finder.sv
 rtl/dtau_row_pipe.sv
 rtl/dtau_secded_enc.sv
 rtl/dtau_secded_dec.sv
+rtl/dtau_frag_sender.sv
+rtl/dtau_derand.sv
 rtl/dtau_lut_window.sv
 rtl/dtau_lut.sv
 rtl/dtau_pileup_lut.sv
@@ -43,6 +45,8 @@ rtl/dtau_ditau.sv
 rtl/dtau_ditau_framer.sv
 rtl/dtau_exchange.sv
 rtl/dtau_lut_status.sv
+rtl/dtau_l1a.sv
+rtl/dtau_latency_buffer.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_pkg.sv
 rtl/dtau_csr_link_count.sv
