@@ -19,7 +19,7 @@ module tb_derand;
 
   // DUT
   logic                              clk = 1'b0;
-  logic                              rst_n;
+  logic                              rst_n = 1'b1;
   dtau_timing_status_t               timing;
   dtau_readout_ctrl_t                ctrl;
   logic                              queue;
@@ -460,64 +460,79 @@ module tb_derand;
   endtask
 
   // ONE CYCLE
+  // Every cycle runs in this one process, seeded like the scenario, which
+  // sets the inputs of the next cycle between two cycle_end events. A task
+  // and its callees are copied into every caller in a Verilator build, and
+  // with a call in each scenario step the bench grew past 300 MB of C++.
+  event cycle_end;
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed + 1));
+    forever begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      if (cycle >= MaxCycles) begin
+        $display("watchdog: no verdict after %0d cycles", MaxCycles);
+        $display("TEST FAILED");
+        $fatal(1);
+      end
+
+      rst_n = !reset_in;
+      timing = '0;
+      timing.locked = locked_now();
+      timing.bx_start = locked_now() && (cycle - lock_t0) % 10 == 0;
+      timing.running = locked_now();
+      ctrl.enable = enable_in;
+      ctrl.busy_on = OccBits'(busy_on_in);
+      ctrl.busy_off = OccBits'(busy_off_in);
+      ctrl.l1a_lat = L1aLatBits'($urandom());
+      case (ready_mode)
+        ReadyHigh: daq_ready = 1'b1;
+        ReadyLow:  daq_ready = 1'b0;
+        default:   daq_ready = $urandom_range(99) < ready_percent;
+      endcase
+      marks_clear = clear_next && !reset_in;
+      if (marks_clear) cover_clear++;
+      clear_next = 1'b0;
+
+      queue = 1'b0;
+      desc = dtau_frag_desc_t'({$urandom(), $urandom(), $urandom()});
+      data = $urandom_range(1);
+      if (reset_in) reset_model();
+      else if (l1a_pending) decide();
+      l1a_pending = strobe_next && !reset_in;
+      l1a_cycle = cycle;
+      l1a_recorded = strobe_recorded && locked_now();
+      row_offset_at_l1a = row_offset();
+      strobe_next = 1'b0;
+
+      if (row_plan.exists(cycle)) begin
+        int f;
+        int p;
+        f = row_plan[cycle] / 8;
+        p = row_plan[cycle] % 8;
+        row_valid = 1'b1;
+        row_index = 3'(p);
+        row = rows_sent[frag_row_base[f]+p];
+        stored[p*Fp+frag_slot[f]] = row;
+      end else begin
+        row_valid = 1'b0;
+        row_index = 3'($urandom());
+        for (int k = 0; k < NumLinks; k++)
+        row[PairBits*k+:PairBits] = {$urandom(), $urandom(), $urandom()};
+      end
+
+      #5;
+      check_cycle();
+      if (!reset_in) update();
+      ->cycle_end;
+    end
+  end
+
   task automatic step();
-    @(posedge clk);
-    #1;
-    cycle++;
-    if (cycle >= MaxCycles) begin
-      $display("watchdog: no verdict after %0d cycles", MaxCycles);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
-
-    rst_n = !reset_in;
-    timing = '0;
-    timing.locked = locked_now();
-    timing.bx_start = locked_now() && (cycle - lock_t0) % 10 == 0;
-    timing.running = locked_now();
-    ctrl.enable = enable_in;
-    ctrl.busy_on = OccBits'(busy_on_in);
-    ctrl.busy_off = OccBits'(busy_off_in);
-    ctrl.l1a_lat = L1aLatBits'($urandom());
-    case (ready_mode)
-      ReadyHigh: daq_ready = 1'b1;
-      ReadyLow:  daq_ready = 1'b0;
-      default:   daq_ready = $urandom_range(99) < ready_percent;
-    endcase
-    marks_clear = clear_next && !reset_in;
-    if (marks_clear) cover_clear++;
-    clear_next = 1'b0;
-
-    queue = 1'b0;
-    desc = dtau_frag_desc_t'({$urandom(), $urandom(), $urandom()});
-    data = $urandom_range(1);
-    if (reset_in) reset_model();
-    else if (l1a_pending) decide();
-    l1a_pending = strobe_next && !reset_in;
-    l1a_cycle = cycle;
-    l1a_recorded = strobe_recorded && locked_now();
-    row_offset_at_l1a = row_offset();
-    strobe_next = 1'b0;
-
-    if (row_plan.exists(cycle)) begin
-      int f;
-      int p;
-      f = row_plan[cycle] / 8;
-      p = row_plan[cycle] % 8;
-      row_valid = 1'b1;
-      row_index = 3'(p);
-      row = rows_sent[frag_row_base[f]+p];
-      stored[p*Fp+frag_slot[f]] = row;
-    end else begin
-      row_valid = 1'b0;
-      row_index = 3'($urandom());
-      for (int k = 0; k < NumLinks; k++)
-      row[PairBits*k+:PairBits] = {$urandom(), $urandom(), $urandom()};
-    end
-
-    #5;
-    check_cycle();
-    if (!reset_in) update();
+    @(cycle_end);
   endtask
 
   // SCENARIO HELPERS
@@ -692,7 +707,10 @@ module tb_derand;
     strobe_next = 1'b0;
     strobe_recorded = 1'b0;
     foreach (stored[a]) stored[a] = 'x;
-    rst_n = 1'b0;
+    // The DUT runs in two states in the team simulator, where rst_n going
+    // from x to 0 at time 0 is no edge. Reset falls from 1 after time 0, so
+    // it acts before the first clock edge.
+    #1 rst_n = 1'b0;
     timing = '0;
     ctrl = '0;
     queue = 1'b0;

@@ -25,7 +25,7 @@ module tb_latency_buffer;
 
   // DUT
   logic                               clk = 1'b0;
-  logic                               rst_n;
+  logic                               rst_n = 1'b1;
   dtau_timing_status_t                timing;
   dtau_rel_t                          rel;
   dtau_link_t          [NumLinks-1:0] link_tx;
@@ -417,7 +417,10 @@ module tb_latency_buffer;
       if (!rel_at[c].active) rel_at[c].tag = rel_at[c-1].tag;
     end
 
-    rst_n = 1'b0;
+    // The DUT runs in two states in the team simulator, where rst_n going
+    // from x to 0 at time 0 is no edge. Reset falls from 1 after time 0, so
+    // it acts before the first clock edge.
+    #1 rst_n = 1'b0;
     timing = '0;
     rel = '0;
     link_tx = '0;
