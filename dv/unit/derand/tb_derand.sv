@@ -904,6 +904,8 @@ module tb_derand;
     $display(
         "%0d fragments queued, %0d sent, %0d cycles, %0d corrected and %0d uncorrectable pairs",
         num_frags, sent, cycle, sec_due, ded_due);
+    $display("%0d truncated and %0d without data, %0d L1As lost and %0d skipped", cover_truncated,
+             cover_no_data, cover_lost, cover_skipped);
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
