@@ -66,34 +66,38 @@ module dtau_ditau_fold_props #(
   logic [    Lanes:0]       part_top;
   logic                     result_found;
   logic                     result_top;
+  logic [    Lanes-1:0]     lane_first_tie;
+  logic                     result_first_tie;
 
   dtau_ditau_fold_ref #(
       .Cfg(Cfg)
   ) u_ref (
-      .clk_i         (clk_i),
-      .fold_sel      (fold_sel),
-      .lead_o        (lead_o),
-      .sub_o         (sub_o),
-      .dr2_o         (dr2_o),
-      .lane_used_i   (lane_used_i),
-      .own_q         (own_q),
-      .lane_word_q   (lane_word_q),
-      .lane_pass_q   (lane_pass_q),
-      .lane_dr2_q    (lane_dr2_q),
-      .own_pass_q    (own_pass_q),
-      .own_dr2_q     (own_dr2_q),
-      .own_order_of_q(own_order_of_q),
-      .best_q        (best_q),
-      .count_ref     (count_ref),
-      .lead_ref      (lead_ref),
-      .sub_ref       (sub_ref),
-      .dr2_ref       (dr2_ref),
-      .chosen_found  (chosen_found),
-      .chosen_beaten (chosen_beaten),
-      .part_found    (part_found),
-      .part_top      (part_top),
-      .result_found  (result_found),
-      .result_top    (result_top)
+      .clk_i           (clk_i),
+      .fold_sel        (fold_sel),
+      .lead_o          (lead_o),
+      .sub_o           (sub_o),
+      .dr2_o           (dr2_o),
+      .lane_used_i     (lane_used_i),
+      .own_q           (own_q),
+      .lane_word_q     (lane_word_q),
+      .lane_pass_q     (lane_pass_q),
+      .lane_dr2_q      (lane_dr2_q),
+      .own_pass_q      (own_pass_q),
+      .own_dr2_q       (own_dr2_q),
+      .own_order_of_q  (own_order_of_q),
+      .best_q          (best_q),
+      .count_ref       (count_ref),
+      .lead_ref        (lead_ref),
+      .sub_ref         (sub_ref),
+      .dr2_ref         (dr2_ref),
+      .chosen_found    (chosen_found),
+      .chosen_beaten   (chosen_beaten),
+      .part_found      (part_found),
+      .part_top        (part_top),
+      .result_found    (result_found),
+      .result_top      (result_top),
+      .lane_first_tie  (lane_first_tie),
+      .result_first_tie(result_first_tie)
   );
 
   // PROPERTIES
@@ -105,6 +109,7 @@ module dtau_ditau_fold_props #(
       fold_count_of_pairs : assert (count_o == count_ref);
       result_is_available_part : assert (result_found);
       result_above_parts : assert (result_top);
+      result_first_of_ties : assert (result_first_tie);
     end
   end
 
@@ -113,6 +118,14 @@ module dtau_ditau_fold_props #(
       if (rst_ni && pair_valid_o) begin
         partial_is_folded_pair : assert (part_found[part]);
         partial_above_its_pairs : assert (part_top[part]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_part_tie
+    always_comb begin
+      if (rst_ni && pair_valid_o) begin
+        partial_first_of_ties : assert (lane_first_tie[lane]);
       end
     end
   end

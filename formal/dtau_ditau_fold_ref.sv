@@ -31,7 +31,9 @@ module dtau_ditau_fold_ref #(
     output logic                     [Lanes:0]                           part_found,  // partial is a folded pair of its part
     output logic                     [Lanes:0]                           part_top,  // no folded pair of the part above it
     output logic                                                         result_found,  // result is an available partial
-    output logic                                                         result_top  // no available partial above it
+    output logic                                                         result_top,  // no available partial above it
+    output logic                     [Lanes-1:0]                         lane_first_tie,  // partial is the first pair of its rank
+    output logic                                                         result_first_tie  // result is the first partial of its rank
 );
 
   import dtau_pkg::*;
@@ -74,13 +76,18 @@ module dtau_ditau_fold_ref #(
   } best_t;
 
   best_t [Lanes:0] best;
+  logic  [Lanes:0] avail;
 
-  assign best = best_q;
+  assign best     = best_q;
+  assign avail[0] = best[0].any;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_avail
+    assign avail[1+lane] = best[1+lane].any && lane_used_i[lane];
+  end
 
   always_comb begin
     logic any;
     logic in_set;
-    logic [Lanes:0] avail;
     logic [1:0] source;
 
     // Own part
@@ -128,8 +135,6 @@ module dtau_ditau_fold_ref #(
     end
 
     // Result
-    avail[0] = best[0].any;
-    for (int lane = 0; lane < Lanes; lane++) avail[1+lane] = best[1+lane].any && lane_used_i[lane];
     result_found = avail == '0 && lead_o == '0 && sub_o == '0 && dr2_o == '0;
     result_top = 1'b1;
     for (int part = 0; part <= Lanes; part++) begin
@@ -142,6 +147,46 @@ module dtau_ditau_fold_ref #(
         if (ranks_above(best[part].lead, best[part].sub, source, lead_o, sub_o, sub_o[1:0])) begin
           result_top = 1'b0;
         end
+      end
+    end
+  end
+
+  // TIES
+  // Of equal pairs the lower part wins, own first, and within a lane the
+  // lower word. The first pair that does not rank below the partial or the
+  // result must be that partial or result. Own pairs never tie, because the
+  // valid own taus have distinct keys.
+  always_comb begin
+    logic open;
+    logic [1:0] source;
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      open = 1'b1;
+      source = lane_source(lane);
+      lane_first_tie[lane] = 1'b1;
+      for (int k = 0; k < Pairs; k++) begin
+        for (int rank = 0; rank < NumOut; rank++) begin
+          if (open && lane_pass_at_q[k][lane][rank] &&
+              !ranks_above(best[1+lane].lead, best[1+lane].sub, source, own_at_q[k][rank],
+                           word_at_q[k][lane], source)) begin
+            open = 1'b0;
+            lane_first_tie[lane] = best[1+lane].lead == own_at_q[k][rank] &&
+                best[1+lane].sub == word_at_q[k][lane] &&
+                best[1+lane].dr2 == lane_dr2_at_q[k][lane][rank];
+          end
+        end
+      end
+    end
+
+    open = 1'b1;
+    result_first_tie = 1'b1;
+    for (int part = 0; part <= Lanes; part++) begin
+      source = part == 0 ? 2'd1 : lane_source(part - 1);
+      if (open && avail[part] &&
+          !ranks_above(lead_o, sub_o, sub_o[1:0], best[part].lead, best[part].sub, source)) begin
+        open = 1'b0;
+        result_first_tie = lead_o == leg(best[part].lead, 2'd1) &&
+            sub_o == leg(best[part].sub, source) && dr2_o == best[part].dr2;
       end
     end
   end

@@ -162,34 +162,38 @@ module dtau_ditau_parts_sva #(
   logic [    Lanes:0]       part_top;
   logic                     result_found;
   logic                     result_top;
+  logic [    Lanes-1:0]     lane_first_tie;
+  logic                     result_first_tie;
 
   dtau_ditau_fold_ref #(
       .Cfg(Cfg)
   ) u_ref (
-      .clk_i         (clk_i),
-      .fold_sel      (fold_sel),
-      .lead_o        (lead_o),
-      .sub_o         (sub_o),
-      .dr2_o         (dr2_o),
-      .lane_used_i   (lane_used_i),
-      .own_q         (own_q),
-      .lane_word_q   (lane_word_q),
-      .lane_pass_q   (lane_pass_q),
-      .lane_dr2_q    (lane_dr2_q),
-      .own_pass_q    (own_pass_q),
-      .own_dr2_q     (own_dr2_q),
-      .own_order_of_q(own_order_of_q),
-      .best_q        (best_q),
-      .count_ref     (count_ref),
-      .lead_ref      (lead_ref),
-      .sub_ref       (sub_ref),
-      .dr2_ref       (dr2_ref),
-      .chosen_found  (chosen_found),
-      .chosen_beaten (chosen_beaten),
-      .part_found    (part_found),
-      .part_top      (part_top),
-      .result_found  (result_found),
-      .result_top    (result_top)
+      .clk_i           (clk_i),
+      .fold_sel        (fold_sel),
+      .lead_o          (lead_o),
+      .sub_o           (sub_o),
+      .dr2_o           (dr2_o),
+      .lane_used_i     (lane_used_i),
+      .own_q           (own_q),
+      .lane_word_q     (lane_word_q),
+      .lane_pass_q     (lane_pass_q),
+      .lane_dr2_q      (lane_dr2_q),
+      .own_pass_q      (own_pass_q),
+      .own_dr2_q       (own_dr2_q),
+      .own_order_of_q  (own_order_of_q),
+      .best_q          (best_q),
+      .count_ref       (count_ref),
+      .lead_ref        (lead_ref),
+      .sub_ref         (sub_ref),
+      .dr2_ref         (dr2_ref),
+      .chosen_found    (chosen_found),
+      .chosen_beaten   (chosen_beaten),
+      .part_found      (part_found),
+      .part_top        (part_top),
+      .result_found    (result_found),
+      .result_top      (result_top),
+      .lane_first_tie  (lane_first_tie),
+      .result_first_tie(result_first_tie)
   );
 
   result_is_available_part :
@@ -198,12 +202,20 @@ module dtau_ditau_parts_sva #(
   result_above_parts :
   assert property (pair_valid_o |-> result_top);
 
+  result_first_of_ties :
+  assert property (pair_valid_o |-> result_first_tie);
+
   for (genvar part = 0; part <= Lanes; part++) begin : g_part
     partial_is_folded_pair :
     assert property (pair_valid_o |-> part_found[part]);
 
     partial_above_its_pairs :
     assert property (pair_valid_o |-> part_top[part]);
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_part_tie
+    partial_first_of_ties :
+    assert property (pair_valid_o |-> lane_first_tie[lane]);
   end
 
   fold_count_of_pairs :
