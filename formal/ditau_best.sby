@@ -24,8 +24,9 @@ read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_ditau
 read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv dtau_held_tag.sv dtau_ditau_best.sv dtau_ditau_parts_bind.sv --top dtau_ditau_best
 prep -top dtau_ditau_best
 chformal -remove dtau_ditau_props
-tests: chformal -remove dtau_ditau_fold_props
-fold: chformal -remove dtau_ditau_test_props
+tests: chformal -remove dtau_ditau_fold_props dtau_ditau_test_props/result_on_time
+fold_parts: chformal -remove dtau_ditau_test_props
+fold_result: chformal -remove dtau_ditau_test_props/t:$check dtau_ditau_test_props/result_on_time %d
 fold_parts: chformal -remove dtau_ditau_fold_props/fold_count_of_pairs dtau_ditau_fold_props/result_*
 fold_result: chformal -remove dtau_ditau_fold_props/g_part*
 fold: cutpoint w:u_ditau.lane_pass_q w:u_ditau.lane_dr2_q w:u_ditau.own_pass_q w:u_ditau.own_dr2_q
