@@ -14,7 +14,7 @@ crossings: depth 60
 sums: mode bmc
 sums: depth 60
 ditau: mode bmc
-ditau: depth 60
+ditau: depth 80
 cal_lut: mode prove
 iso_lut: mode prove
 shape_lut: mode prove
