@@ -9,52 +9,55 @@ module dtau_csr
     parameter type win_req_t = dtau_pkg::dtau_win_req_t,
     parameter type win_rsp_t = dtau_pkg::dtau_win_rsp_t
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Protection bits are ignored.
-    input  axil_req_t                                                  axil_req_i,
+    input  axil_req_t                                                   axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output axil_rsp_t                                                  axil_rsp_o,
-    output logic                [  OrbitLenBits-1:0]                   orbit_len_o,
-    output logic                [ReleaseLatBits-1:0]                   release_lat_o,
-    output logic                                                       relock_o,
-    output logic                                                       commit_valid_o,
-    output logic                [     OrbitBits-1:0]                   commit_orbit_o,
-    input  dtau_timing_status_t                                        timing_status_i,
-    output logic                [               1:0][     ThrBits-1:0] seed_thr_o,
-    output logic                [               1:0][     ThrBits-1:0] ntt_thr_o,
-    output logic                [               1:0][     ThrBits-1:0] eg_thr_o,
-    output logic                [               1:0][     ThrBits-1:0] jet_thr_o,
-    output logic                [               1:0][     ThrBits-1:0] sum_thr_o,
-    output logic                [               1:0][   HtThrBits-1:0] ht_thr_o,
-    output dtau_coef_t          [               1:0][ MaxCoreRows-1:0] sum_coef_o,
-    output logic                [               1:0][    MaxLinks-1:0] link_mask_o,
-    output logic                [  RegionIdBits-1:0]                   region_id_o,
-    output logic                [               1:0][RegionIdBits-1:0] exch_id_o,
-    output logic                [  NumExchLanes-1:0]                   exch_mask_o,
-    output dtau_pair_rule_t     [               1:0]                   ditau_rule_o,
-    input  dtau_lane_status_t   [  Cfg.NumLinks-1:0]                   lane_status_i,
-    input  dtau_exch_status_t   [  NumExchLanes-1:0]                   exch_status_i,
-    output win_req_t                                                   cal_win_req_o,
-    input  win_rsp_t                                                   cal_win_rsp_i,
-    output win_req_t                                                   iso_win_req_o,
-    input  win_rsp_t                                                   iso_win_rsp_i,
-    output win_req_t                                                   pu_win_req_o,
-    input  win_rsp_t                                                   pu_win_rsp_i,
-    output win_req_t                                                   spy_win_req_o,
-    input  win_rsp_t                                                   spy_win_rsp_i,
-    output win_req_t                                                   eg_shape_win_req_o,
-    input  win_rsp_t                                                   eg_shape_win_rsp_i,
-    output win_req_t                                                   eg_hoe_win_req_o,
-    input  win_rsp_t                                                   eg_hoe_win_rsp_i,
-    output win_req_t                                                   jet_win_req_o,
-    input  win_rsp_t                                                   jet_win_rsp_i,
-    input  dtau_lut_status_t                                           lut_status_i,
-    input  dtau_drop_t                                                 drop_i,
-    input  dtau_drop_t                                                 eg_drop_i,
-    input  dtau_drop_t                                                 jet_drop_i,
-    output logic                                                       irq_o
+    output axil_rsp_t                                                   axil_rsp_o,
+    output logic                 [  OrbitLenBits-1:0]                   orbit_len_o,
+    output logic                 [ReleaseLatBits-1:0]                   release_lat_o,
+    output logic                                                        relock_o,
+    output logic                                                        commit_valid_o,
+    output logic                 [     OrbitBits-1:0]                   commit_orbit_o,
+    input  dtau_timing_status_t                                         timing_status_i,
+    output logic                 [               1:0][     ThrBits-1:0] seed_thr_o,
+    output logic                 [               1:0][     ThrBits-1:0] ntt_thr_o,
+    output logic                 [               1:0][     ThrBits-1:0] eg_thr_o,
+    output logic                 [               1:0][     ThrBits-1:0] jet_thr_o,
+    output logic                 [               1:0][     ThrBits-1:0] sum_thr_o,
+    output logic                 [               1:0][   HtThrBits-1:0] ht_thr_o,
+    output dtau_coef_t           [               1:0][ MaxCoreRows-1:0] sum_coef_o,
+    output logic                 [               1:0][    MaxLinks-1:0] link_mask_o,
+    output logic                 [  RegionIdBits-1:0]                   region_id_o,
+    output logic                 [               1:0][RegionIdBits-1:0] exch_id_o,
+    output logic                 [  NumExchLanes-1:0]                   exch_mask_o,
+    output dtau_pair_rule_t      [               1:0]                   ditau_rule_o,
+    input  dtau_lane_status_t    [  Cfg.NumLinks-1:0]                   lane_status_i,
+    input  dtau_exch_status_t    [  NumExchLanes-1:0]                   exch_status_i,
+    output win_req_t                                                    cal_win_req_o,
+    input  win_rsp_t                                                    cal_win_rsp_i,
+    output win_req_t                                                    iso_win_req_o,
+    input  win_rsp_t                                                    iso_win_rsp_i,
+    output win_req_t                                                    pu_win_req_o,
+    input  win_rsp_t                                                    pu_win_rsp_i,
+    output win_req_t                                                    spy_win_req_o,
+    input  win_rsp_t                                                    spy_win_rsp_i,
+    output win_req_t                                                    eg_shape_win_req_o,
+    input  win_rsp_t                                                    eg_shape_win_rsp_i,
+    output win_req_t                                                    eg_hoe_win_req_o,
+    input  win_rsp_t                                                    eg_hoe_win_rsp_i,
+    output win_req_t                                                    jet_win_req_o,
+    input  win_rsp_t                                                    jet_win_rsp_i,
+    input  dtau_lut_status_t                                            lut_status_i,
+    input  dtau_drop_t                                                  drop_i,
+    input  dtau_drop_t                                                  eg_drop_i,
+    input  dtau_drop_t                                                  jet_drop_i,
+    output dtau_readout_ctrl_t                                          readout_ctrl_o,
+    output logic                                                        readout_marks_clear_o,
+    input  dtau_readout_status_t                                        readout_status_i,
+    output logic                                                        irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -78,7 +81,8 @@ module dtau_csr
     5'(Cfg.GridRows),
     2'b0,
     6'(Cfg.NumLinks),
-    2'b0,
+    1'b0,
+    1'b1,  // readout
     1'b1,  // di-tau exchange
     1'b1,  // energy sums
     1'b1,  // jets
@@ -132,6 +136,9 @@ module dtau_csr
         default: begin
           if (addr[7:5] == RegSumCoef[7:5] && 32'(addr[4:2]) < core_rows(Cfg)) begin
             result.sel = SelSumCoef;
+          end
+          if (addr[7:5] == RegReadoutCtrl[7:5] && addr[7:0] <= RegReadoutEccCount[7:0]) begin
+            result.sel = SelReadout;
           end
         end
       endcase
@@ -212,6 +219,7 @@ module dtau_csr
   logic                write_to_window;
   logic         [ 1:0] bresp_q;
   logic                commit_busy;
+  logic                readout_write_error;
   logic                window_write_done;
   logic                window_error;
 
@@ -239,6 +247,7 @@ module dtau_csr
           write_error = 1'b1;
         end
       end
+      SelReadout: if (readout_write_error) write_error = 1'b1;
       default: ;
     endcase
   end
@@ -468,6 +477,7 @@ module dtau_csr
       .drop_i             (drop_i),
       .eg_drop_i          (eg_drop_i),
       .jet_drop_i         (jet_drop_i),
+      .readout_status_i   (readout_status_i),
       .orbit_len_o        (orbit_len_o),
       .release_lat_o      (release_lat_o),
       .relock_o           (relock_o),
@@ -564,6 +574,28 @@ module dtau_csr
   );
 
   // ---------------------------------------------------------------------------
+  // READOUT REGISTERS
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] readout_value;
+
+  dtau_csr_readout #(
+      .Cfg(Cfg)
+  ) u_readout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (clear_taken && write_decode_q.sel == SelReadout),
+      .write_word_i (write_decode_q.index[2:0]),
+      .write_data_i (write_data_q),
+      .read_word_i  (read_decode_q.index[2:0]),
+      .status_i     (readout_status_i),
+      .write_error_o(readout_write_error),
+      .read_value_o (readout_value),
+      .ctrl_o       (readout_ctrl_o),
+      .marks_clear_o(readout_marks_clear_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // READ MUX
   // ---------------------------------------------------------------------------
 
@@ -607,6 +639,7 @@ module dtau_csr
       SelLinkStatus: read_value = link_status[read_decode_q.index[$clog2(Cfg.NumLinks)-1:0]];
       SelExchStatus: read_value = exch_status[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
       SelExchCount: read_value = exch_count[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
+      SelReadout: read_value = readout_value;
       default: read_value = '0;
     endcase
   end

@@ -38,6 +38,7 @@ package dtau_csr_pkg;
     SelLinkStatus,
     SelExchStatus,
     SelExchCount,
+    SelReadout,
     SelWindow
   } sel_e;
 
@@ -56,7 +57,7 @@ package dtau_csr_pkg;
 
   typedef struct packed {
     sel_e        sel;
-    logic [5:0]  index;   // link, core row or exchange lane
+    logic [5:0]  index;   // link, core row, exchange lane or readout register
     win_e        win;
     logic        active;  // active-bank window, read only
     logic [15:0] word;

@@ -39,6 +39,8 @@ module dtau_csr_regs
     // The e/gamma pre-sort count repeats the tau one and jets have no pre-sort.
     input dtau_drop_t eg_drop_i,
     input dtau_drop_t jet_drop_i,
+    // Only the lost, strobe and uncorrectable events are used here.
+    input dtau_readout_status_t readout_status_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic [OrbitLenBits-1:0] orbit_len_o,
     output logic [ReleaseLatBits-1:0] release_lat_o,
@@ -230,6 +232,9 @@ module dtau_csr_regs
     sticky_set[ErrLutDed] = lut_status_i.ev_ded;
     sticky_set[ErrOverflow] = drop_i.valid && (drop_i.presort != '0 || drop_i.sort != '0) ||
         eg_drop_i.valid && eg_drop_i.sort != '0 || jet_drop_i.valid && jet_drop_i.sort != '0;
+    sticky_set[ErrReadoutLost] = readout_status_i.ev_lost;
+    sticky_set[ErrReadoutStrobe] = readout_status_i.ev_strobe;
+    sticky_set[ErrReadoutDed] = readout_status_i.ev_ded;
   end
 
   assign sticky_clear = sticky_write_i ? write_data_i[ErrBits-1:0] : '0;

@@ -859,6 +859,6 @@ package dtau_pkg;
   localparam int unsigned ErrReadoutLost = 16;
   localparam int unsigned ErrReadoutStrobe = 17;
   localparam int unsigned ErrReadoutDed = 18;
-  localparam int unsigned ErrBits = 16;
+  localparam int unsigned ErrBits = 19;
 
 endpackage

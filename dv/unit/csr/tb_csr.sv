@@ -16,105 +16,128 @@ module tb_csr;
   localparam int unsigned EgHoeWin = 5;
   localparam int unsigned JetWin = 6;
 
-  // LUT sizes, coefficient rows and CAPS values of the Interface specification
+  // LUT sizes, coefficient rows, CAPS values and readout figures (D, Fp and
+  // K) of the Interface specification
 `ifdef DTAU_BUILD_REDUCED
   localparam int unsigned EgShapeWords = 512;
   localparam int unsigned EgHoeWords = 64;
   localparam int unsigned JetWords = 64;
   localparam int unsigned SumCoefRows = 4;
-  localparam logic [31:0] CapsExpected = 32'h0806_043F;
+  localparam logic [31:0] CapsExpected = 32'h0806_047F;
+  localparam int unsigned BufferXings = 16;
+  localparam int unsigned PayloadFragments = 4;
+  localparam int unsigned BusyReaction = 2;
 `elsif DTAU_BUILD_MIN
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
   localparam int unsigned SumCoefRows = 8;
-  localparam logic [31:0] CapsExpected = 32'h2410_243C;
+  localparam logic [31:0] CapsExpected = 32'h2410_247C;
+  localparam int unsigned BufferXings = 512;
+  localparam int unsigned PayloadFragments = 16;
+  localparam int unsigned BusyReaction = 8;
 `else
   localparam int unsigned EgShapeWords = 2048;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
   localparam int unsigned SumCoefRows = 8;
-  localparam logic [31:0] CapsExpected = 32'h2410_243F;
+  localparam logic [31:0] CapsExpected = 32'h2410_247F;
+  localparam int unsigned BufferXings = 512;
+  localparam int unsigned PayloadFragments = 16;
+  localparam int unsigned BusyReaction = 8;
 `endif
 
-  logic                                                       clk;
-  logic                                                       rst_n;
-  dtau_axil_req_t                                             axil_req;
-  dtau_axil_rsp_t                                             axil_rsp;
-  logic                [  OrbitLenBits-1:0]                   orbit_len;
-  logic                [ReleaseLatBits-1:0]                   release_lat;
-  logic                                                       relock;
-  logic                                                       commit_valid;
-  logic                [     OrbitBits-1:0]                   commit_orbit;
-  dtau_timing_status_t                                        timing_status;
-  logic                [               1:0][     ThrBits-1:0] seed_thr;
-  logic                [               1:0][     ThrBits-1:0] ntt_thr;
-  logic                [               1:0][     ThrBits-1:0] eg_thr;
-  logic                [               1:0][     ThrBits-1:0] jet_thr;
-  logic                [               1:0][     ThrBits-1:0] sum_thr;
-  logic                [               1:0][   HtThrBits-1:0] ht_thr;
-  dtau_coef_t          [               1:0][ MaxCoreRows-1:0] sum_coef;
-  logic                [               1:0][    MaxLinks-1:0] link_mask;
-  logic                [  RegionIdBits-1:0]                   region_id;
-  logic                [               1:0][RegionIdBits-1:0] exch_id;
-  logic                [  NumExchLanes-1:0]                   exch_mask;
-  dtau_pair_rule_t     [               1:0]                   ditau_rule;
-  dtau_lane_status_t   [      NumLinks-1:0]                   lane_status;
-  dtau_exch_status_t   [  NumExchLanes-1:0]                   exch_status;
-  dtau_win_req_t                                              win_req       [NumWindows];
-  dtau_win_rsp_t                                              win_rsp       [NumWindows];
-  dtau_lut_status_t                                           lut_status;
-  dtau_drop_t                                                 drop;
-  dtau_drop_t                                                 eg_drop;
-  dtau_drop_t                                                 jet_drop;
-  logic                                                       irq;
+  // READOUT_CTRL limits and reset value
+  localparam int unsigned L1aLatMin = 6;
+  localparam int unsigned L1aLatMax = BufferXings + 107;
+  localparam int unsigned BusyOnMax = PayloadFragments - BusyReaction;
+  localparam int unsigned BusyOffReset = PayloadFragments / 4;
+  localparam int unsigned L1aLatReset = 20;
+
+  logic                                                        clk;
+  logic                                                        rst_n;
+  dtau_axil_req_t                                              axil_req;
+  dtau_axil_rsp_t                                              axil_rsp;
+  logic                 [  OrbitLenBits-1:0]                   orbit_len;
+  logic                 [ReleaseLatBits-1:0]                   release_lat;
+  logic                                                        relock;
+  logic                                                        commit_valid;
+  logic                 [     OrbitBits-1:0]                   commit_orbit;
+  dtau_timing_status_t                                         timing_status;
+  logic                 [               1:0][     ThrBits-1:0] seed_thr;
+  logic                 [               1:0][     ThrBits-1:0] ntt_thr;
+  logic                 [               1:0][     ThrBits-1:0] eg_thr;
+  logic                 [               1:0][     ThrBits-1:0] jet_thr;
+  logic                 [               1:0][     ThrBits-1:0] sum_thr;
+  logic                 [               1:0][   HtThrBits-1:0] ht_thr;
+  dtau_coef_t           [               1:0][ MaxCoreRows-1:0] sum_coef;
+  logic                 [               1:0][    MaxLinks-1:0] link_mask;
+  logic                 [  RegionIdBits-1:0]                   region_id;
+  logic                 [               1:0][RegionIdBits-1:0] exch_id;
+  logic                 [  NumExchLanes-1:0]                   exch_mask;
+  dtau_pair_rule_t      [               1:0]                   ditau_rule;
+  dtau_lane_status_t    [      NumLinks-1:0]                   lane_status;
+  dtau_exch_status_t    [  NumExchLanes-1:0]                   exch_status;
+  dtau_win_req_t                                               win_req             [NumWindows];
+  dtau_win_rsp_t                                               win_rsp             [NumWindows];
+  dtau_lut_status_t                                            lut_status;
+  dtau_drop_t                                                  drop;
+  dtau_drop_t                                                  eg_drop;
+  dtau_drop_t                                                  jet_drop;
+  dtau_readout_ctrl_t                                          readout_ctrl;
+  logic                                                        readout_marks_clear;
+  dtau_readout_status_t                                        readout_status;
+  logic                                                        irq;
 
   dtau_csr #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .axil_req_i        (axil_req),
-      .axil_rsp_o        (axil_rsp),
-      .orbit_len_o       (orbit_len),
-      .release_lat_o     (release_lat),
-      .relock_o          (relock),
-      .commit_valid_o    (commit_valid),
-      .commit_orbit_o    (commit_orbit),
-      .timing_status_i   (timing_status),
-      .seed_thr_o        (seed_thr),
-      .ntt_thr_o         (ntt_thr),
-      .eg_thr_o          (eg_thr),
-      .jet_thr_o         (jet_thr),
-      .sum_thr_o         (sum_thr),
-      .ht_thr_o          (ht_thr),
-      .sum_coef_o        (sum_coef),
-      .link_mask_o       (link_mask),
-      .region_id_o       (region_id),
-      .exch_id_o         (exch_id),
-      .exch_mask_o       (exch_mask),
-      .ditau_rule_o      (ditau_rule),
-      .lane_status_i     (lane_status),
-      .exch_status_i     (exch_status),
-      .cal_win_req_o     (win_req[CalWin]),
-      .cal_win_rsp_i     (win_rsp[CalWin]),
-      .iso_win_req_o     (win_req[IsoWin]),
-      .iso_win_rsp_i     (win_rsp[IsoWin]),
-      .pu_win_req_o      (win_req[PileupWin]),
-      .pu_win_rsp_i      (win_rsp[PileupWin]),
-      .spy_win_req_o     (win_req[SpyWin]),
-      .spy_win_rsp_i     (win_rsp[SpyWin]),
-      .eg_shape_win_req_o(win_req[EgShapeWin]),
-      .eg_shape_win_rsp_i(win_rsp[EgShapeWin]),
-      .eg_hoe_win_req_o  (win_req[EgHoeWin]),
-      .eg_hoe_win_rsp_i  (win_rsp[EgHoeWin]),
-      .jet_win_req_o     (win_req[JetWin]),
-      .jet_win_rsp_i     (win_rsp[JetWin]),
-      .lut_status_i      (lut_status),
-      .drop_i            (drop),
-      .eg_drop_i         (eg_drop),
-      .jet_drop_i        (jet_drop),
-      .irq_o             (irq)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .axil_req_i           (axil_req),
+      .axil_rsp_o           (axil_rsp),
+      .orbit_len_o          (orbit_len),
+      .release_lat_o        (release_lat),
+      .relock_o             (relock),
+      .commit_valid_o       (commit_valid),
+      .commit_orbit_o       (commit_orbit),
+      .timing_status_i      (timing_status),
+      .seed_thr_o           (seed_thr),
+      .ntt_thr_o            (ntt_thr),
+      .eg_thr_o             (eg_thr),
+      .jet_thr_o            (jet_thr),
+      .sum_thr_o            (sum_thr),
+      .ht_thr_o             (ht_thr),
+      .sum_coef_o           (sum_coef),
+      .link_mask_o          (link_mask),
+      .region_id_o          (region_id),
+      .exch_id_o            (exch_id),
+      .exch_mask_o          (exch_mask),
+      .ditau_rule_o         (ditau_rule),
+      .lane_status_i        (lane_status),
+      .exch_status_i        (exch_status),
+      .cal_win_req_o        (win_req[CalWin]),
+      .cal_win_rsp_i        (win_rsp[CalWin]),
+      .iso_win_req_o        (win_req[IsoWin]),
+      .iso_win_rsp_i        (win_rsp[IsoWin]),
+      .pu_win_req_o         (win_req[PileupWin]),
+      .pu_win_rsp_i         (win_rsp[PileupWin]),
+      .spy_win_req_o        (win_req[SpyWin]),
+      .spy_win_rsp_i        (win_rsp[SpyWin]),
+      .eg_shape_win_req_o   (win_req[EgShapeWin]),
+      .eg_shape_win_rsp_i   (win_rsp[EgShapeWin]),
+      .eg_hoe_win_req_o     (win_req[EgHoeWin]),
+      .eg_hoe_win_rsp_i     (win_rsp[EgHoeWin]),
+      .jet_win_req_o        (win_req[JetWin]),
+      .jet_win_rsp_i        (win_rsp[JetWin]),
+      .lut_status_i         (lut_status),
+      .drop_i               (drop),
+      .eg_drop_i            (eg_drop),
+      .jet_drop_i           (jet_drop),
+      .readout_ctrl_o       (readout_ctrl),
+      .readout_marks_clear_o(readout_marks_clear),
+      .readout_status_i     (readout_status),
+      .irq_o                (irq)
   );
 
   initial clk = 1'b0;
@@ -321,7 +344,7 @@ module tb_csr;
     regs.push_back('{32'h00020, 32'h0, 32'hFFFF_FFFF, 0});
     regs.push_back('{32'h00024, 32'h0, 32'h0000_000F, 0});
     regs.push_back('{32'h00028, 32'h0, 32'h0, 1});
-    regs.push_back('{32'h00034, 32'h0, 32'h0000_FFFF, 0});
+    regs.push_back('{32'h00034, 32'h0, 32'h0007_FFFF, 0});
     regs.push_back('{32'h00038, 32'h0, 32'h0, 1});
     regs.push_back('{32'h0003C, 32'h0, 32'hFFFF_FFFF, 0});
     regs.push_back('{32'h00050, 32'h0, 32'h0000_01FF, 0});
@@ -397,6 +420,433 @@ module tb_csr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // READOUT REGISTERS
+  // ---------------------------------------------------------------------------
+
+  localparam logic [31:0] ReadoutCtrl = 32'h000A0;
+  localparam logic [31:0] ReadoutStatus = 32'h000A4;
+  localparam logic [31:0] ReadoutEvent = 32'h000A8;
+  localparam logic [31:0] ReadoutCount[4] = '{32'h000AC, 32'h000B0, 32'h000B4, 32'h000B8};
+  localparam dtau_readout_ctrl_t ReadoutCtrlFields = '{
+      busy_off: 6'(BusyOffReset),
+      busy_on: 6'(BusyOnMax),
+      l1a_lat: 10'(L1aLatReset),
+      enable: 1'b0
+  };
+  localparam logic [31:0] ReadoutCtrlReset = {
+    2'b0, 6'(BusyOffReset), 2'b0, 6'(BusyOnMax), 2'b0, 10'(L1aLatReset), 4'b0
+  };
+
+  // Readout events: the counted ones in the order of their register halves
+  // (event e in half e % 2 of count register e / 2), then the strobe event
+  localparam int unsigned CountedEvents = 8;
+  localparam int unsigned ReadoutEvents = 9;
+  localparam int unsigned StrobeEvent = 8;
+
+  typedef int event_counts_t[ReadoutEvents];
+
+  int marks_clear_count = 0;
+
+  always @(posedge clk) begin
+    if ($isunknown(readout_marks_clear)) fail("readout_marks_clear_o unknown");
+    else if (readout_marks_clear) marks_clear_count++;
+  end
+
+  function automatic logic [31:0] ctrl_word(logic enable, int unsigned lat, int unsigned busy_on,
+                                            int unsigned busy_off);
+    return {2'b0, 6'(busy_off), 2'b0, 6'(busy_on), 2'b0, 10'(lat), 3'b0, enable};
+  endfunction
+
+  task automatic set_event(int which, logic value);
+    case (which)
+      0: readout_status.ev_l1a = value;
+      1: readout_status.ev_sent = value;
+      2: readout_status.ev_truncated = value;
+      3: readout_status.ev_lost = value;
+      4: readout_status.ev_no_data = value;
+      5: readout_status.ev_skipped = value;
+      6: readout_status.ev_sec = value;
+      7: readout_status.ev_ded = value;
+      default: readout_status.ev_strobe = value;
+    endcase
+  endtask
+
+  // Event e is high in the first counts[e] cycles
+  task automatic pulse_events(event_counts_t counts);
+    int longest;
+    longest = 0;
+    foreach (counts[e]) longest = counts[e] > longest ? counts[e] : longest;
+    @(negedge clk);
+    for (int i = 0; i < longest; i++) begin
+      foreach (counts[e]) set_event(e, i < counts[e]);
+      @(negedge clk);
+    end
+    for (int e = 0; e < ReadoutEvents; e++) set_event(e, 1'b0);
+  endtask
+
+  task automatic read_counts(event_counts_t counts);
+    for (int r = 0; r < 4; r++) begin
+      read_expect(ReadoutCount[r], {16'(counts[2*r+1]), 16'(counts[2*r])});
+    end
+  endtask
+
+  // Writes READOUT_CTRL and checks the response, the value read back and the
+  // output against the value the register must hold afterwards
+  task automatic ctrl_expect(logic [31:0] data, logic [1:0] resp, logic [31:0] held);
+    dtau_readout_ctrl_t fields;
+    fields = '{
+        busy_off: held[29:24],
+        busy_on: held[21:16],
+        l1a_lat: held[13:4],
+        enable: held[0]
+    };
+    write_expect(ReadoutCtrl, data, resp);
+    read_expect(ReadoutCtrl, held);
+    checks++;
+    if (readout_ctrl !== fields) begin
+      fail($sformatf("readout_ctrl_o after a write of %08h: %h", data, readout_ctrl));
+    end
+  endtask
+
+  task automatic test_readout_ctrl();
+    logic [31:0] held;
+    int marks_before;
+    marks_before = marks_clear_count;
+    held = ReadoutCtrlReset;
+    ctrl_expect(ctrl_word(1'b0, L1aLatReset, BusyOnMax, BusyOffReset), AxiOkay, held);
+
+    // L1A_LAT at and one step beyond each bound
+    held = ctrl_word(1'b1, L1aLatMin, 1, 1);
+    ctrl_expect(held, AxiOkay, held);
+    ctrl_expect(ctrl_word(1'b1, L1aLatMin - 1, 1, 1), AxiSlvErr, held);
+    ctrl_expect(ctrl_word(1'b0, 0, 1, 1), AxiSlvErr, held);
+    held = ctrl_word(1'b0, L1aLatMax, BusyOnMax, BusyOnMax);
+    ctrl_expect(held, AxiOkay, held);
+    ctrl_expect(ctrl_word(1'b1, L1aLatMax + 1, BusyOnMax, BusyOnMax), AxiSlvErr, held);
+    ctrl_expect(ctrl_word(1'b1, 1023, BusyOnMax, 1), AxiSlvErr, held);
+
+    // BUSY_ON from 1 to Fp - K
+    ctrl_expect(ctrl_word(1'b1, 40, 0, 0), AxiSlvErr, held);
+    ctrl_expect(ctrl_word(1'b1, 40, 0, 1), AxiSlvErr, held);
+    held = ctrl_word(1'b1, 40, 1, 1);
+    ctrl_expect(held, AxiOkay, held);
+    held = ctrl_word(1'b0, 41, BusyOnMax, 1);
+    ctrl_expect(held, AxiOkay, held);
+    ctrl_expect(ctrl_word(1'b1, 42, BusyOnMax + 1, 1), AxiSlvErr, held);
+    ctrl_expect(ctrl_word(1'b1, 42, 63, 1), AxiSlvErr, held);
+
+    // BUSY_OFF from 1 to BUSY_ON
+    ctrl_expect(ctrl_word(1'b1, 43, BusyOnMax, 0), AxiSlvErr, held);
+    held = ctrl_word(1'b1, 43, BusyOnMax, BusyOnMax);
+    ctrl_expect(held, AxiOkay, held);
+    ctrl_expect(ctrl_word(1'b0, 44, BusyOnMax, BusyOnMax + 1), AxiSlvErr, held);
+    ctrl_expect(ctrl_word(1'b0, 44, 1, 2), AxiSlvErr, held);
+    held = ctrl_word(1'b0, 44, 1, 1);
+    ctrl_expect(held, AxiOkay, held);
+
+    // Reserved bits are dropped, a partial strobe changes nothing
+    held = ctrl_word(1'b1, 100, BusyOnMax, 1);
+    ctrl_expect(held | 32'hC0C0_C00E, AxiOkay, held);
+    write_expect(ReadoutCtrl, ReadoutCtrlReset, AxiSlvErr, 4'h7);
+    write_expect(ReadoutCtrl, ReadoutCtrlReset, AxiSlvErr, 4'h0);
+    read_expect(ReadoutCtrl, held);
+
+    // Not shadowed: written during a pending commit and read the same in both banks
+    @(negedge clk);
+    timing_status.commit_pending = 1'b1;
+    held = ctrl_word(1'b1, 7, 1, 1);
+    ctrl_expect(held, AxiOkay, held);
+    @(negedge clk);
+    timing_status.commit_pending = 1'b0;
+    timing_status.active_bank = 1'b1;
+    read_expect(ReadoutCtrl, held);
+    @(negedge clk);
+    timing_status.active_bank = 1'b0;
+
+    // A read taken with a write returns the old value
+    begin
+      logic [31:0] data;
+      logic [ 1:0] rresp;
+      logic [ 1:0] bresp;
+      fork
+        axi_write(ReadoutCtrl, ReadoutCtrlReset, 4'hF, bresp);
+        axi_read(ReadoutCtrl, data, rresp);
+      join
+      checks++;
+      if (data !== held || rresp !== AxiOkay || bresp !== AxiOkay) begin
+        fail($sformatf("READOUT_CTRL read with its write %08h", data));
+      end
+    end
+    ctrl_expect(ReadoutCtrlReset, AxiOkay, ReadoutCtrlReset);
+    if (marks_clear_count != marks_before) fail("READOUT_CTRL writes cleared the marks");
+  endtask
+
+  task automatic test_readout_status();
+    int marks_before;
+
+    // Occupancies, marks, busy and not synchronised at their bits
+    @(negedge clk);
+    readout_status.payload_occ = 6'd16;
+    readout_status.desc_occ = 6'd32;
+    readout_status.payload_high = 6'd5;
+    readout_status.desc_high = 6'd63;
+    readout_status.busy = 1'b1;
+    readout_status.not_sync = 1'b0;
+    read_expect(ReadoutStatus, 32'h7F05_2010);
+    readout_status.payload_occ = 6'd1;
+    readout_status.desc_occ = 6'd2;
+    readout_status.payload_high = 6'd42;
+    readout_status.desc_high = 6'd0;
+    readout_status.busy = 1'b0;
+    readout_status.not_sync = 1'b1;
+    read_expect(ReadoutStatus, 32'h802A_0201);
+
+    // Event number and pending gap bit
+    readout_status.next_event  = 24'hABCDEF;
+    readout_status.gap_pending = 1'b1;
+    read_expect(ReadoutEvent, 32'h80AB_CDEF);
+    readout_status.next_event  = 24'hFFFFFF;
+    readout_status.gap_pending = 1'b0;
+    read_expect(ReadoutEvent, 32'h00FF_FFFF);
+    readout_status.next_event = 24'h000001;
+    read_expect(ReadoutEvent, 32'h0000_0001);
+
+    // READOUT_EVENT is read only and clears nothing
+    marks_before = marks_clear_count;
+    write_expect(ReadoutEvent, 32'hFFFF_FFFF, AxiSlvErr);
+    write_expect(ReadoutEvent, 32'h0, AxiSlvErr);
+    read_expect(ReadoutEvent, 32'h0000_0001);
+    if (marks_clear_count != marks_before) fail("READOUT_EVENT write cleared the marks");
+
+    // A write clears the marks on the edge that ends its handshake, once
+    fork
+      write_expect(ReadoutStatus, 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        checks++;
+        if (readout_marks_clear !== 1'b1) fail("marks clear not in the write handshake cycle");
+      end
+    join
+    checks++;
+    if (marks_clear_count != marks_before + 1) begin
+      fail($sformatf("READOUT_STATUS write gave %0d marks clears", marks_clear_count - marks_before
+           ));
+    end
+    write_expect(ReadoutStatus, 32'hFFFF_FFFF, AxiOkay);
+    if (marks_clear_count != marks_before + 2) fail("second READOUT_STATUS write");
+
+    // A partial strobe is refused and clears nothing
+    write_expect(ReadoutStatus, 32'h0, AxiSlvErr, 4'hE);
+    if (marks_clear_count != marks_before + 2)
+      fail("READOUT_STATUS refused write cleared the marks");
+    read_expect(ReadoutStatus, 32'h802A_0201);
+    read_expect(ReadoutCtrl, ReadoutCtrlReset);
+    readout_status = '0;
+    read_expect(ReadoutStatus, 32'h0);
+    read_expect(ReadoutEvent, 32'h0);
+  endtask
+
+  task automatic test_readout_counts();
+    event_counts_t counts;
+    event_counts_t zero;
+    int marks_before;
+    marks_before = marks_clear_count;
+    zero = '{default: 0};
+
+    // Each event counts in its own half
+    counts = '{3, 5, 7, 9, 11, 13, 15, 17, 19};
+    pulse_events(counts);
+    read_counts(counts);
+    read_expect(32'h00030, 32'h0007_0000);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+
+    // A write clears its own register only
+    for (int r = 0; r < 4; r++) begin
+      write_expect(ReadoutCount[r], 32'hFFFF_FFFF, AxiOkay);
+      counts[2*r]   = 0;
+      counts[2*r+1] = 0;
+      read_counts(counts);
+    end
+
+    // An increment in the cycle of the clear wins and reads 1, the other half reads 0
+    for (int e = 0; e < CountedEvents; e++) begin
+      event_counts_t primed;
+      primed = zero;
+      primed[e] = 4;
+      primed[e^1] = 6;
+      pulse_events(primed);
+      read_counts(primed);
+      fork
+        write_expect(ReadoutCount[e/2], 32'h0, AxiOkay);
+        begin
+          wait_write_handshake();
+          set_event(e, 1'b1);
+          @(negedge clk);
+          set_event(e, 1'b0);
+        end
+      join
+      counts = zero;
+      counts[e] = 1;
+      read_counts(counts);
+      write_expect(ReadoutCount[e/2], 32'h0, AxiOkay);
+    end
+
+    // An increment in the cycle after the clear adds to 0
+    counts = zero;
+    counts[2] = 2;
+    pulse_events(counts);
+    fork
+      write_expect(ReadoutCount[1], 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        @(negedge clk);
+        readout_status.ev_truncated = 1'b1;
+        @(negedge clk);
+        readout_status.ev_truncated = 1'b0;
+      end
+    join
+    counts[2] = 1;
+    read_counts(counts);
+    write_expect(ReadoutCount[1], 32'h0, AxiOkay);
+
+    // A read taken with the clear returns the old count
+    counts = zero;
+    counts[6] = 12;
+    counts[7] = 1;
+    pulse_events(counts);
+    begin
+      logic [31:0] data;
+      logic [ 1:0] rresp;
+      logic [ 1:0] bresp;
+      fork
+        axi_write(ReadoutCount[3], 32'h0, 4'hF, bresp);
+        axi_read(ReadoutCount[3], data, rresp);
+      join
+      checks++;
+      if (data !== {16'd1, 16'd12} || rresp !== AxiOkay || bresp !== AxiOkay) begin
+        fail($sformatf("READOUT_ECC_COUNT read with its clear %08h", data));
+      end
+    end
+    read_counts(zero);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+
+    // A partial strobe clears nothing
+    counts = '{1, 1, 1, 0, 1, 1, 1, 0, 0};
+    pulse_events(counts);
+    for (int r = 0; r < 4; r++) write_expect(ReadoutCount[r], 32'h0, AxiSlvErr, 4'h3);
+    read_counts(counts);
+    for (int r = 0; r < 4; r++) write_expect(ReadoutCount[r], 32'h0, AxiOkay);
+
+    // Every count saturates at 65,535
+    counts = '{default: 65_534};
+    counts[StrobeEvent] = 0;
+    pulse_events(counts);
+    read_counts(counts);
+    counts = '{default: 3};
+    counts[StrobeEvent] = 0;
+    pulse_events(counts);
+    counts = '{default: 65_535};
+    read_counts(counts);
+
+    // A saturated count cleared with an increment reads 1
+    fork
+      write_expect(ReadoutCount[0], 32'h0, AxiOkay);
+      begin
+        wait_write_handshake();
+        readout_status.ev_sent = 1'b1;
+        @(negedge clk);
+        readout_status.ev_sent = 1'b0;
+      end
+    join
+    read_expect(ReadoutCount[0], 32'h0001_0000);
+    for (int r = 0; r < 4; r++) write_expect(ReadoutCount[r], 32'h0, AxiOkay);
+    read_counts(zero);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+    if (marks_clear_count != marks_before) fail("count clears cleared the marks");
+  endtask
+
+  task automatic test_readout_sticky();
+    event_counts_t counts;
+    event_counts_t zero;
+    zero = '{default: 0};
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+
+    // Lost L1A, strobe out of phase and uncorrectable pair set bits 16 to 18
+    counts = zero;
+    counts[3] = 1;
+    pulse_events(counts);
+    read_expect(32'h00030, 32'h0001_0000);
+    counts = zero;
+    counts[StrobeEvent] = 1;
+    pulse_events(counts);
+    read_expect(32'h00030, 32'h0003_0000);
+    counts = zero;
+    counts[7] = 1;
+    pulse_events(counts);
+    read_expect(32'h00030, 32'h0007_0000);
+
+    // Write 1 clears, write 0 keeps
+    write_expect(32'h00030, 32'h0, AxiOkay);
+    read_expect(32'h00030, 32'h0007_0000);
+    write_expect(32'h00030, 32'h0002_0000, AxiOkay);
+    read_expect(32'h00030, 32'h0005_0000);
+    write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    read_expect(32'h00030, 32'h0);
+
+    // The other readout events set no bit
+    counts = '{1, 1, 1, 0, 1, 1, 1, 0, 0};
+    pulse_events(counts);
+    read_expect(32'h00030, 32'h0);
+    for (int r = 0; r < 4; r++) write_expect(ReadoutCount[r], 32'h0, AxiOkay);
+
+    // A set in the cycle of its clear wins
+    for (int i = 0; i < 3; i++) begin
+      int          e;
+      logic [31:0] bit_value;
+      e = i == 0 ? 3 : i == 1 ? StrobeEvent : 7;
+      bit_value = 32'h1 << (16 + i);
+      counts = zero;
+      counts[e] = 1;
+      pulse_events(counts);
+      fork
+        write_expect(32'h00030, bit_value, AxiOkay);
+        begin
+          wait_write_handshake();
+          set_event(e, 1'b1);
+          @(negedge clk);
+          set_event(e, 1'b0);
+        end
+      join
+      read_expect(32'h00030, bit_value);
+      write_expect(32'h00030, bit_value, AxiOkay);
+      read_expect(32'h00030, 32'h0);
+    end
+    for (int r = 0; r < 4; r++) write_expect(ReadoutCount[r], 32'h0, AxiOkay);
+
+    // Each bit raises the interrupt through its own enable only
+    for (int i = 0; i < 3; i++) begin
+      int e;
+      e = i == 0 ? 3 : i == 1 ? StrobeEvent : 7;
+      write_expect(32'h00034, 32'h1 << (16 + (i + 1) % 3), AxiOkay);
+      counts = zero;
+      counts[e] = 1;
+      pulse_events(counts);
+      wait_cycles(2);
+      if (irq !== 1'b0) fail($sformatf("irq from readout bit %0d with its enable off", 16 + i));
+      write_expect(32'h00034, 32'h1 << (16 + i), AxiOkay);
+      wait_cycles(2);
+      if (irq !== 1'b1) fail($sformatf("irq not raised by readout bit %0d", 16 + i));
+      write_expect(32'h00030, 32'h1 << (16 + i), AxiOkay);
+      wait_cycles(2);
+      if (irq !== 1'b0) fail($sformatf("irq after clearing readout bit %0d", 16 + i));
+      write_expect(32'h00030, 32'hFFFF_FFFF, AxiOkay);
+    end
+    write_expect(32'h00034, 32'h0, AxiOkay);
+    for (int r = 0; r < 4; r++) write_expect(ReadoutCount[r], 32'h0, AxiOkay);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TESTS
   // ---------------------------------------------------------------------------
 
@@ -409,6 +859,7 @@ module tb_csr;
     drop = '0;
     eg_drop = '0;
     jet_drop = '0;
+    readout_status = '0;
   endtask
 
   task automatic clear_counts();
@@ -432,7 +883,14 @@ module tb_csr;
     read_expect(32'h0005C, 32'h0);
     for (int link = 0; link < NumLinks; link++) read_expect(32'h00100 + 4 * link, 32'h0);
     for (int lane = 0; lane < NumExchLanes; lane++) read_lane(lane, 32'h0, 32'h0);
-    check_exch_outputs('0, '0, '0, '0, "after reset");
+    read_expect(ReadoutCtrl, ReadoutCtrlReset);
+    read_expect(ReadoutStatus, 32'h0);
+    read_expect(ReadoutEvent, 32'h0);
+    for (int r = 0; r < 4; r++) read_expect(ReadoutCount[r], 32'h0);
+    checks++;
+    if (readout_ctrl !== ReadoutCtrlFields) begin
+      fail($sformatf("readout_ctrl_o after reset: %h", readout_ctrl));
+    end
     for (int bank = 0; bank < 2; bank++) check_rule(bank, RuleReset, "after reset");
     if (eg_thr !== '0) fail("eg_thr_o after reset");
     if (jet_thr !== '0) fail("jet_thr_o after reset");
@@ -518,7 +976,9 @@ module tb_csr;
         32'h0000_0069,
         32'h0000_006E,
         32'h0000_007F,
-        32'h0000_00A0,
+        32'h0000_00A2,
+        32'h0000_00BC,
+        32'h0000_00C0,
         32'h0000_00FC,
         32'h0000_0100 + 4 * NumLinks,
         32'h0000_01FC,
@@ -1952,6 +2412,10 @@ module tb_csr;
     test_ditau_banks();
     test_exch_counters();
     test_exch_sticky();
+    test_readout_ctrl();
+    test_readout_status();
+    test_readout_counts();
+    test_readout_sticky();
     test_same_cycle();
     test_windows();
     test_reset_mid_transaction();
