@@ -47,6 +47,7 @@ rtl/dtau_exchange.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_l1a.sv
 rtl/dtau_latency_buffer.sv
+rtl/dtau_readout.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_pkg.sv
 rtl/dtau_csr_link_count.sv
