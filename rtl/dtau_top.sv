@@ -9,12 +9,17 @@ module dtau_top
     input  logic       clk_i,
     input  logic       rst_ni,
     input  logic       bc0_i,
-    input  dtau_link_t link_rx_i [Cfg.NumLinks],
-    input  dtau_link_t exch_rx_i [NumExchLanes],
-    output dtau_link_t link_tx_o [  NumTxLinks],
+    input  dtau_link_t link_rx_i  [Cfg.NumLinks],
+    input  dtau_link_t exch_rx_i  [NumExchLanes],
+    output dtau_link_t link_tx_o  [  NumTxLinks],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
-    output logic       irq_o
+    output logic       irq_o,
+    input  logic       l1a_i,
+    input  logic       ecr_i,
+    output dtau_daq_t  daq_tx_o,
+    input  logic       daq_ready_i,
+    output logic       busy_o
 );
 
   // ---------------------------------------------------------------------------
@@ -430,6 +435,41 @@ module dtau_top
   );
 
   // ---------------------------------------------------------------------------
+  // READOUT
+  // ---------------------------------------------------------------------------
+
+  dtau_readout_ctrl_t                      readout_ctrl;
+  logic                                    readout_marks_clear;
+  dtau_readout_status_t                    readout_status;
+  dtau_link_t           [ReadoutLinks-1:0] readout_links;
+
+  // The frames are taken as they leave, from the output flops
+  for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_readout_link
+    assign readout_links[link] = link_tx_o[link];
+  end
+
+  dtau_readout #(
+      .Cfg(Cfg)
+  ) u_readout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .l1a_i        (l1a_i),
+      .ecr_i        (ecr_i),
+      .timing_i     (timing_status),
+      .rel_i        (rel),
+      .orbit_len_i  (orbit_len),
+      .release_lat_i(release_lat),
+      .ctrl_i       (readout_ctrl),
+      .region_id_i  (region_id),
+      .link_tx_i    (readout_links),
+      .marks_clear_i(readout_marks_clear),
+      .daq_tx_o     (daq_tx_o),
+      .daq_ready_i  (daq_ready_i),
+      .busy_o       (busy_o),
+      .status_o     (readout_status)
+  );
+
+  // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
 
@@ -438,49 +478,52 @@ module dtau_top
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
   ) u_csr (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .axil_req_i        (axil_req_i),
-      .axil_rsp_o        (axil_rsp_o),
-      .orbit_len_o       (orbit_len),
-      .release_lat_o     (release_lat),
-      .relock_o          (relock),
-      .commit_valid_o    (commit_valid),
-      .commit_orbit_o    (commit_orbit),
-      .timing_status_i   (timing_status),
-      .seed_thr_o        (seed_thr),
-      .eg_thr_o          (eg_thr),
-      .jet_thr_o         (jet_thr),
-      .ntt_thr_o         (ntt_thr),
-      .sum_thr_o         (sum_thr),
-      .ht_thr_o          (ht_thr),
-      .sum_coef_o        (sum_coef),
-      .link_mask_o       (link_mask),
-      .region_id_o       (region_id),
-      .exch_id_o         (exch_id),
-      .exch_mask_o       (exch_mask),
-      .ditau_rule_o      (ditau_rule),
-      .exch_status_i     (exch_status),
-      .lane_status_i     (lane_status),
-      .cal_win_req_o     (cal_win_req),
-      .cal_win_rsp_i     (cal_win_rsp),
-      .iso_win_req_o     (iso_win_req),
-      .iso_win_rsp_i     (iso_win_rsp),
-      .eg_shape_win_req_o(eg_shape_win_req),
-      .eg_shape_win_rsp_i(eg_shape_win_rsp),
-      .eg_hoe_win_req_o  (eg_hoe_win_req),
-      .eg_hoe_win_rsp_i  (eg_hoe_win_rsp),
-      .jet_win_req_o     (jet_win_req),
-      .jet_win_rsp_i     (jet_win_rsp),
-      .pu_win_req_o      (pu_win_req),
-      .pu_win_rsp_i      (pu_win_rsp),
-      .spy_win_req_o     (spy_win_req),
-      .spy_win_rsp_i     (spy_win_rsp),
-      .lut_status_i      (lut_status),
-      .drop_i            (drop),
-      .eg_drop_i         (eg_drop),
-      .jet_drop_i        (jet_drop),
-      .irq_o             (irq_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .axil_req_i           (axil_req_i),
+      .axil_rsp_o           (axil_rsp_o),
+      .orbit_len_o          (orbit_len),
+      .release_lat_o        (release_lat),
+      .relock_o             (relock),
+      .commit_valid_o       (commit_valid),
+      .commit_orbit_o       (commit_orbit),
+      .timing_status_i      (timing_status),
+      .seed_thr_o           (seed_thr),
+      .eg_thr_o             (eg_thr),
+      .jet_thr_o            (jet_thr),
+      .ntt_thr_o            (ntt_thr),
+      .sum_thr_o            (sum_thr),
+      .ht_thr_o             (ht_thr),
+      .sum_coef_o           (sum_coef),
+      .link_mask_o          (link_mask),
+      .region_id_o          (region_id),
+      .exch_id_o            (exch_id),
+      .exch_mask_o          (exch_mask),
+      .ditau_rule_o         (ditau_rule),
+      .exch_status_i        (exch_status),
+      .lane_status_i        (lane_status),
+      .cal_win_req_o        (cal_win_req),
+      .cal_win_rsp_i        (cal_win_rsp),
+      .iso_win_req_o        (iso_win_req),
+      .iso_win_rsp_i        (iso_win_rsp),
+      .eg_shape_win_req_o   (eg_shape_win_req),
+      .eg_shape_win_rsp_i   (eg_shape_win_rsp),
+      .eg_hoe_win_req_o     (eg_hoe_win_req),
+      .eg_hoe_win_rsp_i     (eg_hoe_win_rsp),
+      .jet_win_req_o        (jet_win_req),
+      .jet_win_rsp_i        (jet_win_rsp),
+      .pu_win_req_o         (pu_win_req),
+      .pu_win_rsp_i         (pu_win_rsp),
+      .spy_win_req_o        (spy_win_req),
+      .spy_win_rsp_i        (spy_win_rsp),
+      .lut_status_i         (lut_status),
+      .drop_i               (drop),
+      .eg_drop_i            (eg_drop),
+      .jet_drop_i           (jet_drop),
+      .readout_ctrl_o       (readout_ctrl),
+      .readout_marks_clear_o(readout_marks_clear),
+      .readout_status_i     (readout_status),
+      .irq_o                (irq_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -514,8 +557,9 @@ module dtau_top
     tau_sof |-> ##(SumsOffset - OutputOffset) sums_sof);
 
   sums_frame_only_after_the_others :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    sums_sof |-> $past(tau_sof, SumsOffset - OutputOffset));
+  assert property (@(posedge clk_i) disable iff (!rst_n) sums_sof |-> $past(
+      tau_sof, SumsOffset - OutputOffset
+  ));
 
   logic tau_tx_valid;
   logic ditau_sof;
@@ -530,12 +574,14 @@ module dtau_top
     tau_sof |-> ##(DitauOffset - OutputOffset) ditau_sof && ditau_valid);
 
   ditau_frame_only_after_the_others :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    ditau_sof |-> $past(tau_sof, DitauOffset - OutputOffset));
+  assert property (@(posedge clk_i) disable iff (!rst_n) ditau_sof |-> $past(
+      tau_sof, DitauOffset - OutputOffset
+  ));
 
   ditau_valid_follows_the_others :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    ditau_valid |-> $past(tau_tx_valid, DitauOffset - OutputOffset));
+  assert property (@(posedge clk_i) disable iff (!rst_n) ditau_valid |-> $past(
+      tau_tx_valid, DitauOffset - OutputOffset
+  ));
 
   // verilator lint_on SYNCASYNCNET
 

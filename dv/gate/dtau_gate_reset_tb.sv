@@ -8,7 +8,7 @@ module dtau_gate_reset_tb;
   localparam int ReleaseCycles = 2;  // the synchronizer releases on the second edge
   localparam int IdleCycles = 64;
   localparam int AxiControls = 5;
-  localparam int Controls = NumTxLinks + AxiControls + 1;
+  localparam int Controls = NumTxLinks + AxiControls + 2;  // with DAQ valid and interrupt
 
   logic           clk;
   logic           rst_ni;
@@ -19,20 +19,27 @@ module dtau_gate_reset_tb;
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
+  dtau_daq_t      daq_tx;
+  logic           busy;
   int             errors;
 
   dtau_top #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .bc0_i     (bc0),
-      .link_rx_i (link_rx),
-      .exch_rx_i (exch_rx),
-      .link_tx_o (link_tx),
-      .axil_req_i(axil_req),
-      .axil_rsp_o(axil_rsp),
-      .irq_o     (irq)
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .bc0_i      (bc0),
+      .link_rx_i  (link_rx),
+      .exch_rx_i  (exch_rx),
+      .link_tx_o  (link_tx),
+      .axil_req_i (axil_req),
+      .axil_rsp_o (axil_rsp),
+      .irq_o      (irq),
+      .l1a_i      (1'b0),
+      .ecr_i      (1'b0),
+      .daq_tx_o   (daq_tx),
+      .daq_ready_i(1'b1),
+      .busy_o     (busy)
   );
 
   initial begin
@@ -53,6 +60,7 @@ module dtau_gate_reset_tb;
       axil_rsp.bvalid,
       axil_rsp.arready,
       axil_rsp.rvalid,
+      daq_tx.valid,
       irq
     };
   endfunction
@@ -65,6 +73,12 @@ module dtau_gate_reset_tb;
     end else if (in_reset && value != '0) begin
       errors++;
       $error("%s cycle %0d: control outputs %b asserted in reset", phase, cycle, value);
+    end
+
+    // Busy is held high through reset and stays high while unlocked
+    if (busy !== 1'b1) begin
+      errors++;
+      $error("%s cycle %0d: busy_o is %b", phase, cycle, busy);
     end
   endtask
 

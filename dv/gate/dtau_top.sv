@@ -14,7 +14,12 @@ module dtau_top
     output dtau_link_t link_tx_o [  NumTxLinks],
     input  axil_req_t  axil_req_i,
     output axil_rsp_t  axil_rsp_o,
-    output logic       irq_o
+    output logic       irq_o,
+    input  logic       l1a_i,
+    input  logic       ecr_i,
+    output dtau_daq_t  daq_tx_o,
+    input  logic       daq_ready_i,
+    output logic       busy_o
 );
 
   localparam int unsigned NumLinks = Cfg.NumLinks;
@@ -44,15 +49,20 @@ module dtau_top
 
   // NETLIST
   dtau_top_netlist u_netlist (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .bc0_i     (bc0_i),
-      .link_rx_i (link_rx),
-      .exch_rx_i (exch_rx),
-      .link_tx_o (link_tx),
-      .axil_req_i(axil_req_i),
-      .axil_rsp_o(axil_rsp),
-      .irq_o     (irq_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .bc0_i      (bc0_i),
+      .link_rx_i  (link_rx),
+      .exch_rx_i  (exch_rx),
+      .link_tx_o  (link_tx),
+      .axil_req_i (axil_req_i),
+      .axil_rsp_o (axil_rsp),
+      .irq_o      (irq_o),
+      .l1a_i      (l1a_i),
+      .ecr_i      (ecr_i),
+      .daq_tx_o   (daq_tx_o),
+      .daq_ready_i(daq_ready_i),
+      .busy_o     (busy_o)
   );
 
 endmodule

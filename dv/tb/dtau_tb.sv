@@ -110,6 +110,8 @@ module dtau_tb #(
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
+  dtau_daq_t      daq_tx;
+  logic           busy;
   dtau_link_t     ring_rx        [NumExchLanes];  // driven by dtau_ring_tb
   dtau_link_t     dut_exch       [NumExch];
   logic           region_done;
@@ -123,15 +125,20 @@ module dtau_tb #(
   dtau_top #(
       .Cfg(dtau_pkg::CfgBuild)
   ) dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .bc0_i     (bc0),
-      .link_rx_i (link_rx),
-      .exch_rx_i (dut_exch),
-      .link_tx_o (link_tx),
-      .axil_req_i(axil_req),
-      .axil_rsp_o(axil_rsp),
-      .irq_o     (irq)
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .bc0_i      (bc0),
+      .link_rx_i  (link_rx),
+      .exch_rx_i  (dut_exch),
+      .link_tx_o  (link_tx),
+      .axil_req_i (axil_req),
+      .axil_rsp_o (axil_rsp),
+      .irq_o      (irq),
+      .l1a_i      (1'b0),
+      .ecr_i      (1'b0),
+      .daq_tx_o   (daq_tx),
+      .daq_ready_i(1'b1),
+      .busy_o     (busy)
   );
 
   // ---------------------------------------------------------------------------
