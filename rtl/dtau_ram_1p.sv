@@ -144,7 +144,16 @@ module dtau_ram_1p #(
   assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}))
   else $error("dtau_ram_1p: unknown request");
 
-  assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Words)
+  // The address is checked from the second clock edge on. At the first edge
+  // the flops behind it may still hold their start state, because a reset
+  // that was already low at start gives their asynchronous reset no edge.
+  logic after_first_edge_q;
+
+  initial after_first_edge_q = 1'b0;
+
+  always @(posedge clk_i) after_first_edge_q <= 1'b1;
+
+  assert property (@(posedge clk_i) after_first_edge_q && req_i |-> 32'(addr_i) < Words)
   else $error("dtau_ram_1p: address out of range");
 
 endmodule
