@@ -33,8 +33,10 @@ hoe_lut: abc pdr
 jet_lut: abc pdr
 
 [script]
+# The SECDED coders of the readout word pairs (64 data bits) unroll past
+# the frontend's default limit of 4,000 loop iterations.
 top: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_bank_props.sv --top dtau_formal_reset --top dtau_bank_props
-top: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_bank_bind.sv --top dtau_top
+top: read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_bank_bind.sv --top dtau_top
 top: prep -top dtau_top
 top: cutpoint -blackbox
 top: cutpoint w:u_cand_path.cal_lookup_addr w:u_cand_path.iso_lookup_addr

@@ -9,8 +9,10 @@ timeout 900
 abc bmc3
 
 [script]
+# The SECDED coders of the readout word pairs (64 data bits) unroll past
+# the frontend's default limit of 4,000 loop iterations.
 read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_frame_count.sv dtau_grid_seeds.sv dtau_eg_seed_props.sv dtau_seed_count_props.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_eg_seed_props --top dtau_seed_count_props --top dtau_presort_props
-read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_eg_seed_bind.sv --top dtau_top
+read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_eg_seed_bind.sv --top dtau_top
 prep -top dtau_top
 chformal -assert2assume dtau_presort_props
 cutpoint -blackbox

@@ -13,8 +13,10 @@ presort: abc pdr
 rows: abc bmc3
 
 [script]
+# The SECDED coders of the readout word pairs (64 data bits) unroll past
+# the frontend's default limit of 4,000 loop iterations.
 rows: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_grid_seeds.sv dtau_row_count_props.sv dtau_row_contract_props.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_row_count_props --top dtau_row_contract_props --top dtau_presort_props
-rows: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_row_count_bind.sv --top dtau_top
+rows: read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_cand_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_top.sv dtau_row_count_bind.sv --top dtau_top
 presort: read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_presort_props.sv --top dtau_formal_reset --top dtau_presort_props
 presort: read_slang -D DTAU_BUILD_REDUCED --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv rtl/dtau_seed_finder.sv dtau_presort_bind.sv --top dtau_seed_finder
 presort: prep -top dtau_seed_finder
