@@ -435,8 +435,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   multiplexer, and drives ``irq_o``. The thresholds leave per bank on
   ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
   link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
-  ``dtau_csr_exch``, ``dtau_csr_window``, ``dtau_csr_counters`` and one
-  ``dtau_csr_link_count`` per link. Counter clears check the write strobes
+  ``dtau_csr_exch``, ``dtau_csr_readout``, ``dtau_csr_window``,
+  ``dtau_csr_counters`` and one ``dtau_csr_link_count`` per link. Counter clears check the write strobes
   only, since the commit check applies to shadowed registers, so the
   commit pending input does not reach the link counters. The decode types
   (``sel_e``, ``win_e`` and ``decode_t``) are kept in ``dtau_csr_pkg``.
@@ -448,7 +448,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   flop. The register block passes it one write strobe per register and the
   bank that software writes. The sticky bits of the exchange (9 to 15) are
   set here from the events of the exchange lanes whose ``masked`` bit is
-  clear, as the input lanes set bits 1 to 6.
+  clear, as the input lanes set bits 1 to 6. Bits 16 to 18 are set from
+  the lost, strobe and uncorrectable events of the readout status.
 
 ``dtau_csr_exch``
   REGION_ID, EXCH_ID and EXCH_MASK, and the counts of EXCH_STATUS and
@@ -460,6 +461,19 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   n together in R + 59, so the class and the counts both change on the edge
   that ends that cycle, and a read with its AR handshake in R + 60 or later
   sees both.
+
+``dtau_csr_readout``
+  READOUT_CTRL, READOUT_STATUS, READOUT_EVENT and the four readout count
+  registers. The seven addresses decode to one select, and the sub-block
+  takes byte address bits [4:2] as the register index. It refuses a write
+  to READOUT_EVENT and a READOUT_CTRL value outside the limits of the build
+  (L1A_LAT from 6 to D + 107, BUSY_ON from 1 to Fp - K, BUSY_OFF from 1 to
+  the BUSY_ON written with it). A write to READOUT_STATUS raises
+  ``readout_marks_clear_o`` in its handshake cycle only, and the
+  derandomizer sets the marks on the edge that ends it. The counts are 16
+  bits, saturating, and an event in the cycle of a clear leaves the count
+  at 1. Occupancies, marks, busy, the flags and the event number are read
+  straight from ``readout_status_i``.
 
 ``dtau_csr_window``
   Forwards one window access at a time to the unit that owns the window, in
@@ -502,6 +516,25 @@ The exchange adds these ports to ``dtau_csr``.
 REGION_ID, EXCH_ID and EXCH_MASK are not shadowed, so software can write
 them during a pending commit. The pair rule follows the other shadowed
 registers. Both banks reset with DR2 max at 1,023.
+
+The readout adds these ports to ``dtau_csr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Content
+   * - ``readout_ctrl_o``
+     - ``dtau_readout_ctrl_t``
+     - READOUT_CTRL fields, used by the L1A unit and the derandomizer
+   * - ``readout_marks_clear_o``
+     - ``logic``
+     - one-cycle pulse of a READOUT_STATUS write, in its handshake cycle
+   * - ``readout_status_i``
+     - ``dtau_readout_status_t``
+     - occupancies, marks, busy, flags, event number and event pulses of
+       the readout
 
 The register block decodes every window to one of seven ports.
 
