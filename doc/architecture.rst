@@ -436,9 +436,10 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
   link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
   ``dtau_csr_exch``, ``dtau_csr_readout``, ``dtau_csr_window``,
-  ``dtau_csr_counters`` and one ``dtau_csr_link_count`` per link. Counter clears check the write strobes
-  only, since the commit check applies to shadowed registers, so the
-  commit pending input does not reach the link counters. The decode types
+  ``dtau_csr_counters`` and one ``dtau_csr_link_count`` per link. Counter
+  clears check the write strobes only, since the commit check applies to
+  shadowed registers, so the commit pending input does not reach the link
+  counters. The decode types
   (``sel_e``, ``win_e`` and ``decode_t``) are kept in ``dtau_csr_pkg``.
 
 ``dtau_csr_regs``
