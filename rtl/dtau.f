@@ -47,6 +47,7 @@ rtl/dtau_exchange.sv
 rtl/dtau_lut_status.sv
 rtl/dtau_l1a.sv
 rtl/dtau_latency_buffer.sv
+rtl/dtau_readout.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_pkg.sv
 rtl/dtau_csr_link_count.sv
@@ -54,5 +55,6 @@ rtl/dtau_csr_exch.sv
 rtl/dtau_csr_counters.sv
 rtl/dtau_csr_regs.sv
 rtl/dtau_csr_window.sv
+rtl/dtau_csr_readout.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv
