@@ -2258,8 +2258,11 @@ is at or after c + F and after the handshake of the last word of the fragment
 before it, where c is the cycle of its L1A. So with nothing queued and the
 DAQ ready, word 0 leaves F = 24 cycles after the L1A. A fragment with data
 then holds the port for 77 cycles, so with ``daq_ready_i`` always high an L1A
-every eight crossings is sustained with at most one fragment queued, and
-``busy_o`` stays low.
+every eight crossings is sustained, every fragment leaves 24 cycles after
+its L1A, and nothing is truncated or lost. Each L1A is queued 19 cycles
+before the fragment ahead of it ends, so P reaches 2 for those cycles. That
+keeps ``busy_o`` low with the BUSY_ON reset value of the full and min builds
+(8), and raises it for those cycles with that of the reduced build (2).
 
 State, reset, relock and the enable
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
