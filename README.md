@@ -232,7 +232,7 @@ one shared module of the exchange proofs, whose proofs were rerun.
 | Unit tests and top-level cases, team simulator | 107 passed, 0 failed in the full build, 107 passed, 0 failed in the min build, 20 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator | full build 107 passed, 0 failed | | `make coverage` |
 | Line and branch coverage of `rtl/` | lines 99.7% (2,891 of 2,899), branches 98.9% (837 of 846), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 50 rows: 41 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
+| Mutants | 60 rows: 51 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 31 proof tasks pass on the reduced build, among them `top_latency` on all eight links, the pair finder in parts (`ditau_best`: the pair tests, the fold into the partials and into the result), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers; depths in the Verification notes. On main, with the shared held tag of the exchange proofs, all 31 passed again in 424 s with four jobs on a quiet machine | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
