@@ -350,6 +350,8 @@ module dtau_ditau #(
   logic  [OwnCountBits-1:0] own_count_q;
   best_t                    own_cand;
   logic  [  2*RankBits-1:0] own_cand_order;
+  logic  [    RankBits-1:0] own_lead_rank;
+  logic  [    RankBits-1:0] own_sub_rank;
   logic                     own_better;
 
   always_comb begin
@@ -362,9 +364,16 @@ module dtau_ditau #(
         own_cand_order = own_order_of_q[tester];
       end
     end
-    own_cand.lead = own_q[own_cand_order[RankBits-1:0]];
-    own_cand.sub  = own_q[own_cand_order[2*RankBits-1:RankBits]];
-    own_cand.rank = own_cand_order[RankBits-1:0];
+
+    // A rank past the last own tau can only stand in a tester register
+    // before its first load. It reads zero there instead of x, and the data
+    // is zeroed rather than the rank so that the select lines of the read
+    // stay short.
+    own_lead_rank = own_cand_order[RankBits-1:0];
+    own_sub_rank  = own_cand_order[2*RankBits-1:RankBits];
+    own_cand.lead = 32'(own_lead_rank) < NumOut ? own_q[own_lead_rank] : '0;
+    own_cand.sub  = 32'(own_sub_rank) < NumOut ? own_q[own_sub_rank] : '0;
+    own_cand.rank = own_lead_rank;
     own_cand.key  = key_of(own_cand.sub, rel_phi(own_cand.sub, 0));
     own_better    = own_cand.any && (!own_best_q.any || own_cand_order < own_order_q);
   end
@@ -515,6 +524,11 @@ module dtau_ditau #(
       lead_o, sub_o, dr2_o, $past(rule, ResultCycle - LastTest)
   ))
   else $error("dtau_ditau: best pair does not qualify");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   folding && own_cand.any |-> 32'(own_lead_rank) < NumOut &&
+                   32'(own_sub_rank) < NumOut)
+  else $error("dtau_ditau: own pair rank past the last own tau");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pair_valid_o |-> 32'(count_o) <= MaxCount)
   else $error("dtau_ditau: pair count above its bound");
