@@ -604,7 +604,13 @@ module dtau_csr
         read_value = {6'b0, ditau_rule_o[shadow].dr2_max, 6'b0, ditau_rule_o[shadow].dr2_min};
       end
       SelSumCoef: read_value = sum_coef_o[shadow][read_decode_q.index[$clog2(MaxCoreRows)-1:0]];
-      SelLinkStatus: read_value = link_status[read_decode_q.index[$clog2(Cfg.NumLinks)-1:0]];
+      SelLinkStatus: begin
+        // The decode takes no index past the links, but the read stays
+        // defined for any register state.
+        if (32'(read_decode_q.index) < Cfg.NumLinks) begin
+          read_value = link_status[read_decode_q.index[$clog2(Cfg.NumLinks)-1:0]];
+        end
+      end
       SelExchStatus: read_value = exch_status[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
       SelExchCount: read_value = exch_count[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
       default: read_value = '0;
