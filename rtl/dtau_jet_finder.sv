@@ -271,8 +271,11 @@ module dtau_jet_finder #(
     end else begin : g_three
       logic [1:0] pick;
 
+      // Pick 3 never occurs and takes the third part, as in choose3, so the
+      // select of the three parts is defined for every value.
       assign pick = pick3(tri_key[j], tri_key[j+3], tri_key[j+6]);
-      assign seed[j] = centre[pick] && above[pick];
+      assign seed[j] = (pick == 2'd0) ? centre[0] && above[0] :
+          (pick == 2'd1) ? centre[1] && above[1] : centre[2] && above[2];
     end
 
     assign win_sum[j] = sum;
