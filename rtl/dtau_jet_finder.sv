@@ -344,9 +344,20 @@ module dtau_jet_finder #(
   // OUTPUT DELAY
   // ---------------------------------------------------------------------------
 
+  // The compressed raw ET, the address of the jet LUT, is formed between the
+  // first two stages and travels beside the raw ET, which keeps it out of
+  // the pair select of the jet path.
   logic [DelayStages-1:0] delay_valid_q;
   logic [DelayStages-1:0][RowIdxBits-1:0] delay_row_q;
   dtau_jet_t [DelayStages-1:0][Slots-1:0] delay_jets_q;
+  dtau_jet_t [Slots-1:0] comp_jet;
+
+  always_comb begin
+    for (int unsigned g = 0; g < Slots; g++) begin
+      comp_jet[g]      = delay_jets_q[0][g];
+      comp_jet[g].comp = dtau_cand_pkg::compress_jet_et(delay_jets_q[0][g].et);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,7 +368,7 @@ module dtau_jet_finder #(
     end else begin
       delay_valid_q <= {delay_valid_q[DelayStages-2:0], seed_stage_q};
       delay_row_q   <= {delay_row_q[DelayStages-2:0], seed_step_q};
-      delay_jets_q  <= {delay_jets_q[DelayStages-2:0], slot_jet};
+      delay_jets_q  <= {delay_jets_q[DelayStages-2:1], comp_jet, slot_jet};
       if (delay_valid_q[DelayStages-2] && delay_row_q[DelayStages-2] == '0) begin
         xing_o <= xing_hold_q;
       end
@@ -375,7 +386,7 @@ module dtau_jet_finder #(
   initial begin
     assert (Width % 3 == 0 && Half <= Cfg.HaloRows && Half <= Cfg.HaloCols)
     else $fatal(1, "jet window does not fit the halo or the column triples");
-    assert (CoreRows <= 8 && CoreRows < CyclesPerBx && DelayStages >= 2)
+    assert (CoreRows <= 8 && CoreRows < CyclesPerBx && DelayStages >= 3)
     else $fatal(1, "jet rows do not fit the schedule");
     assert (Slots * GroupCols >= CoreCols && WinSumBits <= JetEtBits)
     else $fatal(1, "jet slots or sum width too small");
@@ -392,6 +403,9 @@ module dtau_jet_finder #(
         jets_o[g].valid |-> jets_o[g].phi == row_index_o
         && jets_o[g].eta - EtaIdxBits'(g * GroupCols) < EtaIdxBits'(GroupCols))
     else $error("slot %0d holds a jet outside its row or column group", g);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        jets_o[g].comp == dtau_cand_pkg::compress_jet_et(jets_o[g].et))
+    else $error("slot %0d compressed ET differs from its raw ET", g);
   end
 
   logic [Slots-1:0] slot_valid;

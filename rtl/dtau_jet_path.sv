@@ -158,10 +158,11 @@ module dtau_jet_path #(
       .cand_word_o   (cand_word)
   );
 
-  // The high compressed bits pick the word and the low bit its factor.
+  // The high compressed bits pick the word and the low bit its factor. The
+  // jet finder compresses the raw ET, so no compare follows the pair select.
   always_comb begin
     for (int link = 0; link < 2; link++) begin
-      pick_comp[link] = compress_jet_et(pick[link].et);
+      pick_comp[link] = pick[link].comp;
       pick_addr[link] = {
         pick[link].ieta_bin[Cfg.IetaBinBits-1:0], pick_comp[link][JetCompBits-1:1]
       };
@@ -347,6 +348,13 @@ module dtau_jet_path #(
       Cfg
   ))
   else $error("dtau_jet_path: more jets than the window allows");
+
+  for (genvar slot = 0; slot < JetSlots; slot++) begin : gen_comp_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     row_valid_i && jets_i[slot].valid |->
+                     jets_i[slot].comp == compress_jet_et(jets_i[slot].et))
+    else $error("dtau_jet_path: compressed ET of slot %0d differs from its raw ET", slot);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) |result_valid |=> cand_valid)
   else $error("dtau_jet_path: jet lookup out of its slot");

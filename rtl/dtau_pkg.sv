@@ -434,12 +434,13 @@ package dtau_pkg;
 
   // Jet finder to the jet path, one per slot of a core row
   typedef struct packed {
-    logic                  valid;
-    logic [JetEtBits-1:0]  et;        // raw jet ET after pile-up subtraction
-    logic [EtaIdxBits-1:0] eta;
-    logic [PhiIdxBits-1:0] phi;
-    logic [3:0]            ieta_bin;
-    logic                  q_window;  // invalid tower in the window
+    logic                   valid;
+    logic [JetEtBits-1:0]   et;        // raw jet ET after pile-up subtraction
+    logic [JetCompBits-1:0] comp;      // compressed raw ET, the jet LUT address
+    logic [EtaIdxBits-1:0]  eta;
+    logic [PhiIdxBits-1:0]  phi;
+    logic [3:0]             ieta_bin;
+    logic                   q_window;  // invalid tower in the window
   } dtau_jet_t;
 
   // Per-crossing summary that travels beside the candidates

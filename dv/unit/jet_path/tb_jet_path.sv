@@ -291,6 +291,7 @@ module tb_jet_path;
           jets[slot].valid = plan[phase][slot].valid;
           if (plan[phase][slot].valid) begin
             jets[slot].et = plan[phase][slot].et;
+            jets[slot].comp = dtau_cand_pkg::compress_jet_et(plan[phase][slot].et);
             jets[slot].eta = EtaIdxBits'(plan[phase][slot].eta);
             jets[slot].phi = PhiIdxBits'(phase);
             jets[slot].ieta_bin = plan[phase][slot].bin;
