@@ -30,6 +30,8 @@ module dtau_exch_lane #(
   localparam int unsigned FirstTauWord = 2;
   localparam logic LinkBit = 1'(LaneIndex % 2);
   localparam logic [WordBits-1:0] CrcInit = '1;
+  localparam int unsigned PickCopies = 4;
+  localparam int unsigned CopyBits = WordBits / PickCopies;
 
   // INPUT REGISTER AND DELAY
   // Tap i shows the pins of i + 1 cycles ago, so in R + 49 taps 0, 1 and 2
@@ -152,6 +154,38 @@ module dtau_exch_lane #(
     end
   end
 
+  // CRC WORD READ
+  // The CRC input reads the taps through kept copies of the pick, each
+  // feeding eight bits, because pick_q alone drove 36 loads in front of the
+  // XOR tree. The copies load exactly as pick_q does.
+  logic [WordBits-1:0] crc_word;
+
+  for (genvar copy = 0; copy < PickCopies; copy++) begin : gen_crc_pick
+    (* keep *) logic [Taps-1:0] pick_copy_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pick_copy_q <= '0;
+      end else if (header_ahead) begin
+        pick_copy_q <= next_pick;
+      end
+    end
+
+    always_comb begin
+      crc_word[copy*CopyBits+:CopyBits] = '0;
+      for (int i = 0; i < Taps; i++) begin
+        crc_word[copy*CopyBits+:CopyBits] = crc_word[copy*CopyBits+:CopyBits] |
+            ({CopyBits{pick_copy_q[i]}} & tap_q[i].data[copy*CopyBits+:CopyBits]);
+      end
+    end
+
+    // The reset only disables the check, it is not sampled as data.
+    // verilator lint_off SYNCASYNCNET
+    a_pick_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_copy_q == pick_q);
+    // verilator lint_on SYNCASYNCNET
+  end
+
   // FRAMING AND CRC
   // The CRC seed is all ones, so the header ORs into the register instead
   // of a select in front of the XOR tree.
@@ -166,7 +200,7 @@ module dtau_exch_lane #(
       .Cfg(Cfg)
   ) u_crc (
       .crc_i (crc_q | {WordBits{header}}),
-      .data_i(word),
+      .data_i(crc_word),
       .crc_o (crc_next)
   );
 
