@@ -31,6 +31,10 @@ module dtau_ditau_framer #(
   logic [MaxLinks-1:0] link_valid;
   logic                link_invalid;
   logic [WordBits-1:0] header;
+  // The di-tau summary carries no invalid-link count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [         5:0] invalid_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     header = out_header(
@@ -57,16 +61,17 @@ module dtau_ditau_framer #(
   dtau_frame_words #(
       .Cfg(Cfg)
   ) u_words (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .frame_start_i (frame_start_i),
-      .link_valid_i  (xing_i.link_valid),
-      .link_valid_o  (link_valid),
-      .link_invalid_o(link_invalid),
-      .forming_o     (forming),
-      .last_word_o   (last_word),
-      .word_o        (word_q),
-      .select_o      (sel_q)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_start_i  (frame_start_i),
+      .link_valid_i   (xing_i.link_valid),
+      .link_valid_o   (link_valid),
+      .link_invalid_o (link_invalid),
+      .invalid_count_o(invalid_count),
+      .forming_o      (forming),
+      .last_word_o    (last_word),
+      .word_o         (word_q),
+      .select_o       (sel_q)
   );
 
   // LANE STATUS

@@ -13,6 +13,7 @@ module dtau_frame_words #(
     input logic [dtau_pkg::MaxLinks-1:0] link_valid_i,  // crossing's link validity
     output logic [dtau_pkg::MaxLinks-1:0] link_valid_o,  // the build's links only
     output logic link_invalid_o,  // a link of the build is not valid
+    output logic [5:0] invalid_count_o,  // links of the build that are not valid
     output logic forming_o,  // a word is formed in this cycle
     output logic last_word_o,  // the CRC word is formed in this cycle
     output logic [WordIndexBits-1:0] word_o,
@@ -25,8 +26,9 @@ module dtau_frame_words #(
   localparam logic [MaxLinks-1:0] LinkMask = MaxLinks'((64'd1 << Cfg.NumLinks) - 1);
 
   // LINK VALIDITY
-  assign link_valid_o   = link_valid_i & LinkMask;
+  assign link_valid_o = link_valid_i & LinkMask;
   assign link_invalid_o = link_valid_o != LinkMask;
+  assign invalid_count_o = 6'(Cfg.NumLinks) - 6'($countones(link_valid_o));
 
   // WORD INDEX
   // The index returns to 0 after the CRC word, so a frame start finds it
@@ -77,9 +79,7 @@ module dtau_frame_words #(
   else $error("dtau_frame_words: word select differs from the word index");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frame_start_i |-> link_invalid_o == ($countones(
-      link_valid_o
-  ) != Cfg.NumLinks))
+                   frame_start_i |-> link_invalid_o == (invalid_count_o != '0))
   else $error("dtau_frame_words: invalid flag differs from the link count");
 
 endmodule

@@ -35,7 +35,6 @@ module dtau_out_framer #(
   logic [     WordBits-1:0] header_base;
 
   always_comb begin
-    invalid_count = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
     presort = (Kind == KindJet) ? '0 : xing_i.presort_overflow;
 
     header_base = out_header(xing_i.tag, link_valid, link_invalid,
@@ -93,16 +92,17 @@ module dtau_out_framer #(
   dtau_frame_words #(
       .Cfg(Cfg)
   ) u_words (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .frame_start_i (frame_start_i),
-      .link_valid_i  (xing_i.link_valid),
-      .link_valid_o  (link_valid),
-      .link_invalid_o(link_invalid),
-      .forming_o     (forming),
-      .last_word_o   (last_word),
-      .word_o        (word_q),
-      .select_o      (select)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_start_i  (frame_start_i),
+      .link_valid_i   (xing_i.link_valid),
+      .link_valid_o   (link_valid),
+      .link_invalid_o (link_invalid),
+      .invalid_count_o(invalid_count),
+      .forming_o      (forming),
+      .last_word_o    (last_word),
+      .word_o         (word_q),
+      .select_o       (select)
   );
 
   assign sel_header_q  = select[0];

@@ -41,10 +41,7 @@ module dtau_sums_framer #(
   logic [         5:0] invalid_count;
   logic [WordBits-1:0] header;
 
-  always_comb begin
-    invalid_count = 6'(Cfg.NumLinks) - 6'($countones(link_valid));
-    header = out_header(xing_i.tag, link_valid, link_invalid, sort_overflow_i != '0, KindSums);
-  end
+  assign header = out_header(xing_i.tag, link_valid, link_invalid, sort_overflow_i != '0, KindSums);
 
   logic             [WordBits-1:0] summary_q;
   logic             [        31:0] mask_word_q;
@@ -70,16 +67,17 @@ module dtau_sums_framer #(
   dtau_frame_words #(
       .Cfg(Cfg)
   ) u_words (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .frame_start_i (frame_start_i),
-      .link_valid_i  (xing_i.link_valid),
-      .link_valid_o  (link_valid),
-      .link_invalid_o(link_invalid),
-      .forming_o     (forming),
-      .last_word_o   (last_word),
-      .word_o        (word_q),
-      .select_o      (sel_q)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .frame_start_i  (frame_start_i),
+      .link_valid_i   (xing_i.link_valid),
+      .link_valid_o   (link_valid),
+      .link_invalid_o (link_invalid),
+      .invalid_count_o(invalid_count),
+      .forming_o      (forming),
+      .last_word_o    (last_word),
+      .word_o         (word_q),
+      .select_o       (sel_q)
   );
 
   // WORD CONTENT
