@@ -326,6 +326,14 @@ module tb_ditau;
     for (int i = 0; i < NumOut; i++) add_own(tau(900 - 7 * i, i % CoreCols, i / CoreCols));
     end_case();
 
+    // Only the last own rank may be sub-leading, so the best own pair reads it
+    begin_case("last own rank sub-leading", NumOut - 2);
+    for (int i = 0; i < NumOut; i++) begin
+      add_own(tau(900 - 7 * i, i % CoreCols, i / CoreCols, 1'b0, i == NumOut - 1));
+    end
+    rule_of[num_xings].wp_sub = 2'd2;
+    end_case();
+
     // Every own tau ahead of every neighbour tau, every pair qualifying
     begin_case("maximum count", NumOut * (NumOut - 1) / 2 + NumOut * 2 * NumOut);
     for (int i = 0; i < NumOut; i++) begin
