@@ -234,12 +234,17 @@ tag. The link validity and invalid flag it writes come from
      - link validity of the crossing, sampled with ``frame_start_i``
    * - ``link_valid_o``
      - ``link_valid_i`` with the links past the build's NumLinks cleared,
-       for the header, word 1 and the invalid-link count
+       for the header and word 1
    * - ``link_invalid_o``
      - a link of the build is not valid (header bit 21)
+   * - ``invalid_count_o``
+     - NumLinks minus the valid links of the build, for the invalid-link
+       count of the summary (6 bits)
 
-An assertion checks the flag against the count of valid links at every
-frame start.
+The flag is the compare of the masked validity with the link mask and does
+not wait for the count, which only the summary register takes. An
+assertion checks that the flag is set exactly when the count is not zero at
+every frame start.
 
 Unit boundaries
 ---------------
@@ -615,8 +620,8 @@ core can reach (8 in the reduced build).
    * - ``jets_o``
      - out
      - ``dtau_jet_t [jet_slots(Cfg)]``
-     - slot g holds the seed of core columns g(h + 1) to g(h + 1) + h, or
-       all zero
+     - slot g holds the seed of core columns g(h + 1) to g(h + 1) + h,
+       with its raw and compressed raw ET, or all zero
    * - ``xing_o``
      - out
      - ``dtau_xing_t``
@@ -641,7 +646,9 @@ column first, so the window needs no priming burst:
   Each triple serves three core columns, and every core column takes the
   greatest of its three triples (one in the reduced build). The seed bit
   needs the winner at the centre and the winner's raw ET above the
-  threshold. The window sum of E adds the three triple sums, 16 bits exact,
+  threshold. The winner index takes three values in two bits, and the
+  fourth selects the third triple, so the select is defined for every
+  index. The window sum of E adds the three triple sums, 16 bits exact,
   and the window flag ORs their invalid flags.
 - Slot select. A seed's window spans h + 1 core columns of its row, so
   every group of h + 1 core columns holds one seed at most. The seed bits of
@@ -650,6 +657,10 @@ column first, so the window needs no priming burst:
 - Delay line. The slot rows wait 12 stages, the last of which drives the
   outputs, so row i leaves at R + 32 + i with the tau rows of the
   calibration. This is the narrowest place in the unit for the wait.
+  Between the first two stages every slot takes its compressed raw ET
+  (``comp``, the count of JetCompTable entries at or below the raw ET),
+  which the jet path needs for the LUT address. A slot without a jet
+  compresses ET 0 to 0, so empty slots stay zero.
 
 The crossing summary and threshold are taken with the strobe. The next
 crossing arrives at R + 26, before row 0 leaves, so the summary moves to a
@@ -658,6 +669,7 @@ second register at R + 25 and into ``xing_o`` with row 0.
 Assertions at the end of the module check that:
 
 - every slot select is one-hot or zero,
+- the compressed ET of every output slot is that of its raw ET,
 - no two seeds of a crossing lie inside one window, against the seeds of
   the last h rows and those of the same row,
 - the seeds of every row equal its valid slots, so the seed count of a
@@ -772,9 +784,13 @@ flag and the LUT flag, and leaves bits [30:18] to the calibration. Ranks k
 and k + 6 (k + 2 reduced) read replicas 0 and 1 of ``u_jet_lut`` at
 R + 43 + k, in the slots of the isolation lookups, and the bank goes to the
 LUT one cycle ahead, so the jet LUT scrubs in the cycles of the e/gamma
-LUTs. The address is {|ieta| bin, c[4:1]} for compressed jet ET c, formed
-in the pick cycle. c[0] and the LUT ready bit of the crossing follow the pair
-through three register stages to the cycle its word arrives.
+LUTs. The address is {|ieta| bin, c[4:1]} for compressed jet ET c, which
+the jet finder forms in its delay line and which travels beside the raw ET
+through the sorter. The pick cycle therefore only selects the pair and
+registers its address, with no compare behind the pair select. An assertion
+checks c against the raw ET of every valid jet that enters the jet path.
+c[0] and the LUT ready bit of the crossing follow the pair through three
+register stages to the cycle its word arrives.
 
 The multiply is split over the two cycles before the framer. With the LUT
 word, the factor select and a whole 16 x 10 product in one cycle, the full
@@ -1014,10 +1030,11 @@ five cycles after that of the other six links,
 which puts link 6 at a latency of 45 cycles. The tower sums are ready long
 before and are held until word 4 has been formed.
 
-Both framers take their word index, word select and header link validity
-from ``dtau_frame_words``. The index returns to 0 after the CRC word, and the
-select is one-hot in flops loaded from the next index, so the CRC input is
-an AND-OR of the ten words with no decode in front of it. The CRC register
+Both framers take their word index, word select, header link validity and
+the invalid-link count of the summary from ``dtau_frame_words``. The index
+returns to 0 after the CRC word, and the select is one-hot in flops loaded
+from the next index, so the CRC input is an AND-OR of the ten words with no
+decode in front of it. The CRC register
 returns to its seed after each frame. The header comes from
 ``out_header`` in ``dtau_cand_pkg``, which both framers call, with kind 3
 and the jet sort overflow in bit 18. The summary keeps the jet LUT and
@@ -1291,6 +1308,16 @@ select of the word read then comes from a flop and not from the priority
 logic, which kept it off the front of the CRC tree. The pins reach this
 register through the start priority alone, a few gates.
 
+The CRC input reads the taps through four more copies of that register
+(``gen_crc_pick``), each selecting eight bits of the word, as the link lanes
+copy their start of frame. ``pick_q`` drove 36 loads unbuffered, the word
+bits of the CRC among them, and the CRC register behind it missed the clock
+by 48 ps with ideal clocks in the full top (``make synth``, revision
+ab6fa9e). ``pick_q`` still selects the
+word for the header checks, the tau capture and the trailer compare. The
+copies carry the ``keep`` attribute so that synthesis does not join them,
+and an assertion checks that each equals ``pick_q`` in every cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -1482,7 +1509,12 @@ own.
   with equal keys the lower word is kept. The count adds the pass bits.
 - Own partial. The lowest passing tester holds the best own pair of its
   cycle, and it replaces the partial when its {sub-leading rank, leading
-  rank} is lower. Under key order this equals a key compare.
+  rank} is lower. Under key order this equals a key compare. The two leg
+  words are read from the own taus by the ranks of that tester. A rank is
+  4 bits for 12 taus in the full and min builds, and ranks 12 to 15 can
+  stand in a tester register only before its first load, so such a rank
+  reads a zero word instead of x. The data is zeroed rather than the rank
+  clamped, which keeps the compare off the select lines of the read.
 
 The first fold of a crossing loads the partials instead of comparing. The
 partials are final at R + 59 (R + 55 reduced) and are held until the next
@@ -1582,6 +1614,7 @@ Assertions in ``dtau_ditau`` check that:
   lane,
 - the valid own taus have strictly decreasing keys, and own pair k comes
   in R + 46 + k,
+- both ranks of a passing own pair name an own tau when it is folded,
 - crossings are at least one crossing period apart, and ``bank_i`` is
   known and does not change over the test cycles.
 
@@ -1685,6 +1718,14 @@ write-back of the corrected word, so a pass over one bank takes
 while a pair is open in its bank and a pair never starts beside a window
 access, so the wait is at most one cycle after init.
 
+The entry counter of the scrubber and the entry field of the window index
+are 5 bits for 18 entries. Reset and the window's address check keep both
+within the table, but the scrub read and the window read take entry 0 for
+an index past it, so that neither read gives x in any state. A scrub pair
+on such an index writes nothing back, since the write-back compares the
+counter itself. An assertion checks that the scrub counter stays within the
+table after reset.
+
 A testbench reaches the pile-up codeword of bank B, nTT bin b and |ieta|
 bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the top. The
 array is written only by the init pass, scrub write-backs and window
@@ -1785,3 +1826,38 @@ cycle the request arrives, so only its response moves, by one cycle.
 In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
 from 256 x 128 macros would save that half column, but one tile shape keeps
 the wrapper simple, and the payload RAM is the only user.
+
+Reads by index
+--------------
+
+A read of an array by a register or signal whose type allows more values
+than the array has entries would give x for the values past the end, which
+synthesis may fill as it likes and which equivalence cannot compare. Every
+such read in ``rtl/`` is therefore defined for every index:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array and index
+     - Past the end
+   * - ``dtau_ditau``
+     - own taus (12) by the ranks of the own partial (4 bits)
+     - zero word
+   * - ``dtau_pileup_lut``
+     - entries of a bin (18) by the scrub counter and by the window index
+       (5 bits)
+     - entry 0
+   * - ``dtau_csr``
+     - LINK_STATUS values (36) by the decoded index (6 bits)
+     - read data 0
+   * - ``dtau_jet_finder``
+     - the three triples of a seed window by the winner index (2 bits)
+     - third triple
+
+The other reads by index are of arrays whose size is a power of two with an
+index of exactly that width (the elastic buffers, the banks, the LUT and
+spy RAMs, the e/gamma decision bits and the coefficient and exchange
+registers). The writes by index past the end (the collected own pairs of
+the pair finder, the candidate words of the output framer and the sorter
+slots in the reduced build) are ignored, as the language defines.
