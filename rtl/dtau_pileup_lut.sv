@@ -71,18 +71,13 @@ module dtau_pileup_lut #(
   logic                 win_write;
   logic [  BinBits-1:0] win_bin;
   logic [EntryBits-1:0] win_entry;
-  logic [EntryBits-1:0] win_read_entry;
   logic [ CodeBits-1:0] win_code;
   logic [ CodeBits-1:0] win_read_code_q;
   logic [    Banks-1:0] scrub_check_q;
 
-  assign win_bin = win_req_i.addr[IndexBits+:BinBits];
+  assign win_bin   = win_req_i.addr[IndexBits+:BinBits];
   assign win_entry = win_req_i.addr[EntryBits-1:0];
   assign win_write = win_issue && win_req_i.write;
-
-  // The window never issues an entry past the table, but the read index is
-  // clamped as well, so the read is defined for any address.
-  assign win_read_entry = 32'(win_entry) < Entries ? win_entry : '0;
 
   // SCRUB PAIRS
   // A pair reads one entry into a register and, one cycle later, writes back
@@ -91,7 +86,6 @@ module dtau_pileup_lut #(
   logic [Banks-1:0]                scrub_start;
   logic [Banks-1:0][  BinBits-1:0] scrub_bin_q;
   logic [Banks-1:0][EntryBits-1:0] scrub_entry_q;
-  logic [Banks-1:0][EntryBits-1:0] scrub_read_entry;
   logic [Banks-1:0][ CodeBits-1:0] scrub_code_q;
   logic [Banks-1:0][ CodeBits-1:0] scrub_fixed;
   logic [Banks-1:0]                scrub_sec;
@@ -125,17 +119,12 @@ module dtau_pileup_lut #(
   end
 
   // An entry past the table, which reset never leaves in the counter, reads
-  // entry 0 instead of x. Its write-back matches no entry.
-  always_comb begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      scrub_read_entry[bank] = 32'(scrub_entry_q[bank]) < Entries ? scrub_entry_q[bank] : '0;
-    end
-  end
-
+  // the codeword of pile-up 0 instead of x, so it gives no event.
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < Banks; bank++) begin
       if (scrub_start[bank]) begin
-        scrub_code_q[bank] <= code_q[bank][scrub_bin_q[bank]][scrub_read_entry[bank]];
+        scrub_code_q[bank] <= 32'(scrub_entry_q[bank]) < Entries ?
+            code_q[bank][scrub_bin_q[bank]][scrub_entry_q[bank]] : DefaultCode;
       end
     end
   end
@@ -294,9 +283,12 @@ module dtau_pileup_lut #(
   logic                win_read_sec;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The window issues no entry past the table, but such an entry reads the
+  // codeword of pile-up 0, so the read is defined for any address.
   always_ff @(posedge clk_i) begin
     if (win_issue && !win_req_i.write) begin
-      win_read_code_q <= code_q[win_bank][win_bin][win_read_entry];
+      win_read_code_q <= 32'(win_entry) < Entries ? code_q[win_bank][win_bin][win_entry] :
+          DefaultCode;
     end
   end
 
