@@ -1720,11 +1720,11 @@ access, so the wait is at most one cycle after init.
 
 The entry counter of the scrubber and the entry field of the window index
 are 5 bits for 18 entries. Reset and the window's address check keep both
-within the table, but the scrub read and the window read take entry 0 for
-an index past it, so that neither read gives x in any state. A scrub pair
-on such an index writes nothing back, since the write-back compares the
-counter itself. An assertion checks that the scrub counter stays within the
-table after reset.
+within the table, but the scrub read and the window read give the codeword
+of pile-up 0 for an index past it, so that neither read gives x in any
+state. A scrub pair on such an index finds no error and writes nothing
+back. An assertion checks that the scrub counter stays within the table
+after reset.
 
 A testbench reaches the pile-up codeword of bank B, nTT bin b and |ieta|
 bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the top. The
@@ -1847,7 +1847,7 @@ such read in ``rtl/`` is therefore defined for every index:
    * - ``dtau_pileup_lut``
      - entries of a bin (18) by the scrub counter and by the window index
        (5 bits)
-     - entry 0
+     - codeword of pile-up 0
    * - ``dtau_csr``
      - LINK_STATUS values (36) by the decoded index (6 bits)
      - read data 0
