@@ -1861,3 +1861,9 @@ spy RAMs, the e/gamma decision bits and the coefficient and exchange
 registers). The writes by index past the end (the collected own pairs of
 the pair finder, the candidate words of the output framer and the sorter
 slots in the reduced build) are ignored, as the language defines.
+
+Synthesis warns of a read that can pass the end of its array when it reads
+the design (``make elab``). Before these fixes it named every read in the
+table except the pile-up window read, and it names none in any build now.
+The warning does not see a clamp of the index in a separate signal, so each
+read is written with its guard around the array read itself.
