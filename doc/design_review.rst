@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had the
 requirements and the plan only. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
 marked with a letter, the review of the jets and energy sums added I to
-M, and the review of the di-tau exchange added N to Q. The table
+M, the review of the di-tau exchange added N to Q, and the review of the
+readout on level-1 accept added R to AA. The table
 keeps each case, the fix now in the design, and the test or run that covers
 it. "Planned" means the test is in the test plan but the part it covers is
 not yet in RTL.
@@ -297,3 +298,81 @@ not yet in RTL.
        the handshake on both sides of the sampling cycle, eight equal
        headers and status bits that match the pair result in every
        crossing)
+   * - R
+     - One L1A with the derandomizer empty and the DAQ ready. The header
+       leaves marked clean, and the last pair of link 7 is decoded 73 cycles
+       later with a double-bit error, so corrupt data would leave under a
+       clean header.
+     - high (unflagged corruption)
+     - The payload error flags go in the trailer, which leaves after the
+       last pair is decoded, and the playback bit stays in the stored
+       headers.
+     - top cases ``readout_buffer_upsets`` and ``readout_derand_upsets`` (a double-bit upset in the last pair sent, single-bit upsets corrected, trailer flags, READOUT_ECC_COUNT and sticky bit 18), derandomizer unit testbench
+   * - S
+     - Links 0 to 5, 6 and 7 complete their word pairs at different phases,
+       so 15 row pieces of different crossings would need 9 write cycles of
+       10, three at once in one cycle, in a RAM with no write mask.
+     - high (the buffer cannot be built as planned)
+     - Skew registers delay links 0 to 5 by eight cycles and link 6 by
+       three, so row p holds pair p of every link and is written whole at R
+       + 55, 57, 59, 61 and 62. The other five cycles of each crossing read.
+     - top case ``readout_back_to_back`` (L1As in consecutive crossings for a whole derandomizer depth, every fragment word against the model), the latency buffer unit testbench (every write and read cycle of the RAM port), the assertion of the latency buffer that no read meets a write
+   * - T
+     - Ready low, BUSY_ON 4 and a payload of 8. The timing system still
+       sends L1As while it reacts to busy, and with BUSY_ON 1 busy is high
+       at one L1A per eight crossings, because a fragment holds its slot 87
+       cycles.
+     - high (truncation while the timing system obeys busy)
+     - The reaction rule (K = 8 L1As after busy rises, 2 in the reduced
+       build) is in the specification. The payload holds 16 fragments (4),
+       the descriptor FIFO 32 (8), and BUSY_ON is at most the payload depth
+       minus K, a larger write being refused.
+     - top case ``readout_busy_rule`` (ready low until busy, then K more L1As, no truncation and no loss)
+   * - U
+     - L1A_LAT 500, BUSY_ON 4, ready low after lock. No-data fragments take
+       descriptors but no payload, so with 3 data fragments the FIFO fills
+       at a payload of 3 and the 17th L1A is lost with busy low.
+     - high (lost L1A while the timing system obeys busy)
+     - Busy is also raised by the descriptor occupancy, at the descriptor
+       depth minus K.
+     - top case ``readout_busy_descriptors`` (no-data L1As after lock with ready low, busy from the descriptor count, no loss)
+   * - V
+     - A word count and a CRC-32 in one 32-bit trailer word.
+     - low
+     - Two trailer words, 77 words a fragment.
+     - every fragment of every top case, word count and CRC checked by the model with ``zlib.crc32``, derandomizer unit testbench
+   * - W
+     - Rows hold pair p of every link, so sending link by link needs 40 row
+       reads a fragment and leaves gaps inside it.
+     - low (gaps inside a fragment)
+     - The payload is sent in row order, without the spare slots.
+     - top cases ``readout_back_to_back`` and ``readout_sustained`` with ready high, the DAQ sink assertion that valid stays high inside a fragment
+   * - X
+     - Events 100 to 115 are queued with ready low and event 116 is lost.
+       Event 100 leaves next and would carry the lost flag.
+     - low
+     - A pending gap bit goes into the next descriptor queued, and survives
+       ECR.
+     - top case ``readout_rule_broken`` (a timing system that breaks the rule: truncated fragments, a lost L1A and the gap flag on the next fragment queued only)
+   * - Y
+     - After a relock an L1A before the next ``bc0_i`` has no phase and is
+       dropped, so every later event number is one short with no flag.
+       After reset, numbering restarts at 0 as after an ECR.
+     - low
+     - Before lock every strobe is an L1A with no data. A not-synchronised
+       flag is set by reset and cleared by the first ECR.
+     - top cases ``readout_relock`` (an L1A between a relock and the next ``bc0_i``) and ``readout_reset_ecr`` (fragments after reset before and after the first ECR)
+   * - Z
+     - The enable is cleared for three L1As and set again. Event numbers
+       jump by three with no flag.
+     - low
+     - Skipped L1As are counted, and the first fragment queued after them
+       carries the gap flag.
+     - top case ``readout_enable`` (the enable cleared for three L1As and set again: skipped count and gap flag)
+   * - AA
+     - The plan put the last stored word near R(n) + 57, but word 0 of link
+       7 leaves at R(n) + 54, so word 8 leaves at R(n) + 62.
+     - low
+     - The figures are corrected, and the legal L1A_LAT range derives from
+       R(n) + 62.
+     - top case ``readout_l1a_lat_edges`` (L1A_LAT at both ends of its legal range and one step outside each)
