@@ -100,6 +100,16 @@ switch $unit {
     set registered_inputs {raw_et_i et_i valid_i xing_valid_i xing_i jet_thr_i}
     set registered_outputs {}
   }
+  dtau_jet_path {
+    # Output delay registers of the jet finder, the bank register of the
+    # timing unit and the window request register of the register block. The
+    # outputs keep half the cycle. The energy sums load the frame exports
+    # under the frame start, and the register block and the candidate path's
+    # LUT status take the rest through logic.
+    set registered_inputs {active_bank_i row_valid_i row_index_i jets_i xing_i
+      win_req_i}
+    set registered_outputs {}
+  }
   dtau_energy_sums {
     # Output registers of the pile-up stage, the threshold and coefficient
     # registers of the register block, and the frame start registers of the
