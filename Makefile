@@ -134,17 +134,9 @@ define pnr_piece
 endef
 
 # The routed netlist against the RTL, guided by the stages of its synthesis.
-# The registers that synthesis merged in dtau_csr and dtau_pileup agree only
-# after a reset, so those units are compared from reset. The pile-up stage
-# also holds registers without reset (the tower pipeline and the LUT
-# table), which may then start in any state. The index of its scrub read can
-# name entries past the end of the LUT table, which the reference reads as x.
-# The index wraps at the last entry after reset, but the proof closes only
-# when that x may be any value.
+# The registers that synthesis merged in dtau_csr agree only after a reset, so
+# that unit is compared from reset.
 equiv_mode_dtau_csr = reset
-equiv_mode_dtau_pileup = reset
-equiv_unset_free_dtau_pileup = 1
-equiv_x_any_dtau_pileup = 1
 
 define equiv_piece
 	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) EQUIV_UNSET_FREE=$(or $(equiv_unset_free_$(1)),0) \
