@@ -133,10 +133,10 @@ define pnr_piece
 	$(call equiv_piece,$(1),$(2),$(3))
 endef
 
-# The routed netlist against the RTL, guided by the stages of its synthesis.
-# The registers that synthesis merged in dtau_csr agree only after a reset, so
-# that unit is compared from reset.
-equiv_mode_dtau_csr = reset
+# The routed netlist against the RTL, guided by the stages of its synthesis,
+# from any state. A unit that closes only from reset can set
+# equiv_mode_dtau_<unit> = reset, and then equiv_unset_free_dtau_<unit> = 1
+# and equiv_x_any_dtau_<unit> = 1, each with its reason.
 
 define equiv_piece
 	EQUIV_MODE=$(or $(equiv_mode_$(1)),replace) EQUIV_UNSET_FREE=$(or $(equiv_unset_free_$(1)),0) \
