@@ -143,6 +143,16 @@ switch $unit {
       tau_valid_i tau_index_i tau_word_i exch_id_i rule_i}
     set registered_outputs {}
   }
+  dtau_readout {
+    # Output registers of the eight framers, and the configuration, readout
+    # control and region ID registers of the register block. The timing
+    # status and the release tag pass logic in the timing unit, the marks
+    # clear is decoded from the write, and l1a_i, ecr_i and daq_ready_i are
+    # top ports, so those keep half the cycle, as do the outputs.
+    set registered_inputs {orbit_len_i release_lat_i ctrl_i region_id_i
+      link_tx_i}
+    set registered_outputs {}
+  }
   dtau_csr {
     # Lane and exchange lane status registers, the response registers of the
     # six LUTs and the drop registers of the three sorters. The timing status,
