@@ -100,6 +100,16 @@ switch $unit {
     set registered_inputs {raw_et_i et_i valid_i xing_valid_i xing_i jet_thr_i}
     set registered_outputs {}
   }
+  dtau_jet_path {
+    # Output delay registers of the jet finder, the bank register of the
+    # timing unit and the window request register of the register block. The
+    # outputs keep half the cycle. The energy sums load the frame exports
+    # under the frame start, and the register block and the candidate path's
+    # LUT status take the rest through logic.
+    set registered_inputs {active_bank_i row_valid_i row_index_i jets_i xing_i
+      win_req_i}
+    set registered_outputs {}
+  }
   dtau_energy_sums {
     # Output registers of the pile-up stage, the threshold and coefficient
     # registers of the register block, and the frame start registers of the
@@ -131,6 +141,16 @@ switch $unit {
     # those keep half the cycle.
     set registered_inputs {drop_i frame_start_i frame_xing_i sort_overflow_i
       tau_valid_i tau_index_i tau_word_i exch_id_i rule_i}
+    set registered_outputs {}
+  }
+  dtau_readout {
+    # Output registers of the eight framers, and the configuration, readout
+    # control and region ID registers of the register block. The timing
+    # status and the release tag pass logic in the timing unit, the marks
+    # clear is decoded from the write, and l1a_i, ecr_i and daq_ready_i are
+    # top ports, so those keep half the cycle, as do the outputs.
+    set registered_inputs {orbit_len_i release_lat_i ctrl_i region_id_i
+      link_tx_i}
     set registered_outputs {}
   }
   dtau_csr {
