@@ -11,15 +11,22 @@ link carries the best di-tau pair found with the taus of the two
 neighbouring regions in phi, which arrive on four exchange inputs. The block
 runs on one 400 MHz clock, ten cycles per bunch crossing, on a fixed
 schedule that never stalls. Only the AXI4-Lite
-register port has backpressure.
+register port has backpressure. On every level-1 accept the readout sends
+what the eight output links carried for the accepted crossing as a fragment
+on a DAQ port with valid/ready backpressure, and raises `busy_o` to throttle
+the timing system before anything is lost.
 
-Release 1.2 completes the requirements' later work with the di-tau
-candidate exchange across phi. It came with its unit testbenches, top-level
-cases and a ring testbench of three regions, proofs of the pair finder and
-the exchange lanes, mutant rows, cover points, synthesis of every build,
-layouts of the units it added or changed and of the reduced top (the
-routed exchange still lacks its equivalence proof, see Known issues), and a
-gate-level run with all eight links. Release 1.1 (commit 1c98719) added
+Release 1.2.1 fixes the sign-off misses of release 1.2: every read of an
+array by an index is defined in every state, the routed exchange is proved
+equal to its RTL, the two paths that missed with ideal clocks are fixed,
+the tie rule of the pair finder is proved, and the jet path is laid out
+alone. The readout on level-1 accept is on main in every build with its
+model, unit testbenches, top-level cases and mutant rows. Its closure
+(proofs, cover points, layout of the whole reduced top with it, gate level)
+belongs to release 1.3 and is not done yet (see Known issues).
+
+Release 1.2 completed the requirements' later work with the di-tau
+candidate exchange across phi. Release 1.1 (commit 1c98719) added
 e/gamma identification, the 9 x 9 jet finder and the regional energy sums
 to release 1.0 of the tau block (commit f9d253e). The measured results name
 the revision they were taken on.
@@ -55,6 +62,16 @@ the revision they were taken on.
  | dtau_exchange: four exchange lanes (window, CRC, header checks, |
  | lane state), pair finder over the own taus of dtau_cand_path    |--> link_tx_o[7]
  | and the neighbour taus, di-tau framer                           |
+ +-----------------------------------------------------------------+
+
+ link_tx_o[0..7] as sent
+      |
+      v
+ +-----------------------------------------------------------------+
+ | dtau_readout: l1a_i, ecr_i sampling and event number (dtau_l1a),|--> daq_tx_o
+ | latency buffer of 512 crossings (dtau_latency_buffer),          |<-- daq_ready_i
+ | derandomizer and fragment sender (dtau_derand,                  |--> busy_o
+ | dtau_frag_sender)                                               |
  +-----------------------------------------------------------------+
 
  bc0_i --> dtau_timing (release timeline and crossing tag to every unit)
@@ -148,11 +165,41 @@ the block, and the specification decides any disagreement.
 - AXI4-Lite register block with per-link status and counters, sticky errors
   with interrupt enables, LUT windows and the commit. `include/dtau_regs.h`
   gives the addresses and fields.
+- Readout on level-1 accept in every build. The latency buffer keeps words
+  0 to 8 of the eight output frames of the last 512 crossings (16 in the
+  reduced build) as sent, with SECDED on every pair of words, in a one-port
+  RAM with five fixed write and five fixed read cycles per crossing. An
+  L1A in phase 0 accepts the crossing L1A_LAT crossings earlier. The
+  derandomizer queues up to 16 fragments with data and 32 in all (4 and 8
+  reduced), and the sender puts out 77-word fragments (header, event
+  number, orbit, the 72 stored words, word count with the error flags,
+  CRC-32), one word per cycle with no gap, 24 cycles after the L1A when
+  nothing is queued. `busy_o` rises on either occupancy early enough for
+  the 8 L1As (2 reduced) that the timing system may still send. Truncated
+  and lost L1As, L1As skipped while disabled and uncorrectable pairs are
+  flagged in the fragments and counted, and a gap flag marks the first
+  fragment after any missing event.
 - Spy RAM of 64 crossings between the lane release and the grid (full and
   reduced builds). It captures the payload and link validity of 64
   consecutive crossings, or plays its contents to the grid in place of the
   released crossings, without moving the latency. Software reads and writes
   it through the SPY window while it is idle.
+
+## Registers
+
+The Interface specification gives every field, reset value and access
+rule, and `include/dtau_regs.h` the addresses.
+
+| Addresses | Registers |
+|---|---|
+| 0x00000 to 0x00028 | ID, CAPS, CTRL (relock), STATUS, ORBIT_LEN, RELEASE_LAT, SEED_THR, NTT_THR, LINK_MASK0/1, ORBIT_COUNT |
+| 0x00030 to 0x00048 | ERR_STICKY (bits 0 to 18), IRQ_ENABLE, LUT_STATUS, LUT_COMMIT, LUT_ERR_COUNT, LUT_ERR_CAPTURE, DROP_COUNT |
+| 0x0004C to 0x0007C | SPY_CTRL, EG_THR, EG_DROP_COUNT, JET_THR, JET_DROP_COUNT, SUM_THR, HT_THR, REGION_ID, EXCH_ID, EXCH_MASK, DITAU_THR, DITAU_WP, DITAU_DR2 |
+| 0x00080 to 0x0009C | SUM_COEF of each core row |
+| 0x000A0 to 0x000B8 | READOUT_CTRL (enable, L1A_LAT, BUSY_ON, BUSY_OFF), READOUT_STATUS (occupancies, high-water marks, busy), READOUT_EVENT, READOUT_L1A_COUNT, READOUT_LOSS_COUNT, READOUT_SKIP_COUNT, READOUT_ECC_COUNT |
+| 0x00100, 0x00200 | LINK_STATUS per link, EXCH_STATUS and EXCH_COUNT per exchange lane |
+| 0x01000 to 0x11FFF | LUT windows, shadow and active banks |
+| 0x20000 | spy window |
 
 ## Running
 
