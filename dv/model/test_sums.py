@@ -346,8 +346,9 @@ def test_sums_registers():
     ops = sc.set_sums(0xFFFFFFFF, 0xFFFFFFFF, {0: 0xFFFFFFFF, 7: 0x8000C000})
     reads = [sc.read(REG_SUM_THR), sc.read(REG_HT_THR), sc.read(REG_SUM_COEF),
              sc.read(REG_SUM_COEF + 4 * 7), sc.read(REG_SUM_COEF + 4)]
-    unmapped = [sc.read(REG_SUM_COEF + 4 * 8), sc.write(REG_SUM_COEF + 4 * 8, 1),
-                sc.read(REG_SUM_COEF + 2), sc.read(0x2C)]
+    # the word after the last row is READOUT_CTRL, where 1 is an L1A_LAT below its range
+    after = [sc.read(REG_SUM_COEF + 4 * 8), sc.write(REG_SUM_COEF + 4 * 8, 1)]
+    unmapped = [sc.read(REG_SUM_COEF + 2), sc.read(0x2C)]
     sc.commit(5)
     refused = [sc.write(REG_SUM_THR, 1), sc.write(REG_HT_THR, 1), sc.write(REG_SUM_COEF, 1)]
     kept = sc.read(REG_SUM_COEF)
@@ -355,7 +356,9 @@ def test_sums_registers():
     sc.finish()
     assert caps.seen & 1 << 4 and all(op.resp == OKAY for op in ops)
     assert [op.seen for op in reads] == [0x1FF, 0x1FFF, 0xFFFFFFFF, 0x8000C000, 0]
-    assert [op.resp for op in unmapped] == [SLVERR] * 4
+    assert REG_SUM_COEF + 4 * 8 == REG_READOUT_CTRL
+    assert after[0].resp == OKAY and after[0].seen >> 4 & 0x3FF != 0 and after[1].resp == SLVERR
+    assert [op.resp for op in unmapped] == [SLVERR] * 2
     assert [op.resp for op in refused] == [SLVERR] * 3 and kept.seen == 0xFFFFFFFF
 
 

@@ -7,6 +7,7 @@ from . import algorithm, ditau, exchange, sums
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, jet_frames, output_frames, payload_slots, tower_position
 from .lut_errors import KIND_OF, LutErrors
+from .readout import Readout
 
 DOWN, ALIGNING, UP = 0, 1, 2
 GOOD, FRAMING, CRC, LINK_ID, BX = "good", "framing", "crc", "id", "bx"
@@ -159,6 +160,7 @@ class Block:
         self.lock_count = 0
         self.reset_release = 10
         self.lut_errors = LutErrors(self)
+        self.readout = Readout(self)
         self._internal_reset()
         self._receive()
 
@@ -299,17 +301,20 @@ class Block:
             if cycle in resets and cycle > 0:
                 self._reset_at(cycle, resets[cycle])
             if self.in_reset[cycle]:
+                self.readout.idle(cycle)
                 continue
             self._init_pass(cycle)
             self.lut_errors.step(cycle)
             self._timing(cycle)
             self._exchange(cycle)
+            self.readout.step(cycle)
             self._commit_timer(cycle)
             self._axi(cycle)
         # Crossings judged after END still complete their link 7 frames.
         while self.exch_pending:
             self._judge(self.exch_pending.pop(0))
         self.lut_errors.finish(stim.end)
+        self.readout.finish()
         if self.axi_index < len(stim.axi):
             op = stim.axi[self.axi_index]
             self.fail(f"AXI command at cycle {op.cycle} ({op.note or hex(op.addr)}) not done by END")
@@ -333,6 +338,7 @@ class Block:
             t.hi = min(t.hi, cycle)
         self._internal_reset()
         self.lut_errors.reset(cycle)
+        self.readout.reset(cycle)
         self.reset_release = cycle + length
 
     def _init_pass(self, cycle):
@@ -459,6 +465,7 @@ class Block:
         xing = Crossing(self.lock_count, number, cycle, bx, orbit, bank, lut_ready,
                         states, classes, valids)
         xing.lane_payload = [lane.payload for lane in self.lanes]
+        self.readout.released(xing)
         xing.region_id = self._tag_value(REG_REGION_ID, cycle)
         xing.exch_mask = self._tag_value(REG_EXCH_MASK, cycle)
         xing.rule = ditau.PairRule.from_registers(self.ditau_thr[bank], self.ditau_wp[bank],
@@ -991,6 +998,9 @@ class Block:
         }
         if addr in simple:
             return simple[addr], OKAY
+        value = self.readout.read_value(addr)
+        if value is not None:
+            return value, OKAY
         row = self._sum_coef_row(addr)
         if row is not None:
             return self.sum_coef[shadow][row], OKAY
@@ -1162,6 +1172,8 @@ class Block:
             return OKAY
         if addr == REG_SPY_CTRL and cfg.has_spy:
             return self._spy_control(data, lo, hi, source)
+        if REG_READOUT_CTRL <= addr <= REG_READOUT_ECC_COUNT and not addr & 3:
+            return self.readout.write(addr, data, lo, hi, source)
         if REG_LINK_STATUS <= addr < REG_LINK_STATUS + 4 * cfg.num_links and not addr & 3:
             lane = self.lanes[(addr - REG_LINK_STATUS) // 4]
             lane.crc = lane.bx = lane.framing = lane.link_id = 0

@@ -20,6 +20,10 @@ class Config:
     has_spy: bool
     has_pileup: bool
     jet_half: int
+    readout_depth: int = 512      # D, crossings held by the latency buffer
+    payload_slots: int = 16       # Fp, fragments with data in the derandomizer
+    descriptors: int = 32         # Fd, fragments queued in all
+    busy_reaction: int = 8        # K, L1As the timing system may send after busy rises
 
     @property
     def core_rows(self):
@@ -73,7 +77,8 @@ class Config:
 
 FULL = Config("full", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, True, True, 4)
 MIN = Config("min", 36, 16, 36, 4, 4, 9, 4, 2, 2, 4, 12, 4, 5, False, False, 4)
-REDUCED = Config("reduced", 4, 6, 8, 1, 1, 4, 1, 1, 2, 2, 4, 2, 2, True, True, 1)
+REDUCED = Config("reduced", 4, 6, 8, 1, 1, 4, 1, 1, 2, 2, 4, 2, 2, True, True, 1,
+                 readout_depth=16, payload_slots=4, descriptors=8, busy_reaction=2)
 BUILDS = {"full": FULL, "min": MIN, "reduced": REDUCED}
 
 # FIXED CONSTANTS
@@ -157,6 +162,24 @@ DITAU_WP_MASK = 0xF
 DITAU_DR2_MASK = 0x03FF03FF
 DITAU_DR2_RESET = 0x03FF0000
 
+# Readout
+READOUT_LATENCY = 24          # F, L1A to fragment word 0 with the port free
+FRAGMENT_WORDS = 77
+SHORT_FRAGMENT_WORDS = 5      # no data or truncated
+FRAGMENT_MARKER = 0xA5
+READOUT_ROWS = 5              # word pairs 0-1, 2-3, 4-5, 6-7 and word 8 of every link
+PAIR_DATA_BITS = 64
+PAIR_CODE_BITS = 72
+EVENT_BITS = 24
+L1A_LAT_MIN = 6
+L1A_LAT_ABOVE_DEPTH = 107     # L1A_LAT may reach D + 107
+L1A_LAT_RESET = 20
+READOUT_COUNT_MAX = 0xFFFF
+LB_WRITE_OFFSET = 55          # pair p of crossing n written at R(n) + 55 + 2p, word 8 at R(n) + 62
+LB_LAST_WRITE = 62
+LB_READ_OFFSET = 53           # rows 0 to 4 read at R(k) + 53, 54, 56, 58 and 60
+LB_READ_ROWS = (0, 1, 3, 5, 7)
+
 # REGISTER MAP
 REG_ID = 0x00000
 REG_CAPS = 0x00004
@@ -190,6 +213,13 @@ REG_DITAU_THR = 0x00074
 REG_DITAU_WP = 0x00078
 REG_DITAU_DR2 = 0x0007C
 REG_SUM_COEF = 0x00080
+REG_READOUT_CTRL = 0x000A0
+REG_READOUT_STATUS = 0x000A4
+REG_READOUT_EVENT = 0x000A8
+REG_READOUT_L1A_COUNT = 0x000AC
+REG_READOUT_LOSS_COUNT = 0x000B0
+REG_READOUT_SKIP_COUNT = 0x000B4
+REG_READOUT_ECC_COUNT = 0x000B8
 REG_LINK_STATUS = 0x00100
 REG_EXCH_STATUS = 0x00200     # + 8 per exchange lane
 REG_EXCH_COUNT = 0x00204
@@ -235,7 +265,10 @@ ERR_EXCH_BX = 12
 ERR_EXCH_WINDOW = 13
 ERR_EXCH_DOWN = 14
 ERR_EXCH_UNUSABLE = 15
-ERR_BITS = 16
+ERR_L1A_LOST = 16
+ERR_STROBE = 17
+ERR_READOUT_DED = 18
+ERR_BITS = 19
 ERR_MASK = (1 << ERR_BITS) - 1
 
 OKAY = 0
@@ -252,5 +285,6 @@ def spy_valid_addr(crossing, high=False):
 
 def caps_value(cfg):
     return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | 1 << 4 | 1 << 5
+            | 1 << 6
             | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)

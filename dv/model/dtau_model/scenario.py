@@ -3,12 +3,13 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import algorithm, exchange, generators, jets, lut_errors, sums
+from . import algorithm, exchange, generators, jets, lut_errors, readout, sums
 from .block import (AXI_REG_DONE, AXI_WIN_DONE, AxiOp, Block, ModelError,
                     Stimulus)
 from .config import *  # noqa: F401,F403
 from .frames import header_word, input_frame, link_slots
 from .block import AXI_READY, AXI_SPY_CTRL_DONE, SPY_CTRL_DELAY, SPY_GUARD, SPY_LAST_CYCLE
+from .timing_system import DaqReady, TimingSystem, drain_cycles
 
 
 class ScenarioError(Exception):
@@ -46,6 +47,12 @@ class Scenario:
         self.content = {}
         self.neighbours = {}
         self.exch_pins = {}
+
+        # readout
+        self.timing = TimingSystem(self.cfg, seed)
+        self.daq = DaqReady(seed)
+        self.readout_rng = np.random.default_rng([seed, 5])
+        self.ram_upsets = []
 
     def _default_skews(self):
         ages = [int(a) for a in self.rng.integers(ANCHOR_AGE_MIN, ANCHOR_AGE_MAX + 1,
@@ -172,7 +179,10 @@ class Scenario:
         phi = (region x core rows + i + 0.5) x 2 pi / towers_per_turn."""
         return region_coefs(self.cfg, region, towers_per_turn)
 
-    def configure(self, orbit_len=None, latency=None):
+    def configure(self, orbit_len=None, latency=None, readout_ctrl="random"):
+        """Writes the orbit length and release latency for the next lock, and READOUT_CTRL:
+        by default the readout enabled with a random L1A_LAT that records crossings at this
+        release latency and random busy thresholds, or the given word, or nothing for None."""
         if orbit_len is not None:
             self.write(REG_ORBIT_LEN, orbit_len)
             if ORBIT_LEN_MIN <= orbit_len <= ORBIT_LEN_MAX:
@@ -180,7 +190,20 @@ class Scenario:
         if latency is not None:
             self.write(REG_RELEASE_LAT, latency)
             self.latency = latency & 0x3FF
+        if readout_ctrl == "random":
+            readout_ctrl = self.random_readout_ctrl().word
+        if readout_ctrl is not None:
+            self.write(REG_READOUT_CTRL, readout_ctrl, note="READOUT_CTRL")
         return self.sync()
+
+    def random_readout_ctrl(self):
+        rng = self.readout_rng
+        low, high = readout.lat_window(self.cfg, self.latency)
+        lat = int(rng.integers(low, min(high, low + 24) + 1))
+        top = readout.busy_on_max(self.cfg)
+        busy_on = int(rng.integers(max(1, top - 3), top + 1))
+        busy_off = int(rng.integers(1, busy_on + 1))
+        return readout.Ctrl(True, lat, busy_on, busy_off)
 
     # TIMING SYSTEM
 
@@ -191,6 +214,9 @@ class Scenario:
             self.at(at)
         self.bc0_origin = self.now
         self.link_origin = self.now + self.latency
+        self.timing.phase = self.bc0_origin % CYCLES_PER_BX
+        if self.timing.first is None:
+            self.timing.first = self.bc0_origin
         return self.now
 
     def bc0_cycle(self, orbit):
@@ -236,6 +262,25 @@ class Scenario:
 
     def relock(self):
         return self.write(REG_CTRL, 1, note="relock")
+
+    # READOUT
+
+    def l1a(self, cycle=None):
+        """l1a_i strobe in cycle, now by default, sent whatever busy_o says."""
+        self.timing.l1a.add(self.now if cycle is None else cycle)
+
+    def ecr(self, cycle=None):
+        self.timing.ecr.add(self.now if cycle is None else cycle)
+
+    def local_cycle(self, number, origin=None):
+        """Phase 0 of local crossing number of the lock at origin (the first lock by default)."""
+        return (self.bc0_origin if origin is None else origin) + CYCLES_PER_BX * number
+
+    def ram_upset(self, ram, addr, link, bits, cycle=None):
+        """Flips code bits of one link's pair in a row of the latency buffer (ram 0) or the
+        derandomizer (ram 1) in cycle, now by default."""
+        self.ram_upsets.append(readout.RamUpset(self.now if cycle is None else cycle, ram, addr,
+                                                readout.row_bits(link, bits)))
 
     # LINKS
 
@@ -532,6 +577,13 @@ class Scenario:
         stim = Stimulus(self.cfg, self.end_cycle, data, valid, sof, self._bc0_cycles(),
                         self.resets, self.axi, exch_data, exch_valid, exch_sof)
         lut_errors.attach(self, stim)
+        if self.quiet_cycle is not None:
+            settle = self.quiet_cycle - drain_cycles(self.cfg)
+            self.timing.stop = settle
+            self.daq.high_from = settle
+        stim.timing_system = self.timing
+        stim.daq_ready = self.daq.pattern(self.end_cycle)
+        stim.ram_upsets = sorted(self.ram_upsets, key=lambda u: u.cycle)
         self.stim = stim
         self.model = Block(stim).run()
         self._check_quiet()
@@ -563,6 +615,13 @@ class Scenario:
             busy.append("upsets or irq checks")
         if any(line[0] >= quiet for line in model.lut_errors.k_lines):
             busy.append("LUT word checks")
+        ro = model.readout
+        if any(c >= quiet for c in ro.l1a_pins + ro.ecr_pins):
+            busy.append("L1A or ECR strobes")
+        if any(cycle >= quiet for cycle, _, _ in ro.port):
+            busy.append("readout words")
+        if any(u.cycle >= quiet for u in stim.ram_upsets):
+            busy.append("RAM upsets")
         if busy:
             raise ScenarioError(f"block not quiet from {quiet}: {', '.join(busy)}")
 
@@ -600,6 +659,7 @@ class Scenario:
                 text = f"{op.cycle} P {op.addr:08x} {op.data:08x} {op.mask:08x} {op.tries}"
             events.append((op.cycle, 2 + order, text))
         events += lut_errors.drive_events(self)
+        events += self._readout_drive_events()
         if self.quiet_cycle is not None:
             events.append((self.quiet_cycle, 0, f"{self.quiet_cycle} QUIET"))
         events.sort(key=lambda e: (e[0], e[1]))
@@ -618,7 +678,41 @@ class Scenario:
         for cycle, bx, ref in model.x_lines:
             if cycle <= self.end_cycle:
                 lines.append(f"{cycle} X {bx} {ref}")
+        lines += self._readout_expect_lines()
         lines.sort(key=lambda line: int(line.split()[0]))
+        return lines
+
+    def _readout_drive_events(self):
+        ro = self.model.readout
+        events = [(cycle, 0, f"{cycle} L1A") for cycle in ro.l1a_pins]
+        events += [(cycle, 0, f"{cycle} ECR") for cycle in ro.ecr_pins]
+        ready = self.stim.daq_ready
+        changes = [0] + [int(c) for c in np.nonzero(ready[1:] != ready[:-1])[0] + 1]
+        events += [(cycle, 0, f"{cycle} DR {int(ready[cycle])}") for cycle in changes]
+        for upset in self.stim.ram_upsets:
+            bits = " ".join(str(bit) for bit in upset.bits)
+            events.append((upset.cycle, 1, f"{upset.cycle} V {upset.ram} {upset.addr} {bits}"))
+        return events
+
+    def _readout_expect_lines(self):
+        ro = self.model.readout
+        lines = []
+        for cycle, fragment, index in ro.port:
+            if cycle > self.end_cycle:
+                continue
+            sof, eof = int(index == 0), int(index == fragment.length - 1)
+            mask = fragment.masks.get(index, 0xFFFFFFFF)
+            if mask is None:
+                lines.append(f"{cycle} DC {sof} {eof}")
+            elif mask != 0xFFFFFFFF:
+                lines.append(f"{cycle} DM {fragment.words[index]:08x} {mask:08x} {sof} {eof}")
+            else:
+                lines.append(f"{cycle} D {fragment.words[index]:08x} {sof} {eof}")
+            if index == 0 and cycle == fragment.start:
+                lines.append(f"{cycle} F {fragment.l1a.cycle}")
+        for cycle, value in ro.busy_changes:
+            if cycle <= self.end_cycle:
+                lines.append(f"{cycle} Y {value}")
         return lines
 
 

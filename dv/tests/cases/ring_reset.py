@@ -37,7 +37,8 @@ def build(ring):
     held = ring[HELD]
     held.run_to(RESET_AT)
     held.reset(RESET_CYCLES)
-    held.configure(orbit_len=ORBIT)
+    # READOUT_CTRL is left at reset, since one more write would come after bc0_i
+    held.configure(orbit_len=ORBIT, readout_ctrl=None)
     setup(held, HELD)
     assert held.sync() < ring.release(BACK) - held.latency, "region not configured before bc0_i"
     ring.end_after(LAST + 1)
