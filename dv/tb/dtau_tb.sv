@@ -97,6 +97,19 @@ module dtau_tb #(
     logic value;
   } irq_check_t;
 
+  typedef struct {
+    int   cycle;
+    logic value;
+  } level_t;  // a pin level from a cycle on
+
+  typedef struct {
+    int cycle;
+    int ram;    // 0 latency buffer, 1 derandomizer
+    int addr;
+    int first;  // first of its bits in ram_bits
+    int count;
+  } ram_upset_t;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -110,6 +123,11 @@ module dtau_tb #(
   dtau_axil_req_t axil_req;
   dtau_axil_rsp_t axil_rsp;
   logic           irq;
+  logic           l1a;
+  logic           ecr;
+  dtau_daq_t      daq_tx;
+  logic           daq_ready;
+  logic           busy;
   dtau_link_t     ring_rx        [NumExchLanes];  // driven by dtau_ring_tb
   dtau_link_t     dut_exch       [NumExch];
   logic           region_done;
@@ -130,8 +148,13 @@ module dtau_tb #(
       .exch_rx_i (dut_exch),
       .link_tx_o (link_tx),
       .axil_req_i(axil_req),
-      .axil_rsp_o(axil_rsp),
-      .irq_o     (irq)
+      .axil_rsp_o (axil_rsp),
+      .irq_o      (irq),
+      .l1a_i      (l1a),
+      .ecr_i      (ecr),
+      .daq_tx_o   (daq_tx),
+      .daq_ready_i(daq_ready),
+      .busy_o     (busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -154,6 +177,19 @@ module dtau_tb #(
       .failures_o(assert_failures)
   );
 
+  int unsigned daq_failures;
+
+  dtau_tb_daq sink (
+      .clk_i     (clk),
+      .rst_ni    (rst_ni),
+      .armed_i   (armed),
+      .cycle_i   (cycle),
+      .daq_i     (daq_tx),
+      .ready_i   (daq_ready),
+      .busy_i    (busy),
+      .failures_o(daq_failures)
+  );
+
   // ---------------------------------------------------------------------------
   // STIMULUS AND EXPECTED DATA
   // ---------------------------------------------------------------------------
@@ -170,6 +206,11 @@ module dtau_tb #(
   upset_t       upsets     [$];
   word_check_t  word_checks[$];
   irq_check_t   irq_checks [$];
+  int           l1a_cycles [$];
+  int           ecr_cycles [$];
+  level_t       ready_levels[$];
+  ram_upset_t   ram_upsets [$];
+  int           ram_bits   [$];
 
   logic [32:0]  expected   [longint];  // {sof, data} by cycle * NumTx + link
   logic [31:0]  open_mask  [longint];  // bits that may differ unless the proof holds
@@ -179,6 +220,11 @@ module dtau_tb #(
   bit           crc_word   [longint];
   crossing_t    crossings  [$];
   frame_start_t frame_starts[NumTx][$];
+  logic [33:0]  daq_expected[int];  // {sof, eof, data} by cycle
+  logic [31:0]  daq_mask   [int];
+  bit           daq_crc    [int];  // CRC word of the fragment, rebuilt from the words taken
+  int           fragment_l1a[int];  // cycle of the L1A by cycle of word 0
+  level_t       busy_levels[$];
 
   int           errors;
   int           mismatches;
@@ -197,6 +243,25 @@ module dtau_tb #(
   int           crc_words;
   logic [31:0]  tx_frame   [NumTx][FrameWords];
   int           tx_index   [NumTx];
+  int           l1a_index;
+  int           ecr_index;
+  int           ready_index;
+  int           ram_upset_index;
+  int           busy_index;
+  logic         busy_expect;
+  logic [31:0]  daq_words  [$];  // words of the fragment taken so far
+  int           daq_expected_words;
+  int           daq_checked_words;
+  int           daq_fragments;
+  int           daq_taken_words;
+  int           daq_first_start;
+  int           daq_last_end;
+  int           daq_latency_count;
+  int           daq_latency_min;
+  int           daq_latency_max;
+  int           daq_latency_free;
+  int           busy_rises;
+  logic         busy_seen;
 
   // ---------------------------------------------------------------------------
   // REPORTING
@@ -407,6 +472,38 @@ module dtau_tb #(
         end
         irq_checks.push_back('{at, value[0]});
       end
+      "L1A", "ECR": begin
+        if (tokens.size() != 2) begin
+          why = "bad strobe line";
+          return 0;
+        end
+        if (tokens[1] == "L1A") l1a_cycles.push_back(at);
+        else ecr_cycles.push_back(at);
+      end
+      "DR": begin
+        if (tokens.size() != 3 || !parse_dec(tokens[2], value) || value > 1) begin
+          why = "bad DAQ ready line";
+          return 0;
+        end
+        ready_levels.push_back('{at, value[0]});
+      end
+      "V": begin
+        int ram;
+        int addr_index;
+        if (tokens.size() < 5 || !parse_dec(tokens[2], ram) || !parse_dec(tokens[3], addr_index) ||
+            ram > 1 || addr_index >= ram_depth(ram)) begin
+          why = "bad RAM upset line or row out of reach of this build";
+          return 0;
+        end
+        ram_upsets.push_back('{at, ram, addr_index, ram_bits.size(), tokens.size() - 4});
+        for (int i = 4; i < tokens.size(); i++) begin
+          if (!parse_dec(tokens[i], word) || word >= int'(ReadoutRowBits)) begin
+            why = "bad RAM upset bit";
+            return 0;
+          end
+          ram_bits.push_back(word);
+        end
+      end
       "QUIET": begin
         if (tokens.size() != 2 || quiet_cycle >= 0) begin
           why = "bad or second QUIET line";
@@ -486,7 +583,8 @@ module dtau_tb #(
       line_number++;
       tokens = split_line(line);
       if (tokens.size() == 0) continue;
-      ok = tokens.size() >= 2 && parse_dec(tokens[0], at) && at >= 1 && at <= end_cycle;
+      ok = tokens.size() >= 2 && parse_dec(tokens[0], at) && at <= end_cycle &&
+          (at >= 1 || tokens[1] == "Y");
       if (ok && tokens[1] == "O") begin
         ok = tokens.size() == 5 && parse_dec(tokens[2], link) && parse_hex(tokens[3], data) &&
             parse_dec(tokens[4], sof) && link < NumTx && sof <= 1 &&
@@ -524,6 +622,29 @@ module dtau_tb #(
       end else if (ok && tokens[1] == "X") begin
         ok = tokens.size() == 4 && parse_dec(tokens[2], bx) && parse_dec(tokens[3], ref_cycle);
         if (ok) crossings.push_back('{bx, ref_cycle, at});
+      end else if (ok && (tokens[1] == "D" || tokens[1] == "DM" || tokens[1] == "DC")) begin
+        int field = 2;
+        int eof;
+        mask = '1;
+        data = '0;
+        ok = !daq_expected.exists(at) &&
+            tokens.size() == ((tokens[1] == "D") ? 5 : (tokens[1] == "DM") ? 6 : 4);
+        if (ok && tokens[1] != "DC") ok = parse_hex(tokens[field++], data);
+        if (ok && tokens[1] == "DM") ok = parse_hex(tokens[field++], mask);
+        ok = ok && parse_dec(tokens[field], sof) && parse_dec(tokens[field+1], eof) && sof <= 1 &&
+            eof <= 1;
+        if (ok) begin
+          daq_expected[at] = {sof[0], eof[0], data};
+          if (tokens[1] == "DM") daq_mask[at] = mask;
+          if (tokens[1] == "DC") daq_crc[at] = 1;
+          daq_expected_words++;
+        end
+      end else if (ok && tokens[1] == "F") begin
+        ok = tokens.size() == 3 && parse_dec(tokens[2], ref_cycle) && !fragment_l1a.exists(at);
+        if (ok) fragment_l1a[at] = ref_cycle;
+      end else if (ok && tokens[1] == "Y") begin
+        ok = tokens.size() == 3 && parse_dec(tokens[2], bx) && bx <= 1;
+        if (ok) busy_levels.push_back('{at, bx[0]});
       end else begin
         ok = 0;
       end
@@ -768,6 +889,40 @@ module dtau_tb #(
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // READOUT RAM BACKDOOR
+  // ---------------------------------------------------------------------------
+
+`ifndef DTAU_GATE
+`define DTAU_TB_BUFFER dut.u_readout.u_latency_buffer.u_ram.mem
+`define DTAU_TB_DERAND dut.u_readout.u_derand.u_ram.mem
+
+  function automatic int ram_depth(int ram);
+    return (ram == 0) ? $size(`DTAU_TB_BUFFER) : $size(`DTAU_TB_DERAND);
+  endfunction
+
+  function automatic void ram_flip(int ram, int addr, int bit_index);
+    if (ram == 0) `DTAU_TB_BUFFER[addr][bit_index] = ~`DTAU_TB_BUFFER[addr][bit_index];
+    else `DTAU_TB_DERAND[addr][bit_index] = ~`DTAU_TB_DERAND[addr][bit_index];
+  endfunction
+`else
+  function automatic int ram_depth(int ram);
+    return 0;
+  endfunction
+
+  function automatic void ram_flip(int ram, int addr, int bit_index);
+    report_error("the readout RAM backdoor has no RTL names to reach in a netlist");
+  endfunction
+`endif
+
+  function automatic void ram_backdoor(int at);
+    while (ram_upset_index < ram_upsets.size() && ram_upsets[ram_upset_index].cycle <= at) begin
+      ram_upset_t item = ram_upsets[ram_upset_index];
+      for (int i = 0; i < item.count; i++) ram_flip(item.ram, item.addr, ram_bits[item.first+i]);
+      ram_upset_index++;
+    end
+  endfunction
+
   function automatic logic [31:0] crc32_words(logic [31:0] words[FrameWords], int count);
     logic [31:0] crc = '1;
     for (int w = 0; w < count; w++) begin
@@ -818,6 +973,23 @@ module dtau_tb #(
         exch_rx[word.link] = '{data: word.data, valid: word.valid, sof: word.sof};
       end
       exch_index++;
+    end
+
+    // Strobes and the ready pattern are driven in reset too, where the block ignores them.
+    ram_backdoor(at);
+    l1a = 1'b0;
+    while (l1a_index < l1a_cycles.size() && l1a_cycles[l1a_index] <= at) begin
+      l1a = l1a_cycles[l1a_index] == at;
+      l1a_index++;
+    end
+    ecr = 1'b0;
+    while (ecr_index < ecr_cycles.size() && ecr_cycles[ecr_index] <= at) begin
+      ecr = ecr_cycles[ecr_index] == at;
+      ecr_index++;
+    end
+    while (ready_index < ready_levels.size() && ready_levels[ready_index].cycle <= at) begin
+      daq_ready = ready_levels[ready_index].value;
+      ready_index++;
     end
   endfunction
 
@@ -1234,6 +1406,88 @@ module dtau_tb #(
     end
   endfunction
 
+  function automatic logic [31:0] crc32_queue(logic [31:0] words[$]);
+    logic [31:0] crc = '1;
+    foreach (words[w]) begin
+      for (int b = 0; b < 32; b++) begin
+        crc = (crc[0] ^ words[w][b]) ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // Every cycle of the DAQ port is checked: the expected word while valid, valid low
+  // otherwise. A CRC word whose fragment holds masked words is rebuilt from the words taken.
+  function automatic void check_daq(int at);
+    logic taken = daq_tx.valid === 1'b1 && daq_ready === 1'b1;
+    while (busy_index < busy_levels.size() && busy_levels[busy_index].cycle <= at) begin
+      busy_expect = busy_levels[busy_index].value;
+      busy_index++;
+    end
+    if (busy !== busy_expect) begin
+      report_mismatch(at, $sformatf("busy_o: expected %b, seen %b", busy_expect, busy));
+    end
+    if (busy === 1'b1 && busy_seen === 1'b0) busy_rises++;
+    busy_seen = busy;
+
+    if (daq_expected.exists(at)) begin
+      logic [33:0] word = daq_expected[at];
+      logic [31:0] care = daq_mask.exists(at) ? daq_mask[at] : '1;
+      if (daq_crc.exists(at)) word[31:0] = crc32_queue(daq_words);
+      daq_checked_words++;
+      if (daq_tx.valid !== 1'b1 || (daq_tx.data & care) !== (word[31:0] & care) ||
+          daq_tx.sof !== word[33] || daq_tx.eof !== word[32]) begin
+        report_mismatch(at, $sformatf(
+                        "daq: expected valid 1 data %08h mask %08h sof %0d eof %0d, seen valid %b data %08h sof %b eof %b",
+                        word[31:0],
+                        care,
+                        word[33],
+                        word[32],
+                        daq_tx.valid,
+                        daq_tx.data,
+                        daq_tx.sof,
+                        daq_tx.eof
+                        ));
+      end
+    end else if (daq_tx.valid !== 1'b0) begin
+      report_mismatch(at, $sformatf("daq: expected valid 0, seen valid %b data %08h sof %b eof %b",
+                                    daq_tx.valid, daq_tx.data, daq_tx.sof, daq_tx.eof));
+    end
+
+    if (fragment_l1a.exists(at) && daq_tx.valid === 1'b1 && daq_tx.sof === 1'b1) begin
+      int latency = at - fragment_l1a[at];
+      if (daq_latency_count == 0 || latency < daq_latency_min) daq_latency_min = latency;
+      if (daq_latency_count == 0 || latency > daq_latency_max) daq_latency_max = latency;
+      if (latency == int'(ReadoutLatency)) daq_latency_free++;
+      daq_latency_count++;
+      if (daq_first_start < 0) daq_first_start = at;
+    end
+    if (taken) begin
+      if (daq_tx.sof === 1'b1) daq_words.delete();
+      daq_words.push_back(daq_tx.data);
+      daq_taken_words++;
+      if (daq_tx.eof === 1'b1) begin
+        daq_fragments++;
+        daq_last_end = at;
+      end
+    end
+  endfunction
+
+  function automatic void report_readout();
+    if (daq_expected_words == 0 && l1a_cycles.size() == 0) return;
+    $display("readout: %0d L1A strobes, %0d fragments and %0d words taken, busy_o rose %0d times",
+             l1a_cycles.size(), daq_fragments, daq_taken_words, busy_rises);
+    if (daq_latency_count > 0) begin
+      $display("readout latency: L1A to word 0 min %0d max %0d over %0d fragments, %0d of them at %0d",
+               daq_latency_min, daq_latency_max, daq_latency_count, daq_latency_free,
+               ReadoutLatency);
+    end
+    if (daq_fragments > 0 && daq_last_end > daq_first_start) begin
+      $display("readout port: %0d words in %0d cycles from the first word 0 to the last word",
+               daq_taken_words, daq_last_end - daq_first_start + 1);
+    end
+  endfunction
+
   function automatic void check_irq(int at);
     while (irq_check_index < irq_checks.size() && irq_checks[irq_check_index].cycle <= at) begin
       irq_check_t check = irq_checks[irq_check_index];
@@ -1260,12 +1514,21 @@ module dtau_tb #(
   task automatic finish_test(bit measure);
     if (measure) measure_latency();
     report_scrub();
+    report_readout();
     if (open_words + crc_words > 0) begin
       $display("open words: %0d masked, %0d of them proved in full, %0d CRC words rebuilt",
                open_words, proved_words, crc_words);
     end
     if (measure && checked_words != expected_words) begin
       report_error($sformatf("%0d of %0d expected words checked", checked_words, expected_words));
+    end
+    if (measure && daq_checked_words != daq_expected_words) begin
+      report_error($sformatf("%0d of %0d expected DAQ words checked", daq_checked_words,
+                             daq_expected_words));
+    end
+    if (ram_upset_index != ram_upsets.size()) begin
+      report_error($sformatf("readout RAM upsets %0d of %0d done", ram_upset_index,
+                             ram_upsets.size()));
     end
     if (word_check_index != word_checks.size() || upset_index != upsets.size() ||
         irq_check_index != irq_checks.size()) begin
@@ -1276,16 +1539,16 @@ module dtau_tb #(
     $display("checked %0d of %0d expected words, %0d of %0d AXI commands done, %0d response cycles held",
              checked_words, expected_words, axi_done_count, axi_cmds.size(), axi_held_cycles);
     if (Region >= 0) begin
-      region_failed = errors != 0 || mismatches != 0 || assert_failures != 0;
+      region_failed = errors != 0 || mismatches != 0 || assert_failures + daq_failures != 0;
       $display("region %0d: %0d mismatches, %0d assertion failures, %0d other errors", Region,
-               mismatches, assert_failures, errors);
+               mismatches, assert_failures + daq_failures, errors);
       region_done = 1'b1;
-    end else if (errors == 0 && mismatches == 0 && assert_failures == 0) begin
+    end else if (errors == 0 && mismatches == 0 && assert_failures + daq_failures == 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
       $display("%0d mismatches, %0d assertion failures, %0d other errors", mismatches,
-               assert_failures, errors);
+               assert_failures + daq_failures, errors);
       $display("TEST FAILED");
       $fatal(1);
     end
@@ -1304,9 +1567,12 @@ module dtau_tb #(
 
     forever begin
       @(posedge clk);
-      if (cycle <= end_cycle && armed) check_outputs(cycle);
+      if (cycle <= end_cycle && armed) begin
+        check_outputs(cycle);
+        check_daq(cycle);
+      end
       check_irq(cycle);
-      if (mismatches + int'(assert_failures) >= MaxMismatches) begin
+      if (mismatches + int'(assert_failures + daq_failures) >= MaxMismatches) begin
         $display("stopping after %0d mismatches", MaxMismatches);
         return;
       end
@@ -1362,6 +1628,27 @@ module dtau_tb #(
     proved_words     = 0;
     crc_words        = 0;
     tx_index         = '{default: FrameWords};
+    l1a_index        = 0;
+    ecr_index        = 0;
+    ready_index      = 0;
+    ram_upset_index  = 0;
+    busy_index       = 0;
+    busy_expect      = 1'b1;
+    busy_seen        = 1'b1;
+    busy_rises       = 0;
+    daq_ready        = 1'b1;
+    l1a              = 1'b0;
+    ecr              = 1'b0;
+    daq_expected_words = 0;
+    daq_checked_words  = 0;
+    daq_fragments    = 0;
+    daq_taken_words  = 0;
+    daq_first_start  = -1;
+    daq_last_end     = -1;
+    daq_latency_count = 0;
+    daq_latency_min  = 0;
+    daq_latency_max  = 0;
+    daq_latency_free = 0;
     complete         = 0;
     axil_idle_request();
 
@@ -1385,8 +1672,9 @@ module dtau_tb #(
 
     // Run
     if (errors == 0) begin
-      $display("drive %s: %0d link words, %0d exchange words, %0d AXI commands, END at cycle %0d",
-               drive_path, link_words.size(), exch_words.size(), axi_cmds.size(), end_cycle);
+      $display("drive %s: %0d link words, %0d exchange words, %0d AXI commands, %0d L1As, END at cycle %0d",
+               drive_path, link_words.size(), exch_words.size(), axi_cmds.size(),
+               l1a_cycles.size(), end_cycle);
       run_cycles(complete);
     end
     finish_test(complete);

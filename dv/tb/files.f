@@ -1,2 +1,3 @@
 dv/tb/dtau_tb_props.sv
+dv/tb/dtau_tb_daq.sv
 dv/tb/dtau_tb.sv

@@ -1,0 +1,81 @@
+module dtau_tb_daq
+  import dtau_pkg::*;
+(
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic        armed_i,
+  input  int          cycle_i,
+  input  dtau_daq_t   daq_i,
+  input  logic        ready_i,
+  input  logic        busy_i,
+  output int unsigned failures_o
+);
+
+  // ---------------------------------------------------------------------------
+  // FRAGMENT STATE
+  // ---------------------------------------------------------------------------
+
+  logic taken;
+  logic in_fragment;  // a header was taken and the last word not yet
+
+  assign taken = daq_i.valid && ready_i;
+
+  initial failures_o = 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_fragment <= 1'b0;
+    end else if (taken === 1'b1) begin
+      in_fragment <= !daq_i.eof;
+    end
+  end
+
+  function automatic void fail(string name);
+    failures_o++;
+    $display("ASSERTION %s failed at cycle %0d", name, $sampled(cycle_i));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+
+  a_daq_reset :
+  assert property (@(posedge clk_i) disable iff (!armed_i) !rst_ni |-> !daq_i.valid && busy_i)
+  else fail("daq_reset");
+
+  a_daq_release :
+  assert property (@(posedge clk_i) disable iff (!armed_i)
+      $rose(rst_ni) |-> !daq_i.valid && busy_i ##1 !daq_i.valid && busy_i)
+  else fail("daq_release");
+
+  // ---------------------------------------------------------------------------
+  // HANDSHAKE
+  // ---------------------------------------------------------------------------
+
+  a_daq_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      !$isunknown(daq_i.valid) && !$isunknown(busy_i) &&
+      (daq_i.valid -> !$isunknown({daq_i.data, daq_i.sof, daq_i.eof})))
+  else fail("daq_known");
+
+  a_daq_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      daq_i.valid && !ready_i |=>
+      daq_i.valid && $stable(daq_i.data) && $stable(daq_i.sof) && $stable(daq_i.eof))
+  else fail("daq_hold");
+
+  a_daq_no_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i) in_fragment |-> daq_i.valid)
+  else fail("daq_no_gap");
+
+  a_daq_sof_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      daq_i.valid |-> daq_i.sof == !in_fragment)
+  else fail("daq_sof_first");
+
+  a_daq_eof_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      daq_i.valid && daq_i.eof |-> in_fragment)
+  else fail("daq_eof_inside");
+
+endmodule
