@@ -578,9 +578,8 @@ class Scenario:
                         self.resets, self.axi, exch_data, exch_valid, exch_sof)
         lut_errors.attach(self, stim)
         if self.quiet_cycle is not None:
-            settle = self.quiet_cycle - drain_cycles(self.cfg)
-            self.timing.stop = settle
-            self.daq.high_from = settle
+            self.timing.quiet = self.quiet_cycle
+            self.daq.high_from = self.quiet_cycle - drain_cycles(self.cfg)
         stim.timing_system = self.timing
         stim.daq_ready = self.daq.pattern(self.end_cycle)
         stim.ram_upsets = sorted(self.ram_upsets, key=lambda u: u.cycle)

@@ -21,7 +21,7 @@ class TimingSystem:
         self.obey = True
         self.first = None             # random strobes start at the first lock by default
         self.last = None
-        self.stop = None              # no random strobe from here, set by the scenario
+        self.quiet = None             # every fragment must have left by then
         self.l1a = set()              # strobes placed by the case, sent whatever busy_o says
         self.ecr = set()
         self.phase = 0                # cycle modulo 10 of local phase 0
@@ -41,17 +41,24 @@ class TimingSystem:
     def allowed(self, cycle, busy):
         return not self.obey or not busy or cycle < self.rise + CYCLES_PER_BX * self.reaction
 
+    def drains(self, cycle, readout):
+        """True when one more fragment would still leave before the quiet cycle."""
+        if self.quiet is None or readout is None:
+            return True
+        return cycle + (readout.descriptors + 2) * FRAGMENT_WORDS + READOUT_LATENCY < self.quiet
+
     def step(self, cycle, busy, readout):
         if busy and not self.was_busy:
             self.rise = cycle
         self.was_busy = bool(busy)
         l1a, ecr = cycle in self.l1a, cycle in self.ecr
         inside = (self.first is not None and cycle >= self.first and (self.last is None or cycle <= self.last)
-                  and (self.stop is None or cycle < self.stop))
+                  and (self.quiet is None or cycle < self.quiet))
         if inside and (cycle - self.phase) % CYCLES_PER_BX == 0:
             draw_l1a, draw_ecr = self.rng.random(2)
             if not l1a and draw_l1a < self.rate:
-                if self.allowed(cycle, busy) and (readout is None or readout.settled(cycle)):
+                if (self.allowed(cycle, busy) and self.drains(cycle, readout)
+                        and (readout is None or readout.settled(cycle))):
                     l1a = True
                 else:
                     self.held_back += 1
