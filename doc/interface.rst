@@ -1920,7 +1920,8 @@ Access rules
   frames).
 - Readout registers. L1A_LAT is used from the next lock, and ENABLE,
   BUSY_ON and BUSY_OFF at once. The L1A, truncated, lost, no-data and
-  skipped counts move on the edge that ends cycle c + 1 of their L1A, and
+  skipped counts, READOUT_EVENT and the not-synchronised flag move on the
+  edge that ends cycle c + 1 of their L1A or ECR, and
   the fragments sent on the edge that ends the handshake of a fragment's
   last word. The error counts and sticky bit 18 of a fragment have moved by
   the edge that ends the handshake of its trailer word. A write to
