@@ -307,6 +307,24 @@ def test_lost_and_truncated():
     assert [f.slot for f in readout.fragments[:16]] == list(range(16))
 
 
+def test_event_register_edge():
+    # READOUT_EVENT moves on the edge that ends c + 1: a read taken in c + 1 sees the old
+    # number and one taken in c + 2 the new one
+    sc = locked_scenario()
+    first, second = sc.local_cycle(20), sc.local_cycle(30)
+    sc.l1a(first)
+    sc.l1a(second)
+    sc.at(first)
+    early = sc.read(REG_READOUT_EVENT)
+    sc.at(second + 1)
+    late = sc.read(REG_READOUT_EVENT)
+    sc.at(sc.local_cycle(40))
+    sc.end()
+    sc.finish()
+    assert early.handshake == (first + 1, first + 1) and early.seen == 0
+    assert late.handshake == (second + 2, second + 2) and late.seen == 2
+
+
 # BACKDOOR UPSETS
 
 def upset_run(ram, row, link, bits, when, ready_at=None):

@@ -277,6 +277,8 @@ class Readout:
         self.ctrl_writes = []         # (first and last handshake, Ctrl) of accepted writes
         self.event = 0
         self.not_sync = True
+        self.event_view = 0           # READOUT_EVENT and the flag lag the strobes by one edge
+        self.not_sync_view = True
         self.gap = False
         self.pending = None
         self.queue = deque()
@@ -332,10 +334,17 @@ class Readout:
     def touch(self, key, bits, lo, hi, source, event=None):
         self.block.touch(key, bits, bits if event is None else event, lo, hi, source)
 
+    def edge(self, key, bits, cycle, source, event=None):
+        """Register bits that move on the edge that ends cycle. A read is evaluated with the
+        state of the cycle after the one it is issued in, so it races such a change only when
+        the edge falls before its last possible handshake, hence the interval (cycle + 1,
+        cycle), which meets a handshake interval [lo, hi] exactly when lo <= cycle < hi."""
+        self.touch(key, bits, cycle + 1, cycle, source, event)
+
     def _count(self, name, cycle, key, lsb, source):
         """Event counter moving on the edge that ends cycle."""
         self.counts[name] = min(self.counts[name] + 1, READOUT_COUNT_MAX)
-        self.touch(key, 0xFFFF << lsb, cycle + 1, cycle + 1, source)
+        self.edge(key, 0xFFFF << lsb, cycle, source)
 
     # LOCK AND RELEASES
 
@@ -379,6 +388,7 @@ class Readout:
         locked = self._locked(cycle)
         if block.locked and cycle == block.t0:
             self._sample_lock(cycle)
+        self.event_view, self.not_sync_view = self.event, self.not_sync
 
         # port
         fragment = self.sending
@@ -432,8 +442,8 @@ class Readout:
             self.descriptors += d_descriptors
             self.payload_high = max(self.payload_high, self.payload)
             self.descriptor_high = max(self.descriptor_high, self.descriptors)
-            self.touch(REG_READOUT_STATUS, 0x3F3F3F3F, cycle + 1, cycle + 1,
-                       f"occupancy at {cycle + 1}", event=0x3F3F0000)
+            self.edge(REG_READOUT_STATUS, 0x3F3F3F3F, cycle, f"occupancy at {cycle + 1}",
+                      event=0x3F3F0000)
 
         # sender for the next cycle
         if self.sending is None and self.queue:
@@ -445,7 +455,7 @@ class Readout:
     def _busy_pin(self, cycle, value):
         if value != self.busy_now:
             self.busy_changes.append((cycle, value))
-            self.block.touch(REG_READOUT_STATUS, 1 << 30, 0, cycle, cycle, f"busy_o at {cycle}")
+            self.edge(REG_READOUT_STATUS, 1 << 30, cycle - 1, f"busy_o at {cycle}", event=0)
             self.busy_now = value
 
     def _pins(self, cycle, l1a, ecr):
@@ -456,22 +466,23 @@ class Readout:
 
     def _strobes(self, cycle, l1a, ecr, locked):
         block = self.block
-        lo, hi = cycle + FUZZY[0], cycle + FUZZY[1]
         if locked and (cycle - block.t0) % CYCLES_PER_BX:
             self.strobe_errors.append(cycle)
-            block.set_sticky(ERR_STROBE, lo, hi, f"strobe out of phase at {cycle}")
+            block.set_sticky(ERR_STROBE, cycle + FUZZY[0], cycle + FUZZY[1],
+                             f"strobe out of phase at {cycle}")
             return
+        # READOUT_EVENT and the not-synchronised flag move on the edge that ends c + 1
         if ecr:
             self.event = 0
-            self.touch(REG_READOUT_EVENT, EVENT_MASK, lo, hi, f"ECR at {cycle}")
+            self.edge(REG_READOUT_EVENT, EVENT_MASK, cycle + 1, f"ECR at {cycle}")
             if self.not_sync:
-                self.touch(REG_READOUT_STATUS, 1 << 31, lo, hi, f"ECR at {cycle}")
+                self.edge(REG_READOUT_STATUS, 1 << 31, cycle + 1, f"ECR at {cycle}")
             self.not_sync = False
         if not l1a:
             return
         record = L1a(cycle, self.event, self.not_sync)
         self.event = (self.event + 1) & EVENT_MASK
-        self.touch(REG_READOUT_EVENT, EVENT_MASK, lo, hi, f"L1A at {cycle}")
+        self.edge(REG_READOUT_EVENT, EVENT_MASK, cycle + 1, f"L1A at {cycle}")
         if locked:
             record.lock = block.lock_count
             record.local = (cycle - block.t0) // CYCLES_PER_BX
@@ -498,18 +509,17 @@ class Readout:
         if open_write is not None:
             block.fail(f"{source} takes REGION_ID while the {open_write} may or may not apply")
         self._count("l1a", cycle, REG_READOUT_L1A_COUNT, 0, source)
-        gap_lo, gap_hi = cycle + FUZZY[0], cycle + FUZZY[1]
 
         if not enables.pop():
             record.fate = SKIPPED
             self._count("skipped", cycle, REG_READOUT_SKIP_COUNT, 16, source)
-            self._set_gap(True, gap_lo, gap_hi, source)
+            self._set_gap(True, cycle, source)
             return 0, 0
         if self.descriptors == cfg.descriptors:
             record.fate = LOST
             self._count("lost", cycle, REG_READOUT_LOSS_COUNT, 16, source)
-            block.set_sticky(ERR_L1A_LOST, cycle + 1, cycle + 3, source)
-            self._set_gap(True, gap_lo, gap_hi, source)
+            block.set_sticky(ERR_L1A_LOST, cycle + 1, cycle + 1 + FUZZY[1], source)
+            self._set_gap(True, cycle, source)
             return 0, 0
 
         record.fate = QUEUED
@@ -517,7 +527,7 @@ class Readout:
         fragment = Fragment(record, record.recorded and not truncated, truncated, self.gap,
                             region_id)
         record.fragment = fragment
-        self._set_gap(False, gap_lo, gap_hi, source)
+        self._set_gap(False, cycle, source)
         self.fragments.append(fragment)
         self.queue.append(fragment)
         if not record.recorded:
@@ -538,9 +548,9 @@ class Readout:
                 self.lb_reads.setdefault(addr, []).append((read, fragment))
         return 1, 1
 
-    def _set_gap(self, value, lo, hi, source):
+    def _set_gap(self, value, cycle, source):
         if value != self.gap:
-            self.touch(REG_READOUT_EVENT, 1 << 31, lo, hi, source)
+            self.edge(REG_READOUT_EVENT, 1 << 31, cycle, source)
         self.gap = value
 
     # FRAGMENT WORDS ON THE PORT
@@ -645,9 +655,10 @@ class Readout:
             return self.ctrl.word
         if addr == REG_READOUT_STATUS:
             return (self.payload | self.descriptors << 8 | self.payload_high << 16
-                    | self.descriptor_high << 24 | self.busy_next << 30 | int(self.not_sync) << 31)
+                    | self.descriptor_high << 24 | self.busy_next << 30
+                    | int(self.not_sync_view) << 31)
         if addr == REG_READOUT_EVENT:
-            return self.event | int(self.gap) << 31
+            return self.event_view | int(self.gap) << 31
         pairs = {REG_READOUT_L1A_COUNT: ("l1a", "sent"),
                  REG_READOUT_LOSS_COUNT: ("truncated", "lost"),
                  REG_READOUT_SKIP_COUNT: ("no_data", "skipped"),
