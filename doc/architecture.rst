@@ -1843,7 +1843,6 @@ A testbench reaches a stored row at ``u_readout.u_latency_buffer.u_ram.mem[A]``
 and ``u_readout.u_derand.u_ram.mem[A]`` below the top, with the addresses
 of the Interface specification, Readout.
 
-<<<<<<< HEAD
 Derandomizer
 ~~~~~~~~~~~~
 
@@ -1890,44 +1889,10 @@ unlocked and ENABLE and H otherwise. A set and a clear in one cycle, which
 the register ranges rule out, give a set.
 
 Cycles, for an L1A in cycle c with nothing queued and ``daq_ready_i`` high:
-=======
-L1A unit
-~~~~~~~~
-
-``dtau_l1a`` registers the strobes in the cycle c in which they arrive and
-decides in c + 1. While locked a strobe counts only with
-``timing_i.bx_start`` high. In any other cycle it only raises
-``ev_strobe_o`` in c + 1. While unlocked, the lock cycle included, every
-strobe counts and an L1A has no data.
-
-ORBIT_LEN, RELEASE_LAT and L1A_LAT are sampled in every unlocked cycle, as
-in the timing unit, so the values in use are those of the lock cycle. Two
-register stages then form q = floor((L + 1) / 10) as ((L + 1) x 205) >> 11,
-which is exact for L + 1 up to 1,024, and the recorded range
-6 + q <= A <= D + 5 + q. The range flag has settled three cycles after the
-lock, and the first strobe that can count comes at t0 + 10. An assertion
-compares the flag with a true divide at every phase 0.
-
-We track the accepted crossing with a flywheel instead of computing m - A.
-Its registers describe the crossing n of the next phase 0 strobe, which is
-m = 1 while unlocked. A lead counter is loaded with A - 1 and counts down
-at each strobe until n reaches 0. From then on BX, orbit and slot (n mod D)
-start at zero and advance at each strobe, the BX wrapping after OL - 1 and
-the orbit counting the wraps. Neither m nor n is stored, and there is no
-subtraction or divide on them.
-
-The decision takes ENABLE, P, Q and REGION_ID as they are in c + 1 and
-follows the order of the Interface specification, Readout. The outputs of
-c + 1 are therefore combinational from those inputs and the strobe
-registers. The event number, the not-synchronised flag and the pending gap
-bit move on the edge that ends c + 1, together with the counts, so
-back-to-back L1As while unlocked get consecutive numbers.
->>>>>>> ro_a
 
 .. list-table::
    :header-rows: 1
 
-<<<<<<< HEAD
    * - Output or step
      - Cycle
    * - ``queue_i``, descriptor written
@@ -2009,7 +1974,42 @@ Things that are easy to miss:
 - A stall of the pair stage inside a fragment would put a gap on the port.
   It cannot happen with the derandomizer's read timing, and the assertions
   ``a_no_gap`` and ``a_pair_ahead`` check it.
-=======
+
+L1A unit
+~~~~~~~~
+
+``dtau_l1a`` registers the strobes in the cycle c in which they arrive and
+decides in c + 1. While locked a strobe counts only with
+``timing_i.bx_start`` high. In any other cycle it only raises
+``ev_strobe_o`` in c + 1. While unlocked, the lock cycle included, every
+strobe counts and an L1A has no data.
+
+ORBIT_LEN, RELEASE_LAT and L1A_LAT are sampled in every unlocked cycle, as
+in the timing unit, so the values in use are those of the lock cycle. Two
+register stages then form q = floor((L + 1) / 10) as ((L + 1) x 205) >> 11,
+which is exact for L + 1 up to 1,024, and the recorded range
+6 + q <= A <= D + 5 + q. The range flag has settled three cycles after the
+lock, and the first strobe that can count comes at t0 + 10. An assertion
+compares the flag with a true divide at every phase 0.
+
+We track the accepted crossing with a flywheel instead of computing m - A.
+Its registers describe the crossing n of the next phase 0 strobe, which is
+m = 1 while unlocked. A lead counter is loaded with A - 1 and counts down
+at each strobe until n reaches 0. From then on BX, orbit and slot (n mod D)
+start at zero and advance at each strobe, the BX wrapping after OL - 1 and
+the orbit counting the wraps. Neither m nor n is stored, and there is no
+subtraction or divide on them.
+
+The decision takes ENABLE, P, Q and REGION_ID as they are in c + 1 and
+follows the order of the Interface specification, Readout. The outputs of
+c + 1 are therefore combinational from those inputs and the strobe
+registers. The event number, the not-synchronised flag and the pending gap
+bit move on the edge that ends c + 1, together with the counts, so
+back-to-back L1As while unlocked get consecutive numbers.
+
+.. list-table::
+   :header-rows: 1
+
    * - Cycle
      - Step
    * - every unlocked cycle
@@ -2122,4 +2122,3 @@ an empty slot queue, a read that meets a write, an address out of range, a
 second request while a group waits, overlapping groups, rows out of order
 and links 0 to 6 whose frames do not start with the skew in front of link
 7 are caught by assertions.
->>>>>>> ro_a
