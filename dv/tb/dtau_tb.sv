@@ -256,6 +256,7 @@ module dtau_tb #(
   int           daq_taken_words;
   int           daq_first_start;
   int           daq_last_end;
+  int           daq_words_done;  // words taken up to the last word of the last whole fragment
   int           daq_latency_count;
   int           daq_latency_min;
   int           daq_latency_max;
@@ -1469,14 +1470,16 @@ module dtau_tb #(
       if (daq_tx.eof === 1'b1) begin
         daq_fragments++;
         daq_last_end = at;
+        daq_words_done = daq_taken_words;
       end
     end
   endfunction
 
   function automatic void report_readout();
     if (daq_expected_words == 0 && l1a_cycles.size() == 0) return;
-    $display("readout: %0d L1A strobes, %0d fragments and %0d words taken, busy_o rose %0d times",
-             l1a_cycles.size(), daq_fragments, daq_taken_words, busy_rises);
+    $display("readout: %0d L1A strobes, %0d fragments and %0d words taken, %0d of %0d DAQ words checked, busy_o rose %0d times",
+             l1a_cycles.size(), daq_fragments, daq_taken_words, daq_checked_words,
+             daq_expected_words, busy_rises);
     if (daq_latency_count > 0) begin
       $display("readout latency: L1A to word 0 min %0d max %0d over %0d fragments, %0d of them at %0d",
                daq_latency_min, daq_latency_max, daq_latency_count, daq_latency_free,
@@ -1484,7 +1487,7 @@ module dtau_tb #(
     end
     if (daq_fragments > 0 && daq_last_end > daq_first_start) begin
       $display("readout port: %0d words in %0d cycles from the first word 0 to the last word",
-               daq_taken_words, daq_last_end - daq_first_start + 1);
+               daq_words_done, daq_last_end - daq_first_start + 1);
     end
   endfunction
 
@@ -1645,6 +1648,7 @@ module dtau_tb #(
     daq_taken_words  = 0;
     daq_first_start  = -1;
     daq_last_end     = -1;
+    daq_words_done   = 0;
     daq_latency_count = 0;
     daq_latency_min  = 0;
     daq_latency_max  = 0;
