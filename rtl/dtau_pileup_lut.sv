@@ -118,10 +118,13 @@ module dtau_pileup_lut #(
     end
   end
 
+  // An entry past the table, which reset never leaves in the counter, reads
+  // the codeword of pile-up 0 instead of x, so it gives no event.
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < Banks; bank++) begin
       if (scrub_start[bank]) begin
-        scrub_code_q[bank] <= code_q[bank][scrub_bin_q[bank]][scrub_entry_q[bank]];
+        scrub_code_q[bank] <= 32'(scrub_entry_q[bank]) < Entries ?
+            code_q[bank][scrub_bin_q[bank]][scrub_entry_q[bank]] : DefaultCode;
       end
     end
   end
@@ -280,9 +283,12 @@ module dtau_pileup_lut #(
   logic                win_read_sec;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The window issues no entry past the table, but such an entry reads the
+  // codeword of pile-up 0, so the read is defined for any address.
   always_ff @(posedge clk_i) begin
     if (win_issue && !win_req_i.write) begin
-      win_read_code_q <= code_q[win_bank][win_bin][win_entry];
+      win_read_code_q <= 32'(win_entry) < Entries ? code_q[win_bank][win_bin][win_entry] :
+          DefaultCode;
     end
   end
 
@@ -335,6 +341,9 @@ module dtau_pileup_lut #(
         scrub_code_q[bank]
     ))
     else $error("dtau_pileup_lut: scrub read an unknown word in bank %0d", bank);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(scrub_entry_q[bank]) < Entries)
+    else $error("dtau_pileup_lut: scrub entry past the table in bank %0d", bank);
   end
 
   if (Entries > (1 << IndexBits)) begin : gen_size_check
