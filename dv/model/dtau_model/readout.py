@@ -23,7 +23,6 @@ FUZZY = (-1, 4)           # register bits whose cycle the specification leaves o
 
 QUEUED, LOST, SKIPPED = "queued", "lost", "skipped"
 EVENT_MASK = (1 << EVENT_BITS) - 1
-PAIR_CODE_MASK = (1 << secded.code_bits(PAIR_DATA_BITS)) - 1
 
 
 # READOUT_CTRL
@@ -727,12 +726,6 @@ class Readout:
                                     f"({first} to {last})")
 
     # SUMMARY FOR CASES
-
-    def fragment_of(self, cycle):
-        for record in self.l1as:
-            if record.cycle == cycle:
-                return record.fragment
-        return None
 
     def record_of(self, cycle):
         for record in self.l1as:
