@@ -1692,7 +1692,7 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
    * - 0x000A4
      - READOUT_STATUS
      - RO, write clears the marks
-     - 0
+     - 0xC0000000
      - [5:0] payload occupancy P, [13:8] descriptor occupancy Q, [21:16]
        highest P, [29:24] highest Q, [30] ``busy_o``, [31] not synchronised
    * - 0x000A8
