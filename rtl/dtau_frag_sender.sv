@@ -32,6 +32,8 @@ module dtau_frag_sender
   localparam logic [FragmentCountBits-1:0] HeaderCount = FragmentCountBits'(HeaderOnlyWords);
   localparam logic [WordBits-1:0] CrcInit = '1;
   localparam int unsigned RowRegs = 2;
+  localparam int unsigned SofCopies = 4;
+  localparam int unsigned CopyBits = WordBits / SofCopies;
 
   // ROW FETCH
   // A read starts only when a row register is free for it, counting a read
@@ -184,13 +186,21 @@ module dtau_frag_sender
   logic                         ded_seen_q;
   logic      [    WordBits-1:0] crc_q;
   logic      [    WordBits-1:0] crc_next;
-  logic                         advance;
+  logic      [    WordBits-1:0] crc_seed;
+  logic                         advance;  // the sequence moves on
+  logic                         port_load;  // the port register takes a word
   logic                         handshake;
   logic                         start;
   logic                         pair_word;
   dtau_daq_t                    word;
+  dtau_daq_t                    skid_q;
+  logic                         skid_valid_q;
 
-  assign advance     = !daq_tx_o.valid || daq_ready_i;
+  // The sequence advances on the skid flag alone, so daq_ready_i reaches
+  // only the port and skid enables and the handshake, never the queue or
+  // the pair stage.
+  assign advance     = !skid_valid_q;
+  assign port_load   = !daq_tx_o.valid || daq_ready_i;
   assign handshake   = daq_tx_o.valid && daq_ready_i;
   assign start       = advance && (seq_q == SeqHeader) && head_valid_i;
   assign pair_word   = (seq_q == SeqData) && pair_valid_q;
@@ -198,11 +208,28 @@ module dtau_frag_sender
 
   assign head_take_o = start;
 
-  // The CRC seed is all ones, so the header ORs into the register.
+  // The CRC seed is all ones, so the header ORs into the register. The OR
+  // reads kept copies of the port sof, each feeding eight bits, because the
+  // sof flop alone drove 33 loads in front of the XOR tree.
+  (* keep *) logic [SofCopies-1:0] sof_copy_q;
+
+  for (genvar copy = 0; copy < SofCopies; copy++) begin : gen_crc_sof
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sof_copy_q[copy] <= 1'b0;
+      end else if (port_load) begin
+        sof_copy_q[copy] <= skid_valid_q ? skid_q.sof : word.sof;
+      end
+    end
+
+    assign crc_seed[copy*CopyBits+:CopyBits] = crc_q[copy*CopyBits+:CopyBits]
+        | {CopyBits{sof_copy_q[copy]}};
+  end
+
   dtau_crc32 #(
       .Cfg(Cfg)
   ) u_crc (
-      .crc_i (crc_q | {WordBits{daq_tx_o.sof}}),
+      .crc_i (crc_seed),
       .data_i(daq_tx_o.data),
       .crc_o (crc_next)
   );
@@ -251,18 +278,56 @@ module dtau_frag_sender
     endcase
   end
 
-  // PORT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      daq_tx_o <= '0;
-      seq_q    <= SeqHeader;
-      half_q   <= 1'b0;
+      seq_q  <= SeqHeader;
+      half_q <= 1'b0;
     end else if (advance) begin
-      daq_tx_o <= word;
-      seq_q    <= seq_next;
+      seq_q <= seq_next;
       if (pair_word) begin
         half_q <= !pair_take;
       end
+    end
+  end
+
+  // SKID AND PORT
+  // A word that finds the port stalled waits in the skid register. Its
+  // fragment type and its pair's error events travel with it, because the
+  // sequence may start the next fragment before this one's last handshake.
+  logic word_sec;
+  logic word_ded;
+  logic skid_sec_q;
+  logic skid_ded_q;
+  logic skid_data_q;
+  logic port_data_q;  // the port word belongs to a data fragment
+
+  assign word_sec = pair_take && pair_sec_q;
+  assign word_ded = pair_take && pair_ded_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      skid_q      <= word;
+      skid_sec_q  <= word_sec;
+      skid_ded_q  <= word_ded;
+      skid_data_q <= frag_data_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= !port_load && (skid_valid_q || word.valid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      daq_tx_o    <= '0;
+      port_data_q <= 1'b0;
+    end else if (port_load) begin
+      daq_tx_o    <= skid_valid_q ? skid_q : word;
+      port_data_q <= skid_valid_q ? skid_data_q : frag_data_q;
     end
   end
 
@@ -300,15 +365,15 @@ module dtau_frag_sender
 
   // EVENTS
   assign sent_o      = handshake && daq_tx_o.eof;
-  assign sent_data_o = frag_data_q;
+  assign sent_data_o = port_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ev_sec_o <= 1'b0;
       ev_ded_o <= 1'b0;
     end else begin
-      ev_sec_o <= pair_take && pair_sec_q;
-      ev_ded_o <= pair_take && pair_ded_q;
+      ev_sec_o <= port_load && (skid_valid_q ? skid_sec_q : word_sec);
+      ev_ded_o <= port_load && (skid_valid_q ? skid_ded_q : word_ded);
     end
   end
 
@@ -327,10 +392,18 @@ module dtau_frag_sender
 
   a_sof_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start |=> daq_tx_o.valid && daq_tx_o.sof && !daq_tx_o.eof);
+      start |=> skid_valid_q ? skid_q.sof : (daq_tx_o.valid && daq_tx_o.sof && !daq_tx_o.eof));
 
   a_eof_ends :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) daq_tx_o.eof |-> seq_q == SeqHeader);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      daq_tx_o.eof && !skid_valid_q |-> seq_q == SeqHeader);
+
+  a_skid_behind_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_valid_q |-> daq_tx_o.valid && skid_q.valid);
+
+  a_sof_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sof_copy_q == {SofCopies{daq_tx_o.sof}});
 
   a_pair_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
