@@ -25,6 +25,8 @@ module dtau_out_framer #(
   localparam int unsigned CandWordFirst = 2;
   localparam int unsigned SummaryWord = 8;
   localparam int unsigned CrcWord = 9;
+  localparam int unsigned SelectCopies = 4;  // one per link and half word
+  localparam int unsigned CopyBits = 16;
 
   // CROSSING INFO AT FRAME START
   // Jets have no pre-sort, so their overflow bit is the jet sort overflow alone.
@@ -84,10 +86,7 @@ module dtau_out_framer #(
   logic [WordIndexBits-1:0] word_q;
   logic [   FrameWords-1:0] select;
   logic                     sel_header_q;
-  logic                     sel_mask_q;
-  logic                     sel_summary_q;
   logic                     sel_crc_q;
-  logic [        Pairs-1:0] sel_pair_q;
 
   dtau_frame_words #(
       .Cfg(Cfg)
@@ -105,11 +104,26 @@ module dtau_out_framer #(
       .select_o       (select)
   );
 
-  assign sel_header_q  = select[0];
-  assign sel_mask_q    = select[1];
-  assign sel_summary_q = select[SummaryWord];
-  assign sel_crc_q     = select[CrcWord];
-  assign sel_pair_q    = select[CandWordFirst+:Pairs];
+  assign sel_header_q = select[0];
+  assign sel_crc_q    = select[CrcWord];
+
+  // CRC DATA SELECT
+  // The CRC input reads kept copies of the word select, each feeding sixteen
+  // bits, because one select flop drove 34 loads in front of the XOR tree.
+  // A copy steps on every formed word as the select does.
+  (* keep *) logic [SelectCopies-1:0][FrameWords-1:0] select_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_copy_q <= {SelectCopies{FrameWords'(1)}};
+    end else if (forming) begin
+      for (int copy = 0; copy < SelectCopies; copy++) begin
+        select_copy_q[copy] <= {
+          select_copy_q[copy][FrameWords-2:0], select_copy_q[copy][FrameWords-1]
+        };
+      end
+    end
+  end
 
   // WORD CONTENT
   // The CRC word itself never enters the CRC, so the CRC input leaves it out
@@ -130,10 +144,18 @@ module dtau_out_framer #(
       header[OutHdrLinkBit] = 1'(link);
       summary = (link == 0) ? summary0_q : (summary1_q | 32'(events));
 
-      crc_data[link] = ({32{sel_header_q}} & header) | ({32{sel_mask_q}} & mask_word_q)
-          | ({32{sel_summary_q}} & summary);
-      for (int pair = 0; pair < Pairs; pair++) begin
-        crc_data[link] = crc_data[link] | ({32{sel_pair_q[pair]}} & cand_q[link][pair]);
+      for (int half = 0; half < 2; half++) begin
+        logic [FrameWords-1:0] sel;
+        logic [  CopyBits-1:0] part;
+        sel = select_copy_q[2*link+half];
+        part = ({CopyBits{sel[0]}} & header[half*CopyBits+:CopyBits])
+            | ({CopyBits{sel[1]}} & mask_word_q[half*CopyBits+:CopyBits])
+            | ({CopyBits{sel[SummaryWord]}} & summary[half*CopyBits+:CopyBits]);
+        for (int pair = 0; pair < Pairs; pair++) begin
+          part = part | ({CopyBits{sel[CandWordFirst+pair]}}
+              & cand_q[link][pair][half*CopyBits+:CopyBits]);
+        end
+        crc_data[link][half*CopyBits+:CopyBits] = part;
       end
       word[link] = crc_data[link] | ({32{sel_crc_q}} & ~crc_q[link]);
     end
@@ -167,6 +189,9 @@ module dtau_out_framer #(
   end
 
   // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_copy_q == {SelectCopies{select}})
+  else $error("dtau_out_framer: CRC select copy differs from the word select");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_q == '0 |-> crc_q == '1)
   else $error("dtau_out_framer: CRC not at its seed between frames");
 
