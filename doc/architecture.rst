@@ -246,6 +246,14 @@ not wait for the count, which only the summary register takes. An
 assertion checks that the flag is set exactly when the count is not zero at
 every frame start.
 
+In ``dtau_out_framer`` the CRC input selects its data word through four kept
+copies of the word select, one per link and half word, each feeding 16
+bits. A copy rotates on every formed word, as the one-hot select does, and
+an assertion checks that each copy equals ``select_o``. The select alone
+drove 34 loads in front of the XOR tree, and the jet framer missed by 0.5 ps
+with ideal clocks (``make synth``, revision 98319fd). The select of the
+framer itself still drives the ``sof`` and the CRC word.
+
 Unit boundaries
 ---------------
 
@@ -1968,9 +1976,9 @@ P and Q with their high-water marks, the busy flag, and the sender.
 
 A queued pulse in cycle c + 1 writes the descriptor and its data bit into a
 queue of Fd entries in flops, and moves P and Q on the edge that ends the
-cycle. The entry leaves the queue when its word 0 is loaded into the port,
-but P and Q drop only at the handshake of its last word, so the queue never
-holds more than Q entries. A high-water mark takes the new occupancy when
+cycle. The entry leaves the queue when the sender forms its word 0, into
+the port or the skid register, but P and Q drop only at the handshake of
+its last word, so the queue never holds more than Q entries. A high-water mark takes the new occupancy when
 that is higher, and a write to READOUT_STATUS sets it to the new occupancy.
 
 An age line of flops carries the queued pulse and its data bit. Two taps
@@ -2041,9 +2049,10 @@ underflows, P <= Fp, P <= Q <= Fd, and that no read meets a row write.
 Fragment sender
 ~~~~~~~~~~~~~~~
 
-``dtau_frag_sender`` sits inside ``dtau_derand`` and has three stages, each
-with its own valid bit, so a stage fills whenever the one after it has room
-and the DAQ handshake only ever stalls the port register.
+``dtau_frag_sender`` sits inside ``dtau_derand`` and has four stages, each
+with its own valid bit, so a stage fills whenever the one after it has room.
+The word sequence advances whenever the skid register is empty, so the DAQ
+handshake stalls only the port and skid registers.
 
 - Two row registers are used in turn. A row read from the payload RAM lands
   one cycle after the read in the register that is free. A read starts only
@@ -2054,23 +2063,34 @@ and the DAQ handshake only ever stalls the port register.
   head row register is decoded into it while the pair before is being sent,
   and the row register is freed when pair 7 is taken. A pair of rows 0 to 3
   feeds two words and a pair of row 4 one word.
-- The port register is ``daq_tx_o``. It loads a new word when it is empty
-  or its word is taken in that cycle.
+- The skid register takes the word formed in a cycle in which the port
+  register cannot load it, and the sequence then waits until the port has
+  taken it.
+- The port register is ``daq_tx_o``. It loads a new word, from the skid
+  register when that is full and from the sequence otherwise, when it is
+  empty or its word is taken in that cycle.
 
 The word sequence is header, event number, orbit, the data words (fragments
 with data only), trailer and CRC. Word 0 is loaded from the head of the
 descriptor queue when the derandomizer marks it as ready to start, and the
 event number and orbit are kept for words 1 and 2. The CRC register takes
 every word at its handshake except the CRC word itself, with the all-ones
-seed ORed in on the header. The CRC word is loaded from the CRC of the
-trailer in the cycle of the trailer handshake, so it needs no extra cycle.
+seed ORed in on the header. The CRC word is formed while the trailer is on
+the port, from the CRC of the trailer, so it needs no extra cycle. The seed
+OR reads four kept copies of the port ``sof`` flop (``gen_crc_sof``), each
+feeding eight bits, and an assertion checks that each copy equals
+``daq_tx_o.sof``.
 
 The error flags of a pair are kept with the decoded pair and reach the
-fragment, and the ``ev_sec`` and ``ev_ded`` pulses, only when the pair's
-last word is loaded into the port. The pair register may already hold pair
-0 of the next fragment while the trailer of the current one is pending, so
-flags taken at decode time could land in the wrong trailer. Each pair is
-decoded once, so it counts once.
+trailer only when the pair's last word is formed. The pair register may
+already hold pair 0 of the next fragment while the trailer of the current
+one is pending, so flags taken at decode time could land in the wrong
+trailer. Each pair is decoded once, so it counts once. The ``ev_sec`` and
+``ev_ded`` pulses and the data bit of the fragment travel with the word
+through the skid register, because the sequence may form word 0 of the next
+fragment while the CRC word of the current one still waits on the port. The
+pulses come in the first cycle the pair's last word is on the port, and the
+sent event takes the data bit of the CRC word.
 
 Row 0 of the next fragment is read as soon as a row register frees up in
 row 3 or 4 of the current fragment, and its first pair is decoded before
@@ -2084,8 +2104,17 @@ Things that are easy to miss:
 - ``sent_o`` (``ev_sent`` of the readout) is combinational from
   ``daq_ready_i``, because the fragments-sent count and the occupancies
   move on the edge that ends the handshake of the last word.
-  ``daq_ready_i`` also enables the port, pair and row registers, so it has
-  a fan-out of about a hundred flops in the same cycle.
+- ``daq_ready_i`` reaches only the port register, the skid flag, the CRC
+  register enable, the event flops and ``sent_o``. The sequence, the pair
+  stage and the head count of the derandomizer advance on the registered
+  skid flag. When the advance was formed from ``daq_ready_i``, the input
+  drove nets of up to 70 loads and missed by up to 213 ps with ideal
+  clocks (``make synth BUILD=min``, revision 98319fd).
+- With the derandomizer empty and ``daq_ready_i`` high the skid register
+  stays empty, so word 0 is still on the port in c + 24 and the fragment
+  has no gap. The skid register can only fill while the port holds a word
+  that is not taken, and the port then loads from it at the handshake, so
+  the port words and their cycles are those of a sender without it.
 - ``daq_tx_o.data`` is zero while ``valid`` is low, so no unwritten queue
   entry reaches the pins after reset.
 - A stall of the pair stage inside a fragment would put a gap on the port.
