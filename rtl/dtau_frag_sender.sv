@@ -291,14 +291,14 @@ module dtau_frag_sender
   end
 
   // SKID AND PORT
-  // A word that finds the port stalled waits in the skid register. Its
-  // fragment type and its pair's error events travel with it, because the
-  // sequence may start the next fragment before this one's last handshake.
+  // A word that finds the port stalled waits in the skid register, with its
+  // pair's error events. The port keeps the data bit of its own fragment,
+  // because the sequence may start the next fragment before this one's last
+  // handshake.
   logic word_sec;
   logic word_ded;
   logic skid_sec_q;
   logic skid_ded_q;
-  logic skid_data_q;
   logic port_data_q;  // the port word belongs to a data fragment
 
   assign word_sec = pair_take && pair_sec_q;
@@ -306,10 +306,9 @@ module dtau_frag_sender
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      skid_q      <= word;
-      skid_sec_q  <= word_sec;
-      skid_ded_q  <= word_ded;
-      skid_data_q <= frag_data_q;
+      skid_q     <= word;
+      skid_sec_q <= word_sec;
+      skid_ded_q <= word_ded;
     end
   end
 
@@ -327,7 +326,7 @@ module dtau_frag_sender
       port_data_q <= 1'b0;
     end else if (port_load) begin
       daq_tx_o    <= skid_valid_q ? skid_q : word;
-      port_data_q <= skid_valid_q ? skid_data_q : frag_data_q;
+      port_data_q <= frag_data_q;
     end
   end
 
