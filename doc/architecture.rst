@@ -2086,11 +2086,11 @@ trailer only when the pair's last word is formed. The pair register may
 already hold pair 0 of the next fragment while the trailer of the current
 one is pending, so flags taken at decode time could land in the wrong
 trailer. Each pair is decoded once, so it counts once. The ``ev_sec`` and
-``ev_ded`` pulses and the data bit of the fragment travel with the word
-through the skid register, because the sequence may form word 0 of the next
-fragment while the CRC word of the current one still waits on the port. The
-pulses come in the first cycle the pair's last word is on the port, and the
-sent event takes the data bit of the CRC word.
+``ev_ded`` pulses travel with the word through the skid register and come
+in the first cycle the pair's last word is on the port. The port register
+keeps the data bit of the fragment of its word for the sent event, because
+the sequence may form word 0 of the next fragment while the CRC word of the
+current one still waits on the port.
 
 Row 0 of the next fragment is read as soon as a row register frees up in
 row 3 or 4 of the current fragment, and its first pair is decoded before
