@@ -275,6 +275,9 @@ one shared module of the exchange proofs, whose proofs were rerun.
 | LUT double-bit upsets | every one flagged in the summary word, ERR_STICKY, `irq_o`, LUT_ERR_CAPTURE (LUT, bank, replica and address checked exactly) and LUT_ERR_COUNT, and never written back; pile-up and jet LUT flags in the sums summary | every one flagged | `make test TESTS="lut_upsets lut_commit_ded lut_capture lut_pileup eg_lut_upsets eg_lut_capture jet_lut_upsets jet_lut_capture jet_pileup_ded sums_lut_ded"` |
 | Energy sums | ET, Ex, Ey, HT, MHTx, MHTy, both counts and the flags of link 6 equal to the model in every crossing of every case; ties of both signs, coefficients +1.0, -1.0, 0 and -2.0 (0x8000), threshold edges, all-511 grids, links down and commits under traffic in the `sums_*` cases and the unit testbenches | | `make test` |
 | Di-tau pair | leg words, count, DR2 and the status byte of every lane on link 7 equal to the model in every crossing of every case, with flights of 0 to 2 cycles, every exchange frame class, masked lanes, playback, a relocked neighbour, pair-rule commits under traffic and a ring of three regions; the unit testbenches check 708 exchange lane crossings and 430 pair finder crossings (count up to 354) | | `make test` |
+| Readout latency, L1A to fragment word 0, nothing queued and DAQ ready | 24 cycles for every fragment of `readout_sustained` (48 fragments); every DAQ word of every top-level case checked against the model at its cycle | fixed, as the Interface specification states | `make test TESTS=readout_sustained` |
+| Sustained L1A rate with the DAQ always ready | one L1A every eight crossings: 48 L1As, `busy_o` low, 3,696 words in 3,837 cycles, both high-water marks 2, nothing truncated or lost | one every eight crossings | `make test TESTS=readout_sustained` |
+| Truncated and lost L1As | none with a timing system inside the reaction rule, from the payload (`readout_busy_rule`, ready low until busy, then 8 more L1As) and from the descriptor count (`readout_busy_descriptors`); with the rule broken, 33 L1As in a row give 16 fragments with data, 16 truncated and 1 lost, the gap flag on the next fragment queued only (`readout_rule_broken`), in the full and min builds | none inside the rule | `make test TESTS="readout_busy_rule readout_busy_descriptors readout_rule_broken"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
 | Unit tests and top-level cases, team simulator | 107 passed, 0 failed in the full build, 107 passed, 0 failed in the min build, 20 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator | full build 107 passed, 0 failed | | `make coverage` |
@@ -284,12 +287,11 @@ one shared module of the exchange proofs, whose proofs were rerun.
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision ab6fa9e | full build +15 ps by the layout estimate of synthesis and -48 ps with ideal clocks (649,196 cells, 34 macros); min build +12 ps and +53 ps (561,062 cells, 24 macros); reduced build +11 ps and +131 ps (190,046 cells, 10 macros). The ideal figure of the full build misses on an unbuffered net (see Known issues) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision c9d248a | full build +48 ps by the layout estimate of synthesis and +77 ps with ideal clocks (685,246 cells); min build +3 ps and +67 ps (595,746 cells); reduced build +25 ps and -24 ps (210,692 cells), the miss in the register block (see Known issues). On revision 98319fd, before the readout skid register: full 158,543 flops and 67 macros, min 57 macros, reduced 16 macros | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
-| Layout of the units of release 1.2, full build, WC and BC, revision ab6fa9e | exchange, candidate path, energy sums, jet finder, pile-up stage and row pipeline: every net routed, no router DRC violation, setup at WC from +30 ps (candidate path) to +754 ps, hold from +6 ps (jet finder, BC) to +36 ps; every routed netlist equal to its RTL except the exchange, whose proof ended without an answer (see Known issues) | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the units the exchange changed, full build, revision 5edd18f | link lane, timing unit, spy unit, grid and register block: every net routed, no router DRC violation, setup at WC from +44 ps (grid) to +882 ps, hold from +8 ps (register block, BC) to +55 ps, every routed netlist equal to its RTL (the register block from reset); their RTL has not changed since | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision ab6fa9e | every net routed, no router DRC violation, setup +276 ps (WC), hold +8 ps (BC), routed netlist equal to its RTL from any state | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists of revision ab6fa9e | full and min builds: `good_crossing` and `ditau_lane_errors` pass with latency 40 on links 0 to 5, 45 on link 6 and 48 on link 7, all eight output links checked word by word, and every control output is known from reset; full build: `ditau_finding_p` passes (a pair on link 7 in 136 of 180 frames); reduced build: the reset test passes | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=ditau_finding_p` |
+| Layout of units alone, full build, WC and BC, revision 98319fd | exchange, jet path (its first layout), pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane: every net routed, no router DRC violation, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps, every routed netlist equal to its RTL from any state (the exchange in 8 s, the pile-up stage in 26 s). The readout (also on c9d248a) and the register block fail setup, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision 98319fd, readout included | every net routed, no router DRC violation, setup +169 ps (WC), hold +1.8 ps (BC), routed netlist equal to its RTL from any state in 64 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
+| Gate level, synthesized netlists of revision ab6fa9e, before the readout (not repeated since) | full and min builds: `good_crossing` and `ditau_lane_errors` pass with latency 40 on links 0 to 5, 45 on link 6 and 48 on link 7, all eight output links checked word by word, and every control output is known from reset; full build: `ditau_finding_p` passes (a pair on link 7 in 136 of 180 frames); reduced build: the reset test passes | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=ditau_finding_p` |
 | CI, `.ci/run` on a clean clone with an empty HOME | passed in 43 min 33 s on a machine that also ran layouts, their equivalence checks and four proofs for the first half hour: lint, elab and the reduced unit tests 345 s, coverage done at 1,746 s (the ring bench built in 1,365 s), both test builds side by side in 867 s (6,262 s of processor time), proofs and mutants done beside them | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
@@ -298,6 +300,41 @@ and layout notes (`syn/README.rst`).
 
 ## Known issues
 
+- The closure of the readout is not done. No proof covers it yet (one
+  fragment or one lost count per L1A, the busy rule, the hold under
+  backpressure, the recorded window), it has no cover points, and the
+  gate-level run has not been repeated with the DAQ port.
+- `make pnr-unit-readout` fails its report check, at -184 ps setup at WC
+  and -140 ps at BC on revision c9d248a (-227 ps on 98319fd, before the
+  skid register). The worst path runs straight through the unit from
+  `daq_ready_i` to the sent event of `status_o`, and the others start at
+  input ports budgeted at half the cycle (`daq_ready_i` into the high-water
+  marks, `rel_i` into the latency buffer). `make pnr-unit-csr` fails the
+  same way on revision 98319fd, -195 ps at WC from `axil_req_i` to
+  `readout_marks_clear_o`. At the top these paths have +816 ps and +682 ps
+  with ideal clocks, and the reduced top laid out whole meets every check.
+  Both routed netlists are proved equal to their RTL from any state.
+  Registering the sent event and the marks clear, or budgeting these ports
+  from the neighbour's flops, would take them off the list.
+- With ideal clocks the reduced build misses by 24 ps (`make synth
+  BUILD=reduced`, revision c9d248a) at the SUM_COEF registers of the
+  register block, behind a write decode net of 33 loads from `axil_req_i`.
+  It meets by the layout estimate (+25 ps), the same build met there on
+  revision 423cc3f, and the full and min builds meet both ways.
+- The readout cases plant upsets in the derandomizer only in rows 2 to 4,
+  since the model does not fix the cycles in which the derandomizer
+  writes and reads its RAM. The readout error counts and sticky bit 18 are
+  checked as settled by the trailer handshake, and sticky bits 16 and 17
+  within a few cycles, not cycle by cycle.
+- The assertions of the DAQ sink in the testbench have not been seen to
+  fail, since no fault was planted in the readout RTL against them. The
+  unit testbenches of the latency buffer and the derandomizer were run
+  against faults planted in stand-in models only.
+- Gate-level runs (`make gate`) were not repeated on the netlists with the
+  readout.
+- `dtau_csr.sv` holds about 610 lines of logic, just above the split point
+  of the house rules.
+
 - The pair finder claim (the best pair qualifies, none beats it, the count
   is exact) is proved in parts on the reduced build, for one crossing from
   reset: `ditau_best` proves every pair test against the rule (depth 11),
@@ -305,8 +342,10 @@ and layout notes (`syn/README.rst`).
   result (depth 16). The finder against the whole reference as one proof,
   or its fold as one task, stays undecided. Later crossings rest on the
   concurrent copies that run in every top-level test.
-- The tie rule of the pair finder (lower part, then lower word) is not
-  proved. Only the simulator copy of the whole-finder reference checks it.
+- The tie rule of the pair finder (lower part, own first, then lower word)
+  is proved for one crossing from reset, in the `ditau_best` fold tasks at
+  depth 16. No top-level case produces a tie, so its simulator copies never
+  meet one.
 - `exch_unused` (a lane that is not used adds nothing to the pair or the
   count) covers one crossing at depth 16. The two-finder proofs across a
   boundary have no simulator copy, since each needs two finders.
@@ -315,31 +354,8 @@ and layout notes (`syn/README.rst`).
   whole adjacent finders (`make formal-ditau_boundary_finders`, depth 11,
   219 s alone) runs outside `make formal`, and the lane wiring between
   regions is checked only by the ring testbench.
-- The `ditau` task of the bank commit proof reaches only the pair rule
-  reads of the first crossing within its depth of 60.
-- Fifteen of the new di-tau properties have not been run against a planted
-  fault. The Verification notes name them.
-- The routed netlist of the exchange (`make pnr-unit-exchange`) has no
-  equivalence proof, so that target fails at its last step. Four attempts
-  (from any state, from reset, from reset with the registers that no reset
-  sets left free, and with the x of the reference free as well) ended
-  without an answer after 656 s to 1,757 s, finding no difference and no
-  relation between the registers either. The layout itself meets every
-  check. The reduced top, which holds the exchange, is proved equal from
-  any state.
-- The pair finder reads its own taus (`own_q`, 12 entries in the full
-  build) with a 4-bit rank taken from its constant pair plan
-  (`rtl/dtau_ditau.sv`, the own candidate). The rank register is loaded
-  from the plan in every cycle, so only its state before the first clock
-  can hold a rank past 11, where the RTL reads x and synthesis warns. This
-  may be why the exchange proof above stays open.
-- With ideal clocks the full build misses by 48 ps at the CRC register of
-  exchange lane 3, whose frame pick flop (`pick_q`) drives 36 loads
-  unbuffered, and by 1.5 ps at the jet LUT address. Both meet by the
-  layout estimate of synthesis (+15 ps for the whole top), and the exchange
-  laid out alone has +754 ps at WC. A copy of the pick flop for the CRC
-  input, as the link lanes copy their start of frame, would take the first
-  one off the list.
+- The `ditau` task of the bank commit proof is bounded at 80 cycles, which
+  covers the pair rule reads of the first three crossings after reset.
 - The cover point of the largest pair count (354) is hit only by the pair
   finder's unit testbench, and no top-level case reaches it.
 - The status word of link 7 is formed from the CRC check of a lane whose
@@ -387,9 +403,9 @@ and layout notes (`syn/README.rst`).
   (M42), a tower sums adder (M43) and the invalid-link bit of the output
   header (M44). None of them is in the jet sorter key, the jet decision or
   the frame kind field itself, which only the unit and top-level tests
-  check. The draw script skips taken lines by their stored line number, so
-  a later draw in `dtau_out_framer` could pick the line of M39, which has
-  moved.
+  check. The ten rows drawn on the readout (M51 to M60) fell on the
+  derandomizer, the sender and the readout registers, none on the L1A unit
+  or the latency buffer.
 - The existing cases leave SUM_THR, HT_THR and every coefficient at 0, so
   they check Ex, Ey, MHTx and MHTy only as 0. The vector sums are checked by
   the ten `sums_*` cases and the unit testbenches.
@@ -410,11 +426,6 @@ and layout notes (`syn/README.rst`).
   set, so a lane that lost such a start would pass it. The exchange lane
   testbench, whose headers set that bit, catches the same fault in the
   shared frame helpers.
-- The jet LUT address is compressed from the raw ET in the cycle that
-  picks the pair, behind the pair select. It meets the clock with 117 to
-  178 ps to spare with ideal clocks in the full build (the Synthesis and
-  layout notes, Paths to watch). Forming the compressed ET in the jet
-  finder's delay line would take it off that cycle.
 - `dtau_row_pipe` is at about 600 lines of logic.
 - The refactor that moved the pair schedule of both LUT decisions into
   `dtau_pair_lookup` and the LUT status merge into `dtau_lut_status` was
@@ -448,14 +459,8 @@ and layout notes (`syn/README.rst`).
   input port to an output port of a unit pays the clock insertion delay on
   the input side only (the candidate path's `jet_lut_i` to `lut_status_o`
   has +30 ps at WC).
-- The jet path has never been laid out alone. It is laid out only inside
-  the reduced top.
 - The pile-up stage laid out alone has a die sized for its 21,660 ports at
   4% utilization.
-- The routed netlist of the pile-up stage is proved equal to its RTL from
-  reset, with the x of the reference free, a weaker claim than from any
-  state. The scrub read of its pile-up LUT can name an entry past the end of
-  the table in a state that reset never reaches.
 - The RAM macro Liberty files have a typical corner only, so the RAM paths
   are not derated at the slow corner. Routed netlists were not simulated,
   and there is no DRC beyond the router's own check and no LVS.
@@ -469,11 +474,11 @@ and layout notes (`syn/README.rst`).
   to 13 minutes, so CI does not run it. No such proof has finished for the
   tau links. Every top-level test checks the whole chain of both kinds as concurrent
   assertions.
-- The bank commit proof on the reduced top is bounded to 60 cycles, also
-  in its tasks on the jet and sums reads (the parts on the calibration,
-  isolation, shower-shape, H/E and jet LUTs alone are unbounded). The
-  pile-up LUT's own
-  read and write-back paths are covered by its unit testbench only.
+- The bank commit proof on the reduced top is bounded to 60 cycles (80 in
+  its `ditau` task), also in its tasks on the jet and sums reads (the parts
+  on the calibration, isolation, shower-shape, H/E and jet LUTs alone are
+  unbounded). The pile-up LUT's own read and write-back paths are covered
+  by its unit testbench only.
 - `lane_recovery` proves the recovery bound for one lane alone with an orbit
   of 16.
 - The concurrent copies of the proof properties (`formal/sva.f`) run only in
