@@ -262,9 +262,8 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision 07cbc55 with an empty HOME, unless the row says otherwise.
-Main differs from that revision in the layout notes and constraints and in
-one shared module of the exchange proofs, whose proofs were rerun.
+main at revision a47bacb with an empty HOME, unless the row says otherwise.
+Main differs from that revision in this README only.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -279,11 +278,11 @@ one shared module of the exchange proofs, whose proofs were rerun.
 | Sustained L1A rate with the DAQ always ready | one L1A every eight crossings: 48 L1As, `busy_o` low, 3,696 words in 3,837 cycles, both high-water marks 2, nothing truncated or lost | one every eight crossings | `make test TESTS=readout_sustained` |
 | Truncated and lost L1As | none with a timing system inside the reaction rule, from the payload (`readout_busy_rule`, ready low until busy, then 8 more L1As) and from the descriptor count (`readout_busy_descriptors`); with the rule broken, 33 L1As in a row give 16 fragments with data, 16 truncated and 1 lost, the gap flag on the next fragment queued only (`readout_rule_broken`), in the full and min builds | none inside the rule | `make test TESTS="readout_busy_rule readout_busy_descriptors readout_rule_broken"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
-| Unit tests and top-level cases, team simulator | 107 passed, 0 failed in the full build, 107 passed, 0 failed in the min build, 20 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator | full build 107 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.7% (2,891 of 2,899), branches 98.9% (837 of 846), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit, each LUT's points counted on their own | 90% of lines and of branches, every cover point | `make coverage` |
+| Unit tests and top-level cases, team simulator | 125 passed, 0 failed in the full build, 125 passed, 0 failed in the min build (16 readout cases among them, and every older case with random L1As and a random-ready DAQ sink), 22 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator | full build 125 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.6% (3,366 of 3,380), branches 98.1% (1,052 of 1,072), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit (none yet on the readout) | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 60 rows: 51 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 31 proof tasks pass on the reduced build, among them `top_latency` on all eight links, the pair finder in parts (`ditau_best`: the pair tests, the fold into the partials and into the result), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers; depths in the Verification notes. On main, with the shared held tag of the exchange proofs, all 31 passed again in 424 s with four jobs on a quiet machine | | `make formal` |
+| Proofs | 31 proof tasks pass on the reduced build, among them `top_latency` on all eight links with the readout in, the pair finder in parts (`ditau_best`: the pair tests, the fold into the partials and into the result, and the tie rule), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers to depth 80; depths in the Verification notes | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
@@ -292,7 +291,7 @@ one shared module of the exchange proofs, whose proofs were rerun.
 | Layout of units alone, full build, WC and BC, revision 98319fd | exchange, jet path (its first layout), pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane: every net routed, no router DRC violation, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps, every routed netlist equal to its RTL from any state (the exchange in 8 s, the pile-up stage in 26 s). The readout (also on c9d248a) and the register block fail setup, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision 98319fd, readout included | every net routed, no router DRC violation, setup +169 ps (WC), hold +1.8 ps (BC), routed netlist equal to its RTL from any state in 64 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
 | Gate level, synthesized netlists of revision ab6fa9e, before the readout (not repeated since) | full and min builds: `good_crossing` and `ditau_lane_errors` pass with latency 40 on links 0 to 5, 45 on link 6 and 48 on link 7, all eight output links checked word by word, and every control output is known from reset; full build: `ditau_finding_p` passes (a pair on link 7 in 136 of 180 frames); reduced build: the reset test passes | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=ditau_finding_p` |
-| CI, `.ci/run` on a clean clone with an empty HOME | passed in 43 min 33 s on a machine that also ran layouts, their equivalence checks and four proofs for the first half hour: lint, elab and the reduced unit tests 345 s, coverage done at 1,746 s (the ring bench built in 1,365 s), both test builds side by side in 867 s (6,262 s of processor time), proofs and mutants done beside them | about 30 minutes | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | passed in 27 min 32 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 94 s, coverage done at 985 s, both test builds side by side in 667 s (5,223 s of processor time), proofs and mutants done beside them (proofs in about 700 s) | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -334,6 +333,11 @@ and layout notes (`syn/README.rst`).
   readout.
 - `dtau_csr.sv` holds about 610 lines of logic, just above the split point
   of the house rules.
+- Two of the index guards are caught only at the top: a scrub read of the
+  wrong entry in the last |ieta| bin of the pile-up LUT fails
+  `lut_pileup` but not the `pileup` unit testbench, and a wrong
+  LINK_STATUS read of link 35 fails `all_links_down` but not the `csr`
+  testbench or `register_map`.
 
 - The pair finder claim (the best pair qualifies, none beats it, the count
   is exact) is proved in parts on the reduced build, for one crossing from
@@ -370,10 +374,9 @@ and layout notes (`syn/README.rst`).
 - The tie rule for two equal neighbour keys (lower lane, then lower word)
   cannot be seen at the outputs, since the two words and their source are
   then equal, so no test checks it.
-- The ring testbench (three full tops) is the longest Verilator build:
-  13 minutes with one thread on a quiet machine, and 23 minutes with four
-  threads in the last CI run, beside layouts and proofs. It sets the length
-  of `make coverage`.
+- The ring testbench (three full tops) is the longest Verilator build. It
+  took 13 minutes with one thread on a quiet machine, and it sets the
+  length of `make coverage`.
 - The link 7 part of `top_latency` has not been seen to fail: a copy of the
   proof with the offset one cycle off ran out of its 900 s limit without a
   counterexample, as for link 6.
@@ -490,13 +493,11 @@ and layout notes (`syn/README.rst`).
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
-- CI took 43 min 33 s in its last run, over the half hour it aims at,
-  though layouts and proofs shared the machine for its first half hour.
-  The proofs and the mutants now start first and run beside everything
-  else, coverage follows lint, elaboration and the reduced unit tests, and
-  the two test builds run side by side, which used 7.2 of the 8 cores. The
-  ring bench build holds the critical path of coverage. A run on a quiet
-  machine has not been measured.
+- CI took 27 min 32 s on an otherwise quiet 8-core machine, near the half
+  hour it aims at. Coverage, whose Verilator builds hold the critical path,
+  ends at 985 s, and the two test builds then take 667 s side by side, so
+  the readout cases of its closure must go in beside them, not after. On a
+  machine with 2 cores the run would be much longer.
 
 ## Tool flow
 
