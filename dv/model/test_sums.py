@@ -404,14 +404,6 @@ def round_away(value):
     return magnitude if value >= 0 else -magnitude
 
 if __name__ == "__main__":
-    failed = 0
-    tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_")]
-    for name, function in tests:
-        try:
-            function()
-            print(f"PASS {name}")
-        except Exception as error:  # noqa: BLE001
-            failed += 1
-            print(f"FAIL {name}: {type(error).__name__}: {error}")
-    print(f"{len(tests) - failed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    from dtau_model import selftest  # noqa: E402
+
+    sys.exit(selftest.run(globals()))
