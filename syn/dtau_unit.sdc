@@ -153,6 +153,61 @@ switch $unit {
       link_tx_i}
     set registered_outputs {}
   }
+  dtau_l1a {
+    # Configuration, readout control and region ID registers of the register
+    # block, and the occupancy registers of the derandomizer. The timing
+    # status passes logic in the timing unit and l1a_i and ecr_i are top
+    # ports, so those keep half the cycle.
+    set registered_inputs {orbit_len_i release_lat_i ctrl_i region_id_i
+      payload_occ_i desc_occ_i}
+
+    # The descriptor is loaded into a FIFO entry of the derandomizer through
+    # the entry's load select alone. The queue and data pulses pass the FIFO
+    # write decode, the occupancy adders and the read request of the latency
+    # buffer, the read slot its group select and address, and the rest reach
+    # the register block's counters and read select, so those keep half the
+    # cycle.
+    set registered_outputs {desc_o}
+  }
+  dtau_latency_buffer {
+    # Output registers of the eight framers and the accepted slot register of
+    # the L1A unit. The read request is decoded from the L1A decision and the
+    # occupancies, and the timing status and the release tag pass logic in the
+    # timing unit, so those keep half the cycle.
+    set registered_inputs {link_tx_i read_slot_i}
+
+    # Row registers of the derandomizer, which take the index and the row
+    # under their load enable alone. The valid bit is that load enable for
+    # 579 flops, so it keeps half the cycle.
+    set registered_outputs {row_index_o row_o}
+  }
+  dtau_derand {
+    # Readout control register of the register block and the row output
+    # registers of the latency buffer. The queue, descriptor and data inputs
+    # are formed in the L1A decision, the timing status passes logic in the
+    # timing unit, the marks clear is decoded from the write, and daq_ready_i
+    # is a top port, so those keep half the cycle.
+    set registered_inputs {ctrl_i row_valid_i row_index_i row_i}
+
+    # The occupancies feed the compares of the L1A decision, the marks, busy
+    # and events reach the register block's read select and counters, and
+    # daq_tx_o and busy_o are top ports, so every output keeps half the cycle.
+    set registered_outputs {}
+  }
+  dtau_frag_sender {
+    # Every input is formed in the derandomizer around the sender: the head
+    # valid and fetch valid bits from counter compares, the head descriptor
+    # through the FIFO read select and the read free bit through an inverter.
+    # The read data comes straight from the payload RAM macros, which are not
+    # flops, and daq_ready_i is a top port. All keep half the cycle.
+    set registered_inputs {}
+
+    # The take, done and read outputs drive the FIFO and RAM pointers and
+    # addresses, the sent outputs the occupancy adders, the error events the
+    # register block's counters, and daq_tx_o is a top port, so every output
+    # keeps half the cycle.
+    set registered_outputs {}
+  }
   dtau_csr {
     # Lane and exchange lane status registers, the response registers of the
     # six LUTs and the drop registers of the three sorters. The timing status,
