@@ -150,7 +150,7 @@ pnr-top-%: $(RTL_LIST)
 
 # A unit alone takes the budgets of its registered ports from its own
 # constraints, which read the name of the unit from the environment.
-pnr-unit-%: PNR_SDC = $(CURDIR)/syn/dtau_unit.sdc
+pnr-unit-% paths-unit-%: PNR_SDC = $(CURDIR)/syn/dtau_unit.sdc
 pnr-unit-%: export SYNTH_SDC = $(CURDIR)/syn/dtau_unit.sdc
 pnr-unit-%: export DTAU_SDC_DIR = $(CURDIR)/syn
 pnr-unit-%: export DTAU_UNIT = dtau_$*
@@ -163,6 +163,14 @@ pnr-unit-spy: export SYNTH_GOAL = speed
 
 pnr-unit-%: $(RTL_LIST)
 	$(call pnr_piece,dtau_$*,$(BUILD),$*_$(BUILD))
+
+# The worst endpoints and paths of a finished layout, per corner, in
+# reports/.../paths.rpt
+paths-top-%:
+	$(PNR_FLOW) $(call pnr_vars,$(TOP),top_$*) run RUN_SCRIPT=$(CURDIR)/pnr/paths.tcl
+
+paths-unit-%:
+	$(PNR_FLOW) $(call pnr_vars,dtau_$*,$*_$(BUILD)) run RUN_SCRIPT=$(CURDIR)/pnr/paths.tcl
 
 equiv-top-%:
 	$(call equiv_piece,$(TOP),$*,top_$*)
