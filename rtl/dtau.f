@@ -50,6 +50,7 @@ rtl/dtau_latency_buffer.sv
 rtl/dtau_readout.sv
 rtl/dtau_cand_path.sv
 rtl/dtau_csr_pkg.sv
+rtl/dtau_csr_decode.sv
 rtl/dtau_csr_link_count.sv
 rtl/dtau_csr_exch.sv
 rtl/dtau_csr_counters.sv

@@ -1,6 +1,7 @@
 // Region and exchange registers and the per-lane counts of the exchange lanes.
 module dtau_csr_exch
   import dtau_pkg::*;
+  import dtau_csr_pkg::*;
 #(
     // verilator lint_off UNUSEDPARAM
     // Taken only to keep one parameter list across every unit.
@@ -65,14 +66,6 @@ module dtau_csr_exch
   // LANE COUNTS
   // ---------------------------------------------------------------------------
 
-  // An increment in the cycle of a clear wins and leaves the count at 1
-  function automatic logic [CountBits-1:0] next_count(logic [CountBits-1:0] count, logic event_seen,
-                                                      logic clear);
-    if (event_seen) return clear ? CountBits'(1) : (&count ? count : count + 1'b1);
-    if (clear) return '0;
-    return count;
-  endfunction
-
   for (genvar lane = 0; lane < NumExchLanes; lane++) begin : gen_lane
     logic             [CountBits-1:0] crc_q;
     logic             [CountBits-1:0] framing_q;
@@ -101,13 +94,27 @@ module dtau_csr_exch
         bank_q <= '0;
         last_cls_q <= ExchGood;
       end else begin
-        crc_q <= next_count(crc_q, exch_status_i[lane].ev_crc, status_clear);
-        framing_q <= next_count(framing_q, exch_status_i[lane].ev_framing, status_clear);
-        window_q <= next_count(window_q, exch_status_i[lane].ev_window, status_clear);
-        id_q <= next_count(id_q, exch_status_i[lane].ev_id, count_clear);
-        bx_q <= next_count(bx_q, exch_status_i[lane].ev_bx, count_clear);
-        playback_q <= next_count(playback_q, exch_status_i[lane].ev_playback, count_clear);
-        bank_q <= next_count(bank_q, exch_status_i[lane].ev_bank, count_clear);
+        crc_q <= CountBits'(next_count(
+            32'(crc_q), CountBits, exch_status_i[lane].ev_crc, status_clear
+        ));
+        framing_q <= CountBits'(next_count(
+            32'(framing_q), CountBits, exch_status_i[lane].ev_framing, status_clear
+        ));
+        window_q <= CountBits'(next_count(
+            32'(window_q), CountBits, exch_status_i[lane].ev_window, status_clear
+        ));
+        id_q <= CountBits'(next_count(
+            32'(id_q), CountBits, exch_status_i[lane].ev_id, count_clear
+        ));
+        bx_q <= CountBits'(next_count(
+            32'(bx_q), CountBits, exch_status_i[lane].ev_bx, count_clear
+        ));
+        playback_q <= CountBits'(next_count(
+            32'(playback_q), CountBits, exch_status_i[lane].ev_playback, count_clear
+        ));
+        bank_q <= CountBits'(next_count(
+            32'(bank_q), CountBits, exch_status_i[lane].ev_bank, count_clear
+        ));
         last_cls_q <= exch_status_i[lane].last_cls;
       end
     end

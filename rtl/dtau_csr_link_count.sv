@@ -1,6 +1,7 @@
 // Saturating error counters of one link for its LINK_STATUS register.
 module dtau_csr_link_count
   import dtau_pkg::*;
+  import dtau_csr_pkg::*;
 #(
     // verilator lint_off UNUSEDPARAM
     // Taken only to keep one parameter list across every unit.
@@ -24,14 +25,6 @@ module dtau_csr_link_count
   logic [LinkCountBits-1:0] framing_q;
   logic [  IdCountBits-1:0] id_q;
 
-  // An increment in the cycle of a clear wins and leaves the count at 1
-  function automatic logic [LinkCountBits-1:0] next_count(logic [LinkCountBits-1:0] count,
-                                                          logic event_seen, logic clear);
-    if (event_seen) return clear ? LinkCountBits'(1) : (&count ? count : count + 1'b1);
-    if (clear) return '0;
-    return count;
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q <= '0;
@@ -39,14 +32,12 @@ module dtau_csr_link_count
       framing_q <= '0;
       id_q <= '0;
     end else begin
-      crc_q <= next_count(crc_q, status_i.ev_crc, clear_i);
-      bx_q <= next_count(bx_q, status_i.ev_bx, clear_i);
-      framing_q <= next_count(framing_q, status_i.ev_framing, clear_i);
-      if (status_i.ev_id) begin
-        id_q <= clear_i ? IdCountBits'(1) : (&id_q ? id_q : id_q + 1'b1);
-      end else if (clear_i) begin
-        id_q <= '0;
-      end
+      crc_q <= LinkCountBits'(next_count(32'(crc_q), LinkCountBits, status_i.ev_crc, clear_i));
+      bx_q <= LinkCountBits'(next_count(32'(bx_q), LinkCountBits, status_i.ev_bx, clear_i));
+      framing_q <= LinkCountBits'(next_count(
+          32'(framing_q), LinkCountBits, status_i.ev_framing, clear_i
+      ));
+      id_q <= IdCountBits'(next_count(32'(id_q), IdCountBits, status_i.ev_id, clear_i));
     end
   end
 

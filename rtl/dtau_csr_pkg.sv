@@ -63,4 +63,15 @@ package dtau_csr_pkg;
     logic [15:0] word;
   } decode_t;
 
+  // Saturating event count of up to 32 bits. An event in the cycle of a
+  // clear wins and leaves the count at 1.
+  function automatic logic [31:0] next_count(logic [31:0] count, int unsigned width,
+                                             logic event_seen, logic clear);
+    logic [31:0] full;
+    full = 32'hFFFF_FFFF >> (32 - width);
+    if (event_seen) return clear ? 32'd1 : ((count == full) ? count : count + 32'd1);
+    if (clear) return '0;
+    return count;
+  endfunction
+
 endpackage

@@ -1,6 +1,7 @@
 // Readout control, status, event and count registers of the register block.
 module dtau_csr_readout
   import dtau_pkg::*;
+  import dtau_csr_pkg::*;
 #(
     parameter dtau_pkg::dtau_cfg_t Cfg = dtau_pkg::CfgBuild,
     localparam int unsigned RegBits = 32
@@ -97,14 +98,6 @@ module dtau_csr_readout
 
   localparam int unsigned CountBits = ReadoutCountBits;
 
-  // An increment in the cycle of a clear wins and leaves the count at 1
-  function automatic logic [CountBits-1:0] next_count(logic [CountBits-1:0] count, logic event_seen,
-                                                      logic clear);
-    if (event_seen) return clear ? CountBits'(1) : (&count ? count : count + 1'b1);
-    if (clear) return '0;
-    return count;
-  endfunction
-
   logic [CountBits-1:0] l1a_q;
   logic [CountBits-1:0] sent_q;
   logic [CountBits-1:0] truncated_q;
@@ -134,14 +127,20 @@ module dtau_csr_readout
       sec_q <= '0;
       ded_q <= '0;
     end else begin
-      l1a_q <= next_count(l1a_q, status_i.ev_l1a, l1a_clear);
-      sent_q <= next_count(sent_q, status_i.ev_sent, l1a_clear);
-      truncated_q <= next_count(truncated_q, status_i.ev_truncated, loss_clear);
-      lost_q <= next_count(lost_q, status_i.ev_lost, loss_clear);
-      no_data_q <= next_count(no_data_q, status_i.ev_no_data, skip_clear);
-      skipped_q <= next_count(skipped_q, status_i.ev_skipped, skip_clear);
-      sec_q <= next_count(sec_q, status_i.ev_sec, ecc_clear);
-      ded_q <= next_count(ded_q, status_i.ev_ded, ecc_clear);
+      l1a_q <= CountBits'(next_count(32'(l1a_q), CountBits, status_i.ev_l1a, l1a_clear));
+      sent_q <= CountBits'(next_count(32'(sent_q), CountBits, status_i.ev_sent, l1a_clear));
+      truncated_q <= CountBits'(next_count(
+          32'(truncated_q), CountBits, status_i.ev_truncated, loss_clear
+      ));
+      lost_q <= CountBits'(next_count(32'(lost_q), CountBits, status_i.ev_lost, loss_clear));
+      no_data_q <= CountBits'(next_count(
+          32'(no_data_q), CountBits, status_i.ev_no_data, skip_clear
+      ));
+      skipped_q <= CountBits'(next_count(
+          32'(skipped_q), CountBits, status_i.ev_skipped, skip_clear
+      ));
+      sec_q <= CountBits'(next_count(32'(sec_q), CountBits, status_i.ev_sec, ecc_clear));
+      ded_q <= CountBits'(next_count(32'(ded_q), CountBits, status_i.ev_ded, ecc_clear));
     end
   end
 
