@@ -145,10 +145,20 @@ module dtau_csr
   logic clear_taken;
   assign clear_taken = write_taken && write_strobe_ok_q;
 
+  // The SUM_COEF enables take a kept copy of their select, loaded with the
+  // decode, and the AXI valids join last. Through the shared accept terms the
+  // valids reached the 32 enables of a coefficient row too late.
+  (* keep *)logic sum_coef_sel_q;
+  logic sum_coef_write;
+
+  assign sum_coef_write = axil_req_i.awvalid && axil_req_i.wvalid && write_state_q == WriteAccept
+      && sum_coef_sel_q && write_strobe_ok_q && !commit_busy;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_state_q <= WriteIdle;
       write_decode_q <= '0;
+      sum_coef_sel_q <= 1'b0;
       write_data_q <= '0;
       write_strobe_ok_q <= 1'b0;
       bresp_q <= AxiOkay;
@@ -158,6 +168,7 @@ module dtau_csr
           if (axil_req_i.awvalid && axil_req_i.wvalid) begin
             write_state_q <= WriteAccept;
             write_decode_q <= write_decode;
+            sum_coef_sel_q <= write_decode.sel == SelSumCoef;
             write_data_q <= axil_req_i.wdata;
             write_strobe_ok_q <= axil_req_i.wstrb == 4'hF;
           end
@@ -344,7 +355,7 @@ module dtau_csr
       .jet_thr_write_i    (write_accepted && write_decode_q.sel == SelJetThr),
       .sum_thr_write_i    (write_accepted && write_decode_q.sel == SelSumThr),
       .ht_thr_write_i     (write_accepted && write_decode_q.sel == SelHtThr),
-      .sum_coef_write_i   (write_accepted && write_decode_q.sel == SelSumCoef),
+      .sum_coef_write_i   (sum_coef_write),
       .sum_coef_row_i     (write_decode_q.index[$clog2(MaxCoreRows)-1:0]),
       .link_mask0_write_i (write_accepted && write_decode_q.sel == SelLinkMask0),
       .link_mask1_write_i (write_accepted && write_decode_q.sel == SelLinkMask1),
@@ -604,6 +615,10 @@ module dtau_csr
   one_read_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axil_rsp_o.arready |-> !axil_rsp_o.rvalid && !read_pending);
+
+  sum_coef_select_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_coef_sel_q == (write_decode_q.sel == SelSumCoef));
 
   one_commit_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o |=> !commit_valid_o);
