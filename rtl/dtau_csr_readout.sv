@@ -89,8 +89,20 @@ module dtau_csr_readout
 
   assign ctrl_o = ctrl_q;
 
-  // The derandomizer sets the marks on the edge that ends the handshake
-  assign marks_clear_o = write_i && write_word_i == StatusWord;
+  // The clear leaves a flop so that no path runs from the AXI request
+  // through the block. The derandomizer sets the marks on the next edge,
+  // which ends the cycle after the write handshake.
+  logic marks_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marks_clear_q <= 1'b0;
+    end else begin
+      marks_clear_q <= write_i && write_word_i == StatusWord;
+    end
+  end
+
+  assign marks_clear_o = marks_clear_q;
 
   // ---------------------------------------------------------------------------
   // COUNTS

@@ -716,7 +716,7 @@ package dtau_pkg;
     logic                 gap_pending;
     logic [EventNumBits-1:0] next_event;
     logic                 ev_l1a;        // every L1A taken
-    logic                 ev_sent;       // fragment CRC word handshake
+    logic                 ev_sent;       // cycle after the fragment CRC word handshake
     logic                 ev_truncated;
     logic                 ev_lost;
     logic                 ev_no_data;

@@ -618,13 +618,16 @@ module tb_csr;
     read_expect(ReadoutEvent, 32'h0000_0001);
     if (marks_clear_count != marks_before) fail("READOUT_EVENT write cleared the marks");
 
-    // A write clears the marks on the edge that ends its handshake, once
+    // A write clears the marks once, in the cycle after its handshake
     fork
       write_expect(ReadoutStatus, 32'h0, AxiOkay);
       begin
         wait_write_handshake();
         checks++;
-        if (readout_marks_clear !== 1'b1) fail("marks clear not in the write handshake cycle");
+        if (readout_marks_clear !== 1'b0) fail("marks clear in the write handshake cycle");
+        @(negedge clk);
+        checks++;
+        if (readout_marks_clear !== 1'b1) fail("marks clear not in the cycle after the handshake");
       end
     join
     checks++;
