@@ -209,11 +209,50 @@ module dtau_derand
   assign ev_sent_o = sent;
 
   // OCCUPANCIES AND MARKS
-  logic [OccBits-1:0] payload_next;
-  logic [OccBits-1:0] desc_next;
+  // The next occupancies and marks are formed for both outcomes of the port
+  // handshake, and daq_ready_i only picks one. The input has half the cycle
+  // and missed it through the counters and the mark comparisons.
+  logic last_word;  // the port holds the CRC word of a fragment
 
-  assign payload_next = payload_occ_o + OccBits'(queue_i && data_i) - OccBits'(sent && sent_data);
-  assign desc_next = desc_occ_o + OccBits'(queue_i) - OccBits'(sent);
+  assign last_word = daq_tx_o.valid && daq_tx_o.eof;
+
+  typedef struct packed {
+    logic [OccBits-1:0] payload;
+    logic [OccBits-1:0] desc;
+    logic [OccBits-1:0] payload_high;
+    logic [OccBits-1:0] desc_high;
+  } occupancy_t;
+
+  occupancy_t outcome[2];  // [1] with the handshake, [0] without
+
+  for (genvar ready = 0; ready < 2; ready++) begin : gen_outcome
+    logic               leaves;
+    logic [OccBits-1:0] payload_next;
+    logic [OccBits-1:0] desc_next;
+
+    assign leaves = (ready != 0) && last_word;
+    assign payload_next = payload_occ_o + OccBits'(queue_i && data_i) - OccBits'(leaves && sent_data);
+    assign desc_next = desc_occ_o + OccBits'(queue_i) - OccBits'(leaves);
+
+    always_comb begin
+      outcome[ready] = '{
+          payload: payload_next,
+          desc: desc_next,
+          payload_high: payload_high_o,
+          desc_high: desc_high_o
+      };
+      if (marks_clear_i || (payload_next > payload_high_o)) begin
+        outcome[ready].payload_high = payload_next;
+      end
+      if (marks_clear_i || (desc_next > desc_high_o)) begin
+        outcome[ready].desc_high = desc_next;
+      end
+    end
+  end
+
+  occupancy_t selected;
+
+  assign selected = daq_ready_i ? outcome[1] : outcome[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,14 +261,10 @@ module dtau_derand
       payload_high_o <= '0;
       desc_high_o    <= '0;
     end else begin
-      payload_occ_o <= payload_next;
-      desc_occ_o    <= desc_next;
-      if (marks_clear_i || (payload_next > payload_high_o)) begin
-        payload_high_o <= payload_next;
-      end
-      if (marks_clear_i || (desc_next > desc_high_o)) begin
-        desc_high_o <= desc_next;
-      end
+      payload_occ_o  <= selected.payload;
+      desc_occ_o     <= selected.desc;
+      payload_high_o <= selected.payload_high;
+      desc_high_o    <= selected.desc_high;
     end
   end
 
@@ -278,6 +313,9 @@ module dtau_derand
 
   a_fetch_ripe_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fetch_ripe_q) <= 32'(payload_occ_o));
+
+  a_sent_last_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent == (last_word && daq_ready_i));
 
   a_sent_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
