@@ -32,7 +32,13 @@ if {$reference_pin eq {}} {
 proc unit_ports {names} {
   set ports {}
   foreach name $names {
-    set found [get_ports -quiet [list $name "$name\[*\]"]]
+    # A single bit is named with its index, which takes no bit pattern
+    if {[string match {*\]} $name]} {
+      set patterns [list $name]
+    } else {
+      set patterns [list $name "$name\[*\]"]
+    }
+    set found [get_ports -quiet $patterns]
     if {[llength $found] == 0} {
       error "no port $name in $::env(DTAU_UNIT)"
     }
@@ -144,13 +150,17 @@ switch $unit {
     set registered_outputs {}
   }
   dtau_readout {
-    # Output registers of the eight framers, and the configuration, readout
-    # control and region ID registers of the register block. The timing
-    # status and the release tag pass logic in the timing unit, the marks
-    # clear is decoded from the write, and l1a_i, ecr_i and daq_ready_i are
-    # top ports, so those keep half the cycle, as do the outputs.
-    set registered_inputs {orbit_len_i release_lat_i ctrl_i region_id_i
-      link_tx_i}
+    # Output registers of the eight framers, the configuration, readout
+    # control, region ID and marks clear registers of the register block, and
+    # the start bit of the release tag, which is rel_q.start of the timing
+    # unit. The start bit sits below the active bit at the top of the tag, and
+    # the latency buffer reads no other bit of it. The timing status and the
+    # rest of the tag pass logic in the timing unit, and l1a_i, ecr_i and
+    # daq_ready_i are top ports, so those keep half the cycle, as do the
+    # outputs.
+    set release_start "rel_i\[[expr {[llength [get_ports {rel_i[*]}]] - 2}]\]"
+    set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
+      link_tx_i marks_clear_i $release_start]
     set registered_outputs {}
   }
   dtau_csr {
