@@ -152,15 +152,16 @@ switch $unit {
   dtau_readout {
     # Output registers of the eight framers, the configuration, readout
     # control, region ID and marks clear registers of the register block, and
-    # the start bit of the release tag, which is rel_q.start of the timing
-    # unit. The start bit sits below the active bit at the top of the tag, and
-    # the latency buffer reads no other bit of it. The timing status and the
-    # rest of the tag pass logic in the timing unit, and l1a_i, ecr_i and
-    # daq_ready_i are top ports, so those keep half the cycle, as do the
-    # outputs.
+    # two bits that leave flops of the timing unit: the lock bit at the top of
+    # the timing status (locked_q) and the start bit of the release tag
+    # (rel_q.start), just below its active bit. Of the timing status and the
+    # tag the readout reads only these and the BX start, which is decoded from
+    # the phase in the timing unit. The BX start keeps half the cycle, as do
+    # l1a_i, ecr_i and daq_ready_i, which are top ports, and the outputs.
+    set timing_locked "timing_i\[[expr {[llength [get_ports {timing_i[*]}]] - 1}]\]"
     set release_start "rel_i\[[expr {[llength [get_ports {rel_i[*]}]] - 2}]\]"
     set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
-      link_tx_i marks_clear_i $release_start]
+      link_tx_i marks_clear_i $timing_locked $release_start]
     set registered_outputs {}
   }
   dtau_csr {
