@@ -447,13 +447,22 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   decodes the address, runs the write and read channels and the read
   multiplexer, and drives ``irq_o``. The thresholds leave per bank on
   ``seed_thr_o``, ``ntt_thr_o``, ``eg_thr_o`` and ``jet_thr_o``, and the
-  link masks on ``link_mask_o``. It contains ``dtau_csr_regs``,
-  ``dtau_csr_exch``, ``dtau_csr_readout``, ``dtau_csr_window``,
-  ``dtau_csr_counters`` and one ``dtau_csr_link_count`` per link. Counter
-  clears check the write strobes only, since the commit check applies to
-  shadowed registers, so the commit pending input does not reach the link
-  counters. The decode types
-  (``sel_e``, ``win_e`` and ``decode_t``) are kept in ``dtau_csr_pkg``.
+  link masks on ``link_mask_o``. It contains two ``dtau_csr_decode``
+  (one for each channel), ``dtau_csr_regs``, ``dtau_csr_exch``,
+  ``dtau_csr_readout``, ``dtau_csr_window``, ``dtau_csr_counters`` and one
+  ``dtau_csr_link_count`` per link. Counter clears check the write strobes
+  only, since the commit check applies to shadowed registers, so the commit
+  pending input does not reach the link counters. The SUM_COEF write
+  enable is formed from a kept flop that holds the SUM_COEF select, loaded
+  with the decode, and the AXI valids join it last. The decode types
+  (``sel_e``, ``win_e`` and ``decode_t``) and ``next_count``, the
+  saturating count used by every register module with its width as an
+  argument, are kept in ``dtau_csr_pkg``.
+
+``dtau_csr_decode``
+  The address map. It turns an AXI address into the register select, the
+  register index and the window word, and refuses any address that is not
+  word aligned.
 
 ``dtau_csr_regs``
   The control registers, both banks of the shadowed configuration group
@@ -483,8 +492,9 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   to READOUT_EVENT and a READOUT_CTRL value outside the limits of the build
   (L1A_LAT from 6 to D + 107, BUSY_ON from 1 to Fp - K, BUSY_OFF from 1 to
   the BUSY_ON written with it). A write to READOUT_STATUS raises
-  ``readout_marks_clear_o`` in its handshake cycle only, and the
-  derandomizer sets the marks on the edge that ends it. The counts are 16
+  ``readout_marks_clear_o`` from a flop in the cycle after its handshake
+  only, and the derandomizer sets the marks on the edge that ends that
+  cycle. No path runs from the AXI request to the port. The counts are 16
   bits, saturating, and an event in the cycle of a clear leaves the count
   at 1. Occupancies, marks, busy, the flags and the event number are read
   straight from ``readout_status_i``.
@@ -544,7 +554,8 @@ The readout adds these ports to ``dtau_csr``.
      - READOUT_CTRL fields, used by the L1A unit and the derandomizer
    * - ``readout_marks_clear_o``
      - ``logic``
-     - one-cycle pulse of a READOUT_STATUS write, in its handshake cycle
+     - one-cycle pulse of a READOUT_STATUS write, in the cycle after its
+       handshake, from a flop
    * - ``readout_status_i``
      - ``dtau_readout_status_t``
      - occupancies, marks, busy, flags, event number and event pulses of
@@ -1979,7 +1990,11 @@ queue of Fd entries in flops, and moves P and Q on the edge that ends the
 cycle. The entry leaves the queue when the sender forms its word 0, into
 the port or the skid register, but P and Q drop only at the handshake of
 its last word, so the queue never holds more than Q entries. A high-water mark takes the new occupancy when
-that is higher, and a write to READOUT_STATUS sets it to the new occupancy.
+that is higher, and the marks clear pulse of a READOUT_STATUS write sets it
+to the new occupancy. The next occupancies and marks are formed for both
+outcomes of the port handshake, and ``daq_ready_i`` picks one just ahead of
+the registers, since the input has half the cycle in the readout laid out
+alone.
 
 An age line of flops carries the queued pulse and its data bit. Two taps
 release the fragment to the sender:
@@ -2101,9 +2116,11 @@ without data).
 
 Things that are easy to miss:
 
-- ``sent_o`` (``ev_sent`` of the readout) is combinational from
-  ``daq_ready_i``, because the fragments-sent count and the occupancies
-  move on the edge that ends the handshake of the last word.
+- ``sent_o`` is combinational from ``daq_ready_i``, because the
+  occupancies move on the edge that ends the handshake of the last word.
+  The readout registers it before ``status_o``, so ``ev_sent`` of the
+  readout comes in the cycle after the handshake and the fragments-sent
+  count moves one edge later than the occupancies.
 - ``daq_ready_i`` reaches only the port register, the skid flag, the CRC
   register enable, the event flops and ``sent_o``. The sequence, the pair
   stage and the head count of the derandomizer advance on the registered
