@@ -32,7 +32,13 @@ if {$reference_pin eq {}} {
 proc unit_ports {names} {
   set ports {}
   foreach name $names {
-    set found [get_ports -quiet [list $name "$name\[*\]"]]
+    # A single bit is named with its index, which takes no bit pattern
+    if {[string match {*\]} $name]} {
+      set patterns [list $name]
+    } else {
+      set patterns [list $name "$name\[*\]"]
+    }
+    set found [get_ports -quiet $patterns]
     if {[llength $found] == 0} {
       error "no port $name in $::env(DTAU_UNIT)"
     }
@@ -144,13 +150,18 @@ switch $unit {
     set registered_outputs {}
   }
   dtau_readout {
-    # Output registers of the eight framers, and the configuration, readout
-    # control and region ID registers of the register block. The timing
-    # status and the release tag pass logic in the timing unit, the marks
-    # clear is decoded from the write, and l1a_i, ecr_i and daq_ready_i are
-    # top ports, so those keep half the cycle, as do the outputs.
-    set registered_inputs {orbit_len_i release_lat_i ctrl_i region_id_i
-      link_tx_i}
+    # Output registers of the eight framers, the configuration, readout
+    # control, region ID and marks clear registers of the register block, and
+    # two bits that leave flops of the timing unit: the lock bit at the top of
+    # the timing status (locked_q) and the start bit of the release tag
+    # (rel_q.start), just below its active bit. Of the timing status and the
+    # tag the readout reads only these and the BX start, which is decoded from
+    # the phase in the timing unit. The BX start keeps half the cycle, as do
+    # l1a_i, ecr_i and daq_ready_i, which are top ports, and the outputs.
+    set timing_locked "timing_i\[[expr {[llength [get_ports {timing_i[*]}]] - 1}]\]"
+    set release_start "rel_i\[[expr {[llength [get_ports {rel_i[*]}]] - 2}]\]"
+    set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
+      link_tx_i marks_clear_i $timing_locked $release_start]
     set registered_outputs {}
   }
   dtau_l1a {
