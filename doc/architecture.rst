@@ -2052,8 +2052,8 @@ Cycles, for an L1A in cycle c with nothing queued and ``daq_ready_i`` high:
      - c + 24 + w
    * - ``ev_sec_o``, ``ev_ded_o``
      - the first cycle the pair's last word is on the port
-   * - ``ev_sent_o``, last word handshake
-     - c + 100 (c + 28 without data)
+   * - ``ev_sent_o``, the cycle after the last word handshake
+     - c + 101 (c + 29 without data)
    * - ``payload_occ_o``, ``desc_occ_o`` down
      - c + 101 (c + 29 without data)
 
@@ -2118,9 +2118,10 @@ Things that are easy to miss:
 
 - ``sent_o`` is combinational from ``daq_ready_i``, because the
   occupancies move on the edge that ends the handshake of the last word.
-  The readout registers it before ``status_o``, so ``ev_sent`` of the
-  readout comes in the cycle after the handshake and the fragments-sent
-  count moves one edge later than the occupancies.
+  The derandomizer registers it as ``ev_sent_o``, so the sent event comes
+  in the cycle after the handshake, the fragments-sent count moves one edge
+  later than the occupancies, and ``daq_ready_i`` has no path straight
+  through the derandomizer or the readout.
 - ``daq_ready_i`` reaches only the port register, the skid flag, the CRC
   register enable, the event flops and ``sent_o``. The sequence, the pair
   stage and the head count of the derandomizer advance on the registered

@@ -206,7 +206,15 @@ module dtau_derand
       .ev_ded_o     (ev_ded_o)
   );
 
-  assign ev_sent_o = sent;
+  // The sent event leaves a flop so that daq_ready_i has no path straight
+  // through the unit. The fragments-sent count moves on the edge after.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_sent_o <= 1'b0;
+    end else begin
+      ev_sent_o <= sent;
+    end
+  end
 
   // OCCUPANCIES AND MARKS
   // The next occupancies and marks are formed for both outcomes of the port

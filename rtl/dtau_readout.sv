@@ -139,18 +139,6 @@ module dtau_readout
   // STATUS
   // ---------------------------------------------------------------------------
 
-  // The sent event is registered so that daq_ready_i has no path straight
-  // through the unit. The fragments-sent count moves on the edge after.
-  logic sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_q <= 1'b0;
-    end else begin
-      sent_q <= ev_sent;
-    end
-  end
-
   assign status_o = '{
           payload_occ: payload_occupancy,
           desc_occ: desc_occupancy,
@@ -161,7 +149,7 @@ module dtau_readout
           gap_pending: gap_pending,
           next_event: next_event,
           ev_l1a: ev_l1a,
-          ev_sent: sent_q,
+          ev_sent: ev_sent,
           ev_truncated: ev_truncated,
           ev_lost: ev_lost,
           ev_no_data: ev_no_data,

@@ -122,6 +122,7 @@ module tb_derand;
   int high_q;
   bit hold;
   bit busy_model;
+  bit sent_expected;  // the sent event follows the handshake by one edge
   int slot_next;
   int last_done;  // cycle of the last word handshake of the last fragment
   int sec_seen;
@@ -320,6 +321,7 @@ module tb_derand;
     high_q = 0;
     hold = 1'b0;
     busy_model = 1'b1;
+    sent_expected = 1'b0;
     slot_next = 0;
     row_plan.delete();
     l1a_pending = 1'b0;
@@ -362,9 +364,10 @@ module tb_derand;
     end
     if (busy !== busy_model) fail($sformatf("busy %b, expected %b", busy, busy_model));
     last = port_active && port_word == port_words.size() - 1;
-    if (ev_sent !== (last && daq_ready)) begin
-      fail($sformatf("fragment sent event %b, expected %b", ev_sent, last && daq_ready));
+    if (ev_sent !== sent_expected) begin
+      fail($sformatf("fragment sent event %b, expected %b", ev_sent, sent_expected));
     end
+    sent_expected = last && daq_ready;
     if (ev_sec === 1'b1) sec_seen++;
     if (ev_ded === 1'b1) ded_seen++;
     if ($isunknown({ev_sec, ev_ded})) fail("error events unknown");
