@@ -220,3 +220,23 @@ bind dtau_ditau dtau_cover_ditau #(
     .count_i     (count_o),
     .dr2_i       (dr2_o)
 );
+
+bind dtau_readout dtau_cover_readout #(
+    .Cfg(Cfg)
+) u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .l1a_i        (l1a_i),
+    .ecr_i        (ecr_i),
+    .timing_i     (timing_i),
+    .release_lat_i(release_lat_i),
+    .ctrl_i       (ctrl_i),
+    .queue_i      (u_l1a.queue_o),
+    .data_i       (u_l1a.data_o),
+    .desc_i       (u_l1a.desc_o),
+    .payload_occ_i(status_o.payload_occ),
+    .desc_occ_i   (status_o.desc_occ),
+    .daq_tx_i     (daq_tx_o),
+    .daq_ready_i  (daq_ready_i),
+    .busy_i       (busy_o)
+);

@@ -16,4 +16,5 @@ dv/coverage/dtau_cover_jet_sums.sv
 dv/coverage/dtau_cover_energy_sums.sv
 dv/coverage/dtau_cover_exchange.sv
 dv/coverage/dtau_cover_ditau.sv
+dv/coverage/dtau_cover_readout.sv
 dv/coverage/dtau_cover_bind.sv

@@ -88,6 +88,14 @@ def main():
             name = ".".join([module] + hier[index + 1:])
             cover_hits[name] += count
             continue
+        if keys.get("t") == "covergroup":
+            # A bin names its covergroup and coverpoint but not the instance,
+            # so the file of the covergroup stands for the module.
+            source = Path(keys.get("f", ""))
+            if source.parent.name != "coverage":
+                continue
+            cover_hits[f"{source.stem}.{keys.get('h', '')}"] += count
+            continue
 
         path = Path(keys.get("f", ""))
         if not path.is_absolute():
