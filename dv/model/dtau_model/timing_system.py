@@ -87,6 +87,13 @@ class DaqReady:
     def hold_low(self, first, last):
         self.low.append((first, last))
 
+    def stall_each_word(self, start, words):
+        """Ready low in the first cycle of every word of a fragment whose word 0 is on the
+        port in cycle start, so that each word waits exactly one cycle."""
+        for word in range(words):
+            cycle = start + 2 * word
+            self.low.append((cycle, cycle))
+
     def pattern(self, end):
         size = end + 1
         ready = np.ones(size, dtype=bool)
