@@ -664,13 +664,7 @@ module tb_derand;
     end
   endtask
 
-  task automatic require(input int count, input string what);
-    checks++;
-    if (count == 0) begin
-      errors++;
-      $display("COVERAGE %s never reached", what);
-    end
-  endtask
+  `include "unit_require.svh"
 
   // RUN
   initial begin

@@ -526,13 +526,7 @@ module tb_exch_lane;
     end
   endtask
 
-  task automatic require(input int count, input string what);
-    checks++;
-    if (count == 0) begin
-      errors++;
-      $display("COVERAGE %s never reached", what);
-    end
-  endtask
+  `include "unit_require.svh"
 
   // SCENARIO
   task automatic build_plan();

@@ -364,13 +364,7 @@ module tb_latency_buffer;
     end
   endtask
 
-  task automatic require(input int count, input string what);
-    checks++;
-    if (count == 0) begin
-      errors++;
-      $display("COVERAGE %s never reached", what);
-    end
-  endtask
+  `include "unit_require.svh"
 
   // WATCHDOG
   initial begin
