@@ -1921,11 +1921,13 @@ Access rules
 - Readout registers. L1A_LAT is used from the next lock, and ENABLE,
   BUSY_ON and BUSY_OFF at once. The L1A, truncated, lost, no-data and
   skipped counts, READOUT_EVENT and the not-synchronised flag move on the
-  edge that ends cycle c + 1 of their L1A or ECR, and
-  the fragments sent on the edge that ends the handshake of a fragment's
-  last word. The error counts and sticky bit 18 of a fragment have moved by
-  the edge that ends the handshake of its trailer word. A write to
-  READOUT_STATUS sets each high-water mark to its occupancy after that edge.
+  edge that ends cycle c + 1 of their L1A or ECR, and the fragments sent on
+  the edge that ends the cycle after the handshake of a fragment's last
+  word. The error counts and sticky bit 18 of a fragment have moved by the
+  edge that ends the handshake of its trailer word. A write to
+  READOUT_STATUS sets each high-water mark to its occupancy after the edge
+  that ends the cycle after the write's handshake. Until that edge the
+  marks still rise with the occupancies.
 - Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
   access waits for a capture or a playback to end. SPY_CTRL itself is always
   served.

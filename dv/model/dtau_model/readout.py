@@ -291,6 +291,8 @@ class Readout:
         self.busy_next = 1
         self.slot = 0
         self.lock_lat = None
+        self.sent_due = []            # cycles whose ending edge moves the fragments sent
+        self.marks_due = []           # cycles whose ending edge sets the marks to P and Q
         self.counts = dict(l1a=0, sent=0, truncated=0, lost=0, no_data=0, skipped=0,
                            corrected=0, uncorrectable=0)
 
@@ -379,6 +381,9 @@ class Readout:
         cfg = self.cfg
         self._prune(cycle)
         self._busy_pin(cycle, self.busy_next)
+        while self.sent_due and self.sent_due[0] == cycle:
+            self.sent_due.pop(0)
+            self._count("sent", cycle, REG_READOUT_L1A_COUNT, 16, f"fragment end at {cycle - 1}")
         l1a = ecr = False
         if self.source is not None:
             l1a, ecr = self.source.step(cycle, self.busy_now, self)
@@ -411,7 +416,7 @@ class Readout:
                 self.sending = None
                 d_descriptors -= 1
                 d_payload -= int(fragment.data)
-                self._count("sent", cycle, REG_READOUT_L1A_COUNT, 16, f"fragment end at {cycle}")
+                self.sent_due.append(cycle + 1)
             else:
                 self.index += 1
 
@@ -443,6 +448,10 @@ class Readout:
             self.descriptor_high = max(self.descriptor_high, self.descriptors)
             self.edge(REG_READOUT_STATUS, 0x3F3F3F3F, cycle, f"occupancy at {cycle + 1}",
                       event=0x3F3F0000)
+        if self.marks_due and self.marks_due[0] == cycle:
+            self.marks_due.pop(0)
+            self.payload_high = self.payload
+            self.descriptor_high = self.descriptors
 
         # sender for the next cycle
         if self.sending is None and self.queue:
@@ -676,9 +685,11 @@ class Readout:
             self.block.touch(addr, 0, 0xFFFFFFFF, lo, hi, source)
             return OKAY
         if addr == REG_READOUT_STATUS:
-            self.payload_high = self.payload
-            self.descriptor_high = self.descriptors
-            self.block.touch(addr, 0, 0x3F3F0000, lo, hi, source + " (clear)")
+            # The marks take P and Q after the edge that ends the cycle after the handshake.
+            # Taking the earliest handshake is safe because an occupancy edge from lo + 2 to
+            # hi + 1 races the clear, and a later read always sees it.
+            self.marks_due.append(lo + 1)
+            self.block.touch(addr, 0, 0x3F3F0000, lo + 2, hi + 2, source + " (clear)")
             return OKAY
         if addr == REG_READOUT_EVENT:
             return SLVERR
