@@ -15,18 +15,34 @@ module dtau_tb_daq
   // FRAGMENT STATE
   // ---------------------------------------------------------------------------
 
-  logic taken;
-  logic in_fragment;  // a header was taken and the last word not yet
+  logic               taken;
+  logic               in_fragment;  // a header was taken and the last word not yet
+  int unsigned        words;  // words of the fragment taken so far
+  logic        [31:0] crc;  // CRC register of those words, before the final inversion
+  logic        [31:0] previous;  // word taken before, the trailer when the last word is taken
 
   assign taken = daq_i.valid && ready_i;
 
   initial failures_o = 0;
 
+  function automatic logic [31:0] crc_step(logic [31:0] state, logic [31:0] word);
+    for (int b = 0; b < 32; b++) begin
+      state = (state[0] ^ word[b]) ? (state >> 1) ^ 32'hEDB8_8320 : state >> 1;
+    end
+    return state;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_fragment <= 1'b0;
+      words       <= 0;
+      crc         <= '1;
+      previous    <= '0;
     end else if (taken === 1'b1) begin
       in_fragment <= !daq_i.eof;
+      words       <= daq_i.eof ? 0 : (daq_i.sof ? 1 : words + 1);
+      crc         <= daq_i.eof ? '1 : crc_step(daq_i.sof ? '1 : crc, daq_i.data);
+      previous    <= daq_i.data;
     end
   end
 
@@ -77,5 +93,27 @@ module dtau_tb_daq
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
       daq_i.valid && daq_i.eof |-> in_fragment)
   else fail("daq_eof_inside");
+
+  // ---------------------------------------------------------------------------
+  // FRAGMENT FORMAT
+  // ---------------------------------------------------------------------------
+
+  a_daq_marker :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      taken && daq_i.sof |-> daq_i.data[31:22] == {FragmentMarker, 2'b00})
+  else fail("daq_marker");
+
+  // The trailer gives the word count, and the fragment must end right after it.
+  a_daq_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      taken && daq_i.eof |->
+      (words + 1 == FragmentWords || words + 1 == HeaderOnlyWords) &&
+      previous[15:0] == words + 1 && previous[31:18] == '0)
+  else fail("daq_length");
+
+  a_daq_crc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+      taken && daq_i.eof |-> daq_i.data == ~crc)
+  else fail("daq_crc");
 
 endmodule
