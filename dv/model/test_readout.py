@@ -325,6 +325,46 @@ def test_event_register_edge():
     assert late.handshake == (second + 2, second + 2) and late.seen == 2
 
 
+def test_sent_count_edge():
+    # the fragments sent move on the edge that ends the cycle after the last handshake
+    sc = locked_scenario()
+    c = sc.local_cycle(20)
+    sc.l1a(c)
+    end = c + READOUT_LATENCY + FRAGMENT_WORDS - 1
+    sc.at(end)
+    early = sc.read(REG_READOUT_L1A_COUNT)
+    sc.at(end + 20)
+    late = sc.read(REG_READOUT_L1A_COUNT)
+    sc.end()
+    readout = sc.finish().readout
+    assert readout.fragments[0].end == end
+    assert early.handshake == (end + 1, end + 1) and early.seen == 1
+    assert late.seen == 1 | 1 << 16
+
+
+def test_marks_clear_edge():
+    # two fragments back to back keep P and Q at 2 until the first ends, and a clear
+    # takes them after the edge that ends the cycle after its handshake
+    def marks(taken):
+        sc = locked_scenario()
+        c = sc.local_cycle(20)
+        sc.l1a(c)
+        sc.l1a(c + CYCLES_PER_BX)
+        end = c + READOUT_LATENCY + FRAGMENT_WORDS - 1
+        sc.at(end + taken - 1)
+        sc.write(REG_READOUT_STATUS, 0, taken_at=end + taken)
+        sc.at(end + 20)
+        status = sc.read(REG_READOUT_STATUS)
+        sc.end()
+        sc.finish()
+        assert status.seen & 0x3F3F == 1 | 1 << 8
+        return status.seen >> 16 & 0x3F, status.seen >> 24 & 0x3F
+
+    assert marks(-2) == (2, 2)
+    assert marks(-1) == (1, 1)
+    assert marks(0) == (1, 1)
+
+
 # BACKDOOR UPSETS
 
 def upset_run(ram, row, link, bits, when, ready_at=None):
