@@ -1,0 +1,1 @@
+bind dtau_derand dtau_formal_reset u_reset (.*);

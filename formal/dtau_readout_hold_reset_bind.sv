@@ -1,0 +1,1 @@
+bind dtau_frag_sender dtau_formal_reset u_reset (.*);

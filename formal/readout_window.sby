@@ -1,0 +1,22 @@
+[options]
+mode bmc
+depth 80
+timeout 1800
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_readout_window_props.sv --top dtau_formal_reset --top dtau_readout_window_props
+read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p dtau_readout_window_env.sv dtau_readout_window_bind.sv dtau_readout_window_reset_bind.sv --top dtau_readout_window_env
+prep -top dtau_readout_window_env
+cutpoint -blackbox
+cutpoint w:u_readout.payload_occupancy w:u_readout.desc_occupancy w:u_readout.u_latency_buffer.write_row
+
+[files]
+rtl
+formal/dtau_formal_reset.sv
+formal/dtau_readout_window_env.sv
+formal/dtau_readout_window_props.sv
+formal/dtau_readout_window_bind.sv
+formal/dtau_readout_window_reset_bind.sv
