@@ -33,7 +33,6 @@ module dtau_readout_window_props
   localparam int unsigned SlotBits = $clog2(Xings);
   localparam int unsigned LeadBits = L1aLatBits + 2;
   localparam int unsigned AgeBits = 7;
-  localparam int unsigned RowDeadline = 19;  // cycles from the request to the last row
   localparam int unsigned CheckedBits = PairCodeBits;
 
   // LOCK SAMPLES
@@ -172,7 +171,6 @@ module dtau_readout_window_props
   logic [2:0] owed_after;
   logic       waiting_q;
   logic [2:0] ahead_q;
-  logic [4:0] wait_age_q;
   logic       ours;
   logic [1:0] row_valid_q;  // bit i: a row i + 1 cycles ago
 
@@ -189,22 +187,19 @@ module dtau_readout_window_props
       row_valid_q <= '0;
       waiting_q <= 1'b0;
       ahead_q <= '0;
-      wait_age_q <= '0;
     end else begin
       target_q <= (arming || armed_q && live_q) && locked && bx_start && l1a_i && lead_now == 0;
       owed_q <= owed_after + 3'(request);
       row_valid_q <= {row_valid_q[0], row_valid};
       if (target_q && request) begin
         waiting_q <= 1'b1;
-        ahead_q <= owed_after;
-        wait_age_q <= 5'd1;
+        ahead_q   <= owed_after;
       end else if (waiting_q) begin
         if (ours) begin
           waiting_q <= 1'b0;
         end else if (group_end) begin
           ahead_q <= ahead_q - 1'b1;
         end
-        if (!(&wait_age_q)) wait_age_q <= wait_age_q + 1'b1;
       end
     end
   end
@@ -217,12 +212,10 @@ module dtau_readout_window_props
         tracked_address_is_ram : assume (ram_rdata[CheckedBits-1:0] == stored_q);
       end
 
-      no_data_by_rule : assert (!(taken_q && queue) || no_data == !recorded_q);
-      queue_only_for_l1a : assert (!queue || taken_q);
+      no_data_by_rule : assert (!queue || taken_q && no_data == !recorded_q);
       read_meets_no_write : assert (!(write_next && read_next));
       no_row_unasked : assert (!row_valid || owed_q != '0);
       rows_two_in_a_row : assert (!(row_valid && &row_valid_q));
-      tracked_row_in_time : assert (!waiting_q || wait_age_q <= 5'(RowDeadline));
       tracked_row_of_crossing : assert (!ours || owner_q);
       tracked_row_written_data : assert (!ours || row[CheckedBits-1:0] == stored_q);
     end

@@ -27,3 +27,7 @@ formal/dtau_ditau_parts_sva.sv
 formal/dtau_ditau_parts_sva_bind.sv
 formal/dtau_exch_lanes_sva.sv
 formal/dtau_exch_sva_bind.sv
+formal/dtau_readout_hold_sva.sv
+formal/dtau_readout_hold_sva_bind.sv
+formal/dtau_readout_window_sva.sv
+formal/dtau_readout_window_sva_bind.sv
