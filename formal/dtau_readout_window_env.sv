@@ -22,8 +22,8 @@ module dtau_readout_window_env
     input logic [ReadoutLinks-1:0] link_valid_i,
     input logic marks_clear_i,
     input logic daq_ready_i,
-    input logic track_i,  // oracle: crossing to follow
-    input logic [2:0] track_row_i,  // oracle: row to follow
+    input logic track_i,  // oracle pick of the tracked crossing
+    input logic [2:0] track_row_i,  // oracle pick of the tracked row
     output dtau_daq_t daq_tx_o,
     output logic busy_o
 );
