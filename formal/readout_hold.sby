@@ -20,6 +20,8 @@ port: chformal -remove dtau_readout_hold_props/no_gap_in_fragment
 gap: read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p rtl/dtau_derand.sv dtau_readout_hold_bind.sv dtau_readout_hold_env_bind.sv dtau_readout_hold_derand_reset_bind.sv --top dtau_derand
 gap: prep -top dtau_derand
 gap: cutpoint -blackbox
+# port proves the hold for any inputs, and here it would pull in the whole
+# data path of the port word.
 gap: chformal -remove dtau_readout_hold_props/port_held
 
 [files]

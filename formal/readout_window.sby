@@ -11,6 +11,8 @@ read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_reado
 read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p dtau_readout_window_env.sv dtau_readout_window_bind.sv dtau_readout_window_reset_bind.sv --top dtau_readout_window_env
 prep -top dtau_readout_window_env
 cutpoint -blackbox
+# The occupancies and the encoded row are cut free, so an L1A may meet any
+# occupancy and the buffer may store any data.
 cutpoint w:u_readout.payload_occupancy w:u_readout.desc_occupancy w:u_readout.u_latency_buffer.write_row
 
 [files]
