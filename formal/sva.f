@@ -27,3 +27,7 @@ formal/dtau_ditau_parts_sva.sv
 formal/dtau_ditau_parts_sva_bind.sv
 formal/dtau_exch_lanes_sva.sv
 formal/dtau_exch_sva_bind.sv
+formal/dtau_readout_order_sva.sv
+formal/dtau_readout_order_sva_bind.sv
+formal/dtau_readout_busy_sva.sv
+formal/dtau_readout_busy_sva_bind.sv

@@ -1,0 +1,1 @@
+bind dtau_readout dtau_readout_order_sva #(.Cfg(Cfg)) u_order_sva (.*);
