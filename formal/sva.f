@@ -31,3 +31,7 @@ formal/dtau_readout_hold_sva.sv
 formal/dtau_readout_hold_sva_bind.sv
 formal/dtau_readout_window_sva.sv
 formal/dtau_readout_window_sva_bind.sv
+formal/dtau_readout_order_sva.sv
+formal/dtau_readout_order_sva_bind.sv
+formal/dtau_readout_busy_sva.sv
+formal/dtau_readout_busy_sva_bind.sv
