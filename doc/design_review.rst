@@ -316,7 +316,7 @@ not yet in RTL.
      - Skew registers delay links 0 to 5 by eight cycles and link 6 by
        three, so row p holds pair p of every link and is written whole at R
        + 55, 57, 59, 61 and 62. The other five cycles of each crossing read.
-     - top case ``readout_back_to_back`` (L1As in consecutive crossings for a whole derandomizer depth, every fragment word against the model), the latency buffer unit testbench (every write and read cycle of the RAM port), the assertion of the latency buffer that no read meets a write
+     - top case ``readout_back_to_back`` (L1As in consecutive crossings for a whole derandomizer depth, every fragment word against the model), the latency buffer unit testbench (every write and read cycle of the RAM port), the assertion of the latency buffer that no read meets a write, proof ``readout_window`` (no read meets a write, and the row read for an accepted crossing is that crossing's own write, bounded at 80 cycles)
    * - T
      - Ready low, BUSY_ON 4 and a payload of 8. The timing system still
        sends L1As while it reacts to busy, and with BUSY_ON 1 busy is high
@@ -327,7 +327,7 @@ not yet in RTL.
        build) is in the specification. The payload holds 16 fragments (4),
        the descriptor FIFO 32 (8), and BUSY_ON is at most the payload depth
        minus K, a larger write being refused.
-     - top case ``readout_busy_rule`` (ready low until busy, then K more L1As, no truncation and no loss)
+     - top case ``readout_busy_rule`` (ready low until busy, then K more L1As, no truncation and no loss), proof ``readout_busy`` (no truncation or loss with legal thresholds and a timing system that keeps the rule, unbounded with the sender cut, 56 cycles with it)
    * - U
      - L1A_LAT 500, BUSY_ON 4, ready low after lock. No-data fragments take
        descriptors but no payload, so with 3 data fragments the FIFO fills
@@ -335,7 +335,7 @@ not yet in RTL.
      - high (lost L1A while the timing system obeys busy)
      - Busy is also raised by the descriptor occupancy, at the descriptor
        depth minus K.
-     - top case ``readout_busy_descriptors`` (no-data L1As after lock with ready low, busy from the descriptor count, no loss)
+     - top case ``readout_busy_descriptors`` (no-data L1As after lock with ready low, busy from the descriptor count, no loss), proof ``readout_busy`` task ``levels`` (unbounded)
    * - V
      - A word count and a CRC-32 in one 32-bit trailer word.
      - low
@@ -346,14 +346,14 @@ not yet in RTL.
        reads a fragment and leaves gaps inside it.
      - low (gaps inside a fragment)
      - The payload is sent in row order, without the spare slots.
-     - top cases ``readout_back_to_back`` and ``readout_sustained`` with ready high, the DAQ sink assertion that valid stays high inside a fragment
+     - top cases ``readout_back_to_back`` and ``readout_sustained`` with ready high, the DAQ sink assertion that valid stays high inside a fragment, proof ``readout_hold`` (data held under backpressure, unbounded, and no gap inside a fragment, bounded at 46 cycles)
    * - X
      - Events 100 to 115 are queued with ready low and event 116 is lost.
        Event 100 leaves next and would carry the lost flag.
      - low
      - A pending gap bit goes into the next descriptor queued, and survives
        ECR.
-     - top case ``readout_rule_broken`` (a timing system that breaks the rule: truncated fragments, a lost L1A and the gap flag on the next fragment queued only)
+     - top case ``readout_rule_broken`` (a timing system that breaks the rule: truncated fragments, a lost L1A and the gap flag on the next fragment queued only), proof ``readout_order`` (every L1A once, in order, with consecutive event numbers and the gap flag, bounded at 38 cycles)
    * - Y
      - After a relock an L1A before the next ``bc0_i`` has no phase and is
        dropped, so every later event number is one short with no flag.
@@ -368,7 +368,7 @@ not yet in RTL.
      - low
      - Skipped L1As are counted, and the first fragment queued after them
        carries the gap flag.
-     - top case ``readout_enable`` (the enable cleared for three L1As and set again: skipped count and gap flag)
+     - top case ``readout_enable`` (the enable cleared for three L1As and set again: skipped count and gap flag), proof ``readout_order``
    * - AA
      - The plan put the last stored word near R(n) + 57, but word 0 of link
        7 leaves at R(n) + 54, so word 8 leaves at R(n) + 62.
@@ -376,3 +376,15 @@ not yet in RTL.
      - The figures are corrected, and the legal L1A_LAT range derives from
        R(n) + 62.
      - top case ``readout_l1a_lat_edges`` (L1A_LAT at both ends of its legal range and one step outside each)
+   * - AB
+     - Fragments are queued and ``busy_o`` is high. Software clears ENABLE,
+       so ``busy_o`` falls, and sets it again before the queue drains.
+       ``busy_o`` rises a second time over the same fragments, and the
+       timing system may send K more L1As on top of those it sent after the
+       first rise. Found by the busy proof, not by the review.
+     - medium (lost L1A while the timing system obeys busy)
+     - The specification allows ENABLE to be set only while Q is 0. The
+       design is unchanged, since with ENABLE clear busy follows only the
+       lock, as planned.
+     - proof ``readout_busy`` task ``levels``, which assumes the rule and
+       fails at step 82 on a lost L1A without it

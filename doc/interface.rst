@@ -2168,7 +2168,11 @@ The timing system's reaction rule: when ``busy_o`` rises in cycle b, it
 sends no L1A in cycle b + 10K or later while ``busy_o`` stays high, so at
 most K more L1As follow (80 cycles in the full and min builds, 20 in the
 reduced build). With BUSY_ON at most Fp - K, as the register enforces, a
-timing system that keeps this rule never meets a truncated or lost L1A.
+timing system that keeps this rule never meets a truncated or lost L1A,
+provided that software sets READOUT_CTRL.ENABLE only while Q is 0. Setting
+ENABLE with fragments queued can raise ``busy_o`` a second time over the
+same fragments, and the K L1As allowed after that rise can then be
+truncated or lost.
 
 Fragment
 ~~~~~~~~
