@@ -16,14 +16,14 @@ what the eight output links carried for the accepted crossing as a fragment
 on a DAQ port with valid/ready backpressure, and raises `busy_o` to throttle
 the timing system before anything is lost.
 
-Release 1.2.1 fixes the sign-off misses of release 1.2: every read of an
-array by an index is defined in every state, the routed exchange is proved
-equal to its RTL, the two paths that missed with ideal clocks are fixed,
-the tie rule of the pair finder is proved, and the jet path is laid out
-alone. The readout on level-1 accept is on main in every build with its
-model, unit testbenches, top-level cases and mutant rows. Its closure
-(proofs, cover points, layout of the whole reduced top with it, gate level)
-belongs to release 1.3 and is not done yet (see Known issues).
+Release 1.3 closes the readout on level-1 accept. Its order, its busy
+rule, the DAQ port under backpressure and the window of recorded crossings
+are proved on the reduced build and checked by concurrent copies in every
+top-level test. Cover points reach every fragment flag, both occupancies at
+their depths and thresholds, the L1A_LAT edges and a DAQ stall at every
+word. The readout is synthesized in all three builds, laid out unit by unit
+and in the whole reduced top, and runs at gate level with every DAQ word
+checked. Release 1.2.1 fixed the sign-off misses of release 1.2.
 
 Release 1.2 completed the requirements' later work with the di-tau
 candidate exchange across phi. Release 1.1 (commit 1c98719) added
@@ -234,6 +234,7 @@ any of them failed.
 | `make synth-units` | the same for each large unit on its own |
 | `make pnr` | release run outside CI: synthesis and layout of the reduced top at the WC and BC corners, report check, equivalence of the routed netlist with its RTL, then `make synth gate` |
 | `make pnr-unit-<unit>` | the same layout, check and equivalence for one unit in `BUILD` |
+| `make paths-unit-<unit>`, `make paths-top-<build>` | the worst endpoints and paths of a finished layout at each corner |
 | `make gate` | the synthesized netlist of `make synth` runs a top-level case (`GATE_CASE`, default `good_crossing`) and a reset test from an unknown state |
 
 `make test` takes these options (`make coverage` takes `SEED` and `JOBS`):
@@ -262,7 +263,7 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision a47bacb with an empty HOME, unless the row says otherwise.
+main at revision @REV@ with an empty HOME, unless the row says otherwise.
 Main differs from that revision in this README only.
 
 | Figure | Value | Target | Measured by |
@@ -278,61 +279,93 @@ Main differs from that revision in this README only.
 | Sustained L1A rate with the DAQ always ready | one L1A every eight crossings: 48 L1As, `busy_o` low, 3,696 words in 3,837 cycles, both high-water marks 2, nothing truncated or lost | one every eight crossings | `make test TESTS=readout_sustained` |
 | Truncated and lost L1As | none with a timing system inside the reaction rule, from the payload (`readout_busy_rule`, ready low until busy, then 8 more L1As) and from the descriptor count (`readout_busy_descriptors`); with the rule broken, 33 L1As in a row give 16 fragments with data, 16 truncated and 1 lost, the gap flag on the next fragment queued only (`readout_rule_broken`), in the full and min builds | none inside the rule | `make test TESTS="readout_busy_rule readout_busy_descriptors readout_rule_broken"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
-| Unit tests and top-level cases, team simulator | 125 passed, 0 failed in the full build, 125 passed, 0 failed in the min build (16 readout cases among them, and every older case with random L1As and a random-ready DAQ sink), 22 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator | full build 125 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.6% (3,366 of 3,380), branches 98.1% (1,052 of 1,072), exclusions with reasons in `dv/coverage/exclusions.txt`, 136 of 136 cover points hit (none yet on the readout) | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 60 rows: 51 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 31 proof tasks pass on the reduced build, among them `top_latency` on all eight links with the readout in, the pair finder in parts (`ditau_best`: the pair tests, the fold into the partials and into the result, and the tie rule), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers to depth 80; depths in the Verification notes | | `make formal` |
+| Unit tests and top-level cases, team simulator | @TESTS@ | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator | @VTESTS@ | | `make coverage` |
+| Line and branch coverage of `rtl/` | @COV@ | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | @MUT@ | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | @PROOFS@ | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision c9d248a | full build +48 ps by the layout estimate of synthesis and +77 ps with ideal clocks (685,246 cells); min build +3 ps and +67 ps (595,746 cells); reduced build +25 ps and -24 ps (210,692 cells), the miss in the register block (see Known issues). On revision 98319fd, before the readout skid register: full 158,543 flops and 67 macros, min 57 macros, reduced 16 macros | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 1971d2a | full build +49 ps by the layout estimate of synthesis and +80 ps with ideal clocks (685,072 cells, 158,685 flops, 67 RAM macros); min build +6 ps and +76 ps (595,622 cells, 136,591 flops, 57 macros); reduced build +5 ps and +110 ps (210,447 cells, 54,836 flops, 16 macros) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
-| Layout of units alone, full build, WC and BC, revision 98319fd | exchange, jet path (its first layout), pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane: every net routed, no router DRC violation, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps, every routed netlist equal to its RTL from any state (the exchange in 8 s, the pile-up stage in 26 s). The readout (also on c9d248a) and the register block fail setup, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision 98319fd, readout included | every net routed, no router DRC violation, setup +169 ps (WC), hold +1.8 ps (BC), routed netlist equal to its RTL from any state in 64 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists of revision ab6fa9e, before the readout (not repeated since) | full and min builds: `good_crossing` and `ditau_lane_errors` pass with latency 40 on links 0 to 5, 45 on link 6 and 48 on link 7, all eight output links checked word by word, and every control output is known from reset; full build: `ditau_finding_p` passes (a pair on link 7 in 136 of 180 frames); reduced build: the reset test passes | pass | `make gate`, `make gate BUILD=min`, `make gate GATE_CASE=ditau_finding_p` |
-| CI, `.ci/run` on a clean clone with an empty HOME | passed in 27 min 32 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 94 s, coverage done at 985 s, both test builds side by side in 667 s (5,223 s of processor time), proofs and mutants done beside them (proofs in about 700 s) | about 30 minutes | `.ci/run` |
+| Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Revision 98319fd: exchange, jet path, pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane meet, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps. Readout units: L1A unit +340 ps setup and +19 ps hold (eab0191), latency buffer +16 ps and +1.9 ps (eab0191, second layout), derandomizer with the sender +207 ps and +6.7 ps (1971d2a), register block +422 ps and +12 ps (ea506ab). The readout wrapper (-96 ps, 1971d2a) and the fragment sender alone (-197 ps, eab0191) fail setup at WC, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision 1971d2a, readout included | 252,938 cells and 16 macros, every net routed, no router DRC violation, setup +173 ps (WC), hold +6.3 ps (BC), routed netlist equal to its RTL from any state in 125 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
+| Gate level, synthesized netlists of revision 1971d2a | full build: `good_crossing` (every output link word and the 84 DAQ words of its 4 L1As checked at their cycles, `busy_o` every cycle) and `readout_back_to_back` (16 fragments, 1,232 DAQ words and 12,595 link words checked) pass; min build: `good_crossing` passes; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high. On revision ab6fa9e, before the readout: `ditau_lane_errors` and `ditau_finding_p` full, reduced reset test | pass | `make gate`, `make gate GATE_CASE=readout_back_to_back`, `make gate BUILD=min` |
+| CI, `.ci/run` on a clean clone with an empty HOME | @CI@ | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
 and layout notes (`syn/README.rst`).
 
+## Design review of the readout
+
+The readout plan was reviewed before its RTL was written, and the
+proofs found one more case. The Design review in `doc/` gives each
+failing case, its severity and the fix. Every finding is covered as below.
+
+| Finding | Fault in the plan | Covered by |
+|---|---|---|
+| R | payload error flags in the header, before the pairs are decoded | `readout_buffer_upsets`, `readout_derand_upsets`, derandomizer unit testbench |
+| S | rows of three phases written in one cycle of a one-port RAM | `readout_back_to_back`, latency buffer unit testbench, the latency buffer assertion, `make formal` (`readout_window`) |
+| T | truncation while the timing system obeys busy | `readout_busy_rule`, `make formal` (`readout_busy`) |
+| U | no-data fragments fill the descriptors with busy low | `readout_busy_descriptors`, `make formal` (`readout_busy`) |
+| V | word count and CRC in one trailer word | every fragment of every top-level case, derandomizer unit testbench |
+| W | gaps inside a fragment sent link by link | `readout_back_to_back`, `readout_sustained`, the DAQ sink, `make formal` (`readout_hold`) |
+| X | lost L1A flagged on the wrong fragment | `readout_rule_broken`, `make formal` (`readout_order`) |
+| Y | event numbers short after a relock, or after reset | `readout_relock`, `readout_reset_ecr` |
+| Z | skipped L1As leave no gap flag | `readout_enable`, `make formal` (`readout_order`) |
+| AA | last stored word placed at R(n) + 57 | `readout_l1a_lat_edges` |
+| AB | ENABLE set with fragments queued raises busy twice | `make formal` (`readout_busy`, which fails without the rule) |
+
 ## Known issues
 
-- The closure of the readout is not done. No proof covers it yet (one
-  fragment or one lost count per L1A, the busy rule, the hold under
-  backpressure, the recorded window), it has no cover points, and the
-  gate-level run has not been repeated with the DAQ port.
-- `make pnr-unit-readout` fails its report check, at -184 ps setup at WC
-  and -140 ps at BC on revision c9d248a (-227 ps on 98319fd, before the
-  skid register). The worst path runs straight through the unit from
-  `daq_ready_i` to the sent event of `status_o`, and the others start at
-  input ports budgeted at half the cycle (`daq_ready_i` into the high-water
-  marks, `rel_i` into the latency buffer). `make pnr-unit-csr` fails the
-  same way on revision 98319fd, -195 ps at WC from `axil_req_i` to
-  `readout_marks_clear_o`. At the top these paths have +816 ps and +682 ps
-  with ideal clocks, and the reduced top laid out whole meets every check.
-  Both routed netlists are proved equal to their RTL from any state.
-  Registering the sent event and the marks clear, or budgeting these ports
-  from the neighbour's flops, would take them off the list.
-- With ideal clocks the reduced build misses by 24 ps (`make synth
-  BUILD=reduced`, revision c9d248a) at the SUM_COEF registers of the
-  register block, behind a write decode net of 33 loads from `axil_req_i`.
-  It meets by the layout estimate (+25 ps), the same build met there on
-  revision 423cc3f, and the full and min builds meet both ways.
-- The readout cases plant upsets in the derandomizer only in rows 2 to 4,
-  since the model does not fix the cycles in which the derandomizer
-  writes and reads its RAM. The readout error counts and sticky bit 18 are
-  checked as settled by the trailer handshake, and sticky bits 16 and 17
-  within a few cycles, not cycle by cycle.
-- The assertions of the DAQ sink in the testbench have not been seen to
-  fail, since no fault was planted in the readout RTL against them. The
-  unit testbenches of the latency buffer and the derandomizer were run
-  against faults planted in stand-in models only.
-- Gate-level runs (`make gate`) were not repeated on the netlists with the
-  readout.
-- `dtau_csr.sv` holds about 610 lines of logic, just above the split point
-  of the house rules.
+- `make pnr-unit-readout` fails setup at WC by 96 ps on revision 1971d2a
+  (88 endpoints, meets at BC and meets hold), the fourth layout of the
+  readout alone. The paths come in through ports budgeted at half the
+  cycle: `timing_i` bx_start into the L1A unit's orbit and slot registers
+  and `daq_ready_i` into the sender's port and CRC registers, each behind
+  more than 1.3 ns of hold buffers, and READOUT_CTRL.ENABLE through two
+  gates of the L1A decision to the event bits of `status_o`. The reduced
+  top, laid out whole with the readout, meets every check, with +649 ps on
+  `daq_ready_i`, and the L1A unit, latency buffer and derandomizer meet
+  alone. Decoding bx_start into a flop in the timing unit and registering
+  the four L1A events before the counters (which moves those counts one
+  edge later) would take the readout off the list. Its routed netlist is
+  equal to its RTL from any state.
+- The fragment sender laid out alone fails setup at WC by 197 ps (revision
+  eab0191) on its handshake paths with the derandomizer, which run from an
+  input to an output with half the cycle at both ends. The same paths meet
+  in the derandomizer's layout (+207 ps). The router also warned during the
+  readout layout that a buffered net ahead of the clear pin of
+  `u_latency_buffer.last_pair_q` may be disturbed by its neighbours. The
+  flow checks no crosstalk after routing.
+- The latency buffer laid out alone meets setup by 16 ps, in its second
+  layout and only with 50 ps of setup kept in reserve during repair (the
+  Synthesis and layout notes).
+- The readout proofs are partly bounded (depths in the Verification notes).
+  `readout_order` (every L1A once, in order, with consecutive event
+  numbers and the gap flag) covers 38 cycles, which hold a full queue, lost
+  L1As and two whole fragments. `readout_busy` proves no truncation or loss
+  without a bound only with the sender cut and its fragment ends assumed,
+  and checks those assumptions with the sender to 56 cycles. The no-gap
+  part of `readout_hold` covers 46 cycles, and `readout_window` 80 cycles,
+  which reach the newest edge of the recorded window but not the oldest.
+  The rest is checked by the concurrent copies in every top-level test.
+- The busy claim holds only when software sets READOUT_CTRL.ENABLE with the
+  descriptor queue empty (the Interface specification, Busy). The design
+  does not refuse an earlier write.
+- The readout cases plant upsets in the derandomizer only in rows 2 to 4.
+  The specification does not fix when the derandomizer reads its RAM, so a
+  sender that reads rows 0 and 1 as soon as they are written would meet it,
+  and an upset planted later would never reach the port. The readout error
+  counts and sticky bit 18 are checked as settled by the trailer handshake,
+  and sticky bits 16 and 17 within a few cycles, not cycle by cycle.
+- The DAQ sink of the testbench checks `busy_o` only around reset. A late
+  `busy_o` at other times is caught by the testbench's comparison with the
+  model (planted faults in the Verification notes).
+- On revision 1971d2a the reduced reset test and the di-tau gate-level
+  cases were not run again.
 - Two of the index guards are caught only at the top: a scrub read of the
   wrong entry in the last |ieta| bin of the pile-up LUT fails
   `lut_pileup` but not the `pileup` unit testbench, and a wrong
@@ -406,9 +439,11 @@ and layout notes (`syn/README.rst`).
   (M42), a tower sums adder (M43) and the invalid-link bit of the output
   header (M44). None of them is in the jet sorter key, the jet decision or
   the frame kind field itself, which only the unit and top-level tests
-  check. The ten rows drawn on the readout (M51 to M60) fell on the
-  derandomizer, the sender and the readout registers, none on the L1A unit
-  or the latency buffer.
+  check. The sixteen rows drawn on the readout fell on the
+  derandomizer, the sender and the readout registers (M51 to M60), and on
+  the L1A unit and the latency buffer (M61 to M66). M63 is killed only by an
+  assertion of the latency buffer, since the flag it changes feeds nothing
+  else.
 - The existing cases leave SUM_THR, HT_THR and every coefficient at 0, so
   they check Ex, Ey, MHTx and MHTy only as 0. The vector sums are checked by
   the ten `sums_*` cases and the unit testbenches.
