@@ -62,7 +62,7 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + 14
      - the 18 entries are decoded and corrected, pile-up SEC and DED flags
    * - R + 15
-     - every tower less the entry of its |ieta| bin, floored at 0
+     - every tower less the entry of its \|ieta\| bin, floored at 0
    * - R + 16 (GridPresent)
      - the grid shows every row of the crossing, gated, with nTT and the
        valid mask, until R + 25
@@ -309,7 +309,7 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   build. ``raw_et_o`` takes a last register of its own beside ``et_o``,
   except in the min build, where it is ``et_o`` itself.
 
-  The |ieta| bin of a grid column (abs(ieta) - 1) is ``ieta_bin(Cfg, col)``
+  The \|ieta\| bin of a grid column (abs(ieta) - 1) is ``ieta_bin(Cfg, col)``
   in ``dtau_pkg``. The pile-up stage, ``dtau_clusterer`` and the jet finder
   all call it, so their LUT addresses number the bins the same way. The
   clusterer keeps the low four bits, which hold every core bin.
@@ -837,7 +837,7 @@ flag and the LUT flag, and leaves bits [30:18] to the calibration. Ranks k
 and k + 6 (k + 2 reduced) read replicas 0 and 1 of ``u_jet_lut`` at
 R + 43 + k, in the slots of the isolation lookups, and the bank goes to the
 LUT one cycle ahead, so the jet LUT scrubs in the cycles of the e/gamma
-LUTs. The address is {|ieta| bin, c[4:1]} for compressed jet ET c, which
+LUTs. The address is {\|ieta\| bin, c[4:1]} for compressed jet ET c, which
 the jet finder forms in its delay line and which travels beside the raw ET
 through the sorter. The pick cycle therefore only selects the pair and
 registers its address, with no compare behind the pair select. An assertion
@@ -1779,7 +1779,7 @@ state. A scrub pair on such an index finds no error and writes nothing
 back. An assertion checks that the scrub counter stays within the table
 after reset.
 
-A testbench reaches the pile-up codeword of bank B, nTT bin b and |ieta|
+A testbench reaches the pile-up codeword of bank B, nTT bin b and \|ieta\|
 bin i at ``u_pileup.gen_lut.u_lut.code_q[B][b][i]`` below the top. The
 array is written only by the init pass, scrub write-backs and window
 writes, so bits can be flipped into it between clock edges.

@@ -60,7 +60,7 @@ pick the build with a define (``DTAU_BUILD_MIN`` or ``DTAU_BUILD_REDUCED``).
      - 4
      - both
 
-The reduced build exists for formal proofs. Its |ieta| bin is 2 bits, so its
+The reduced build exists for formal proofs. Its \|ieta\| bin is 2 bits, so its
 calibration LUT has 256 words, its isolation and shower-shape LUTs 512 and
 its H/E LUT 64, and compressed nTT uses a shift of 2 instead of 5. All three
 builds have the same latency.
@@ -233,9 +233,9 @@ GridRows - HaloRows - 1 and columns HaloCols to GridCols - HaloCols - 1, that
 is rows 4 to 11 and columns 4 to 31 in the full build. A core tower has phi
 index row - HaloRows (0 to 7) and eta index column - HaloCols (0 to 27).
 
-|ieta| of column c is c - GridCols/2 for c < GridCols/2 and
+\|ieta\| of column c is c - GridCols/2 for c < GridCols/2 and
 c - GridCols/2 + 1 otherwise, so the full grid spans -18 to -1 and 1 to 18,
-and the core -14 to -1 and 1 to 14. The |ieta| bin of a tower is
+and the core -14 to -1 and 1 to 14. The \|ieta\| bin of a tower is
 abs(ieta) - 1.
 
 Local timing
@@ -418,14 +418,14 @@ Pile-up subtraction
 ~~~~~~~~~~~~~~~~~~~
 
 In builds that have it, every tower of the grid, halo included, becomes
-max(E - P, 0), where P is the pile-up LUT entry for the tower's |ieta| and
+max(E - P, 0), where P is the pile-up LUT entry for the tower's \|ieta\| and
 the crossing's compressed nTT. H/E code and fine grain are left as they
 are. The LUT holds 8 bins of 18 entries (4 in the reduced build) of 8 bits
 each, all 0 after init. In the min build the grid is used as it is.
 
 Each crossing reads the 18 entries of its nTT bin from the bank of its tag.
 Every entry is its own SECDED word (see Protected LUTs), so one uncorrectable
-entry gives P = 0 for the towers of its |ieta| bin only, and the other
+entry gives P = 0 for the towers of its \|ieta\| bin only, and the other
 entries are used as stored. An uncorrectable entry also sets the LUT quality
 bit of every candidate of that crossing. We do not track which towers a
 window used, so the flag is conservative. A crossing released before the
@@ -530,7 +530,7 @@ It serves both the raw cluster ET (calibration) and the calibrated ET
 Calibration
 ~~~~~~~~~~~
 
-The calibration LUT word at address {|ieta| bin, compressed raw ET, shape}
+The calibration LUT word at address {\|ieta\| bin, compressed raw ET, shape}
 (bin in the high bits, shape in the low bits) holds a 10-bit factor f with 8
 fraction bits. The calibrated ET is min((raw ET x f) >> 8, 4095). A factor of
 0 gives a valid candidate with ET 0.
@@ -548,7 +548,7 @@ e/gamma candidates with the e/gamma sort overflow (see E/gamma sort).
 Isolation decision
 ~~~~~~~~~~~~~~~~~~
 
-The isolation LUT word at address {|ieta| bin, compressed calibrated ET,
+The isolation LUT word at address {\|ieta\| bin, compressed calibrated ET,
 compressed nTT} (bin in the high bits) holds a tight threshold in [17:9] and a
 loose threshold in [8:0]. A candidate is tight when its isolation sum is at
 most the tight threshold, and loose when it is at most the loose threshold.
@@ -618,7 +618,7 @@ E/gamma identification
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every sent e/gamma candidate makes one lookup in each of two LUTs of the
-crossing's bank. Let b be the |ieta| bin of the seed column and k the
+crossing's bank. Let b be the \|ieta\| bin of the seed column and k the
 compressed cluster ET (the compressed-ET table applied to the 12-bit cluster
 ET).
 
@@ -705,7 +705,7 @@ table that are at most x:
     3200, 4000
 
 Every sent jet makes one lookup in the jet LUT of the crossing's bank. Let b
-be the |ieta| bin of the seed column and k the compressed jet ET. The jet
+be the \|ieta\| bin of the seed column and k the compressed jet ET. The jet
 LUT word at address {b, k[4:1]} (b in the high bits) holds two 10-bit
 factors with 8 fraction bits, the factor of k[0] = 0 in [9:0] and that of
 k[0] = 1 in [19:10]. The calibrated ET is min((raw ET x f) >> 8, 8191),
@@ -1130,8 +1130,8 @@ Pair rule
 
 A pair is an ordered pair of taus (leading leg a, sub-leading leg b) with
 key(a) greater than key(b), where a is one of our own taus and b is one of
-our own taus or a tau of a used lane. With deta = |eta(a) - eta(b)| and
-dphi = |relative phi(a) - relative phi(b)|, the pair qualifies when all of
+our own taus or a tau of a used lane. With deta = \|eta(a) - eta(b)\| and
+dphi = \|relative phi(a) - relative phi(b)\|, the pair qualifies when all of
 these hold:
 
 - both words have the valid bit set,
@@ -1755,7 +1755,7 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - PU_SHADOW[b][i]
      - RW, shadowed
      - 0 after init
-     - [7:0] pile-up value of nTT bin b and |ieta| bin i
+     - [7:0] pile-up value of nTT bin b and \|ieta\| bin i
    * - 0x05000, 0x06000, 0x08000
      - CAL_ACTIVE, ISO_ACTIVE, PU_ACTIVE
      - RO
