@@ -279,11 +279,11 @@ Main differs from that revision in this README only.
 | Sustained L1A rate with the DAQ always ready | one L1A every eight crossings: 48 L1As, `busy_o` low, 3,696 words in 3,837 cycles, both high-water marks 2, nothing truncated or lost | one every eight crossings | `make test TESTS=readout_sustained` |
 | Truncated and lost L1As | none with a timing system inside the reaction rule, from the payload (`readout_busy_rule`, ready low until busy, then 8 more L1As) and from the descriptor count (`readout_busy_descriptors`); with the rule broken, 33 L1As in a row give 16 fragments with data, 16 truncated and 1 lost, the gap flag on the next fragment queued only (`readout_rule_broken`), in the full and min builds | none inside the rule | `make test TESTS="readout_busy_rule readout_busy_descriptors readout_rule_broken"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
-| Unit tests and top-level cases, team simulator | @TESTS@ | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator | @VTESTS@ | | `make coverage` |
-| Line and branch coverage of `rtl/` | @COV@ | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | @MUT@ | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | @PROOFS@ | | `make formal` |
+| Unit tests and top-level cases, team simulator | 126 passed, 0 failed in the full build and 126 passed, 0 failed in the min build (17 readout cases among them, and every older case with random L1As and a random-ready DAQ sink, all with the concurrent copies of the proofs), 22 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator | full build 126 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.7% (3,387 of 3,398), branches 98.8% (1,035 of 1,048), exclusions with reasons in `dv/coverage/exclusions.txt`, 238 of 238 cover points hit, among them 102 on the readout (every fragment flag, both occupancies at depth and thresholds, busy from each, the L1A_LAT edges, and ready low at each of the 82 word positions) | 90% of lines and of branches, every cover point | `make coverage` |
+| Mutants | 66 rows: 57 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 37 proof tasks pass on the reduced build, among them the readout proofs `readout_order` (every L1A once, in order, consecutive event numbers, gap flag; 38 cycles), `readout_busy` (no truncation or loss inside the reaction rule; unbounded with the sender cut, 56 cycles with it), `readout_hold` (port held under backpressure, unbounded; no gap inside a fragment, 46 cycles) and `readout_window` (no read of an unrecorded crossing, no read meeting a write, the row read is the accepted crossing's own; 80 cycles), `top_latency` on all eight links with `l1a_i`, `ecr_i` and `daq_ready_i` free, the pair finder in parts (`ditau_best`), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers to depth 80; depths in the Verification notes | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
