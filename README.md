@@ -291,7 +291,7 @@ Main differs from that revision in this README only.
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
 | Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Revision 98319fd: exchange, jet path, pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane meet, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps. Readout units: L1A unit +340 ps setup and +19 ps hold (eab0191), latency buffer +16 ps and +1.9 ps (eab0191, second layout), derandomizer with the sender +207 ps and +6.7 ps (1971d2a), register block +422 ps and +12 ps (ea506ab). The readout wrapper (-96 ps, 1971d2a) and the fragment sender alone (-197 ps, eab0191) fail setup at WC, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision 1971d2a, readout included | 252,938 cells and 16 macros, every net routed, no router DRC violation, setup +173 ps (WC), hold +6.3 ps (BC), routed netlist equal to its RTL from any state in 125 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists of revision 1971d2a | full build: `good_crossing` (every output link word and the 84 DAQ words of its 4 L1As checked at their cycles, `busy_o` every cycle) and `readout_back_to_back` (16 fragments, 1,232 DAQ words and 12,595 link words checked) pass; min build: `good_crossing` passes; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high. On revision ab6fa9e, before the readout: `ditau_lane_errors` and `ditau_finding_p` full, reduced reset test | pass | `make gate`, `make gate GATE_CASE=readout_back_to_back`, `make gate BUILD=min` |
+| Gate level, synthesized netlists of revision 1971d2a | full build: `good_crossing` (every output link word and the 84 DAQ words of its 4 L1As checked at their cycles, `busy_o` every cycle), `readout_back_to_back` (16 fragments, 1,232 DAQ words and 12,595 link words checked), `ditau_lane_errors` (638 DAQ words) and `ditau_finding_p` (1,171 DAQ words, a pair on link 7) pass; min build: `good_crossing` passes; reduced build: the reset test passes; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate`, `make gate GATE_CASE=<case>`, `make gate BUILD=min`, `make gate BUILD=reduced` |
 | CI, `.ci/run` on a clean clone with an empty HOME | passed in 27 min 43 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 108 s, coverage done at 987 s, both test builds side by side in 674 s (5,330 s of processor time), proofs (37 tasks, about 890 s) and mutants (66 rows) done beside them | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
@@ -364,8 +364,8 @@ failing case, its severity and the fix. Every finding is covered as below.
 - The DAQ sink of the testbench checks `busy_o` only around reset. A late
   `busy_o` at other times is caught by the testbench's comparison with the
   model (planted faults in the Verification notes).
-- On revision 1971d2a the reduced reset test and the di-tau gate-level
-  cases were not run again.
+- The reduced build runs only the reset test at gate level, because the
+  model makes no top-level case for it.
 - Two of the index guards are caught only at the top: a scrub read of the
   wrong entry in the last |ieta| bin of the pile-up LUT fails
   `lut_pileup` but not the `pileup` unit testbench, and a wrong
