@@ -264,7 +264,8 @@ Verification notes and the Design review are in `doc/` too.
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
 main at revision d96d6ef with an empty HOME, unless the row says otherwise.
-Main differs from that revision in this README only.
+Main differs from that revision in this README and the gate-level part of
+the Synthesis and layout notes only.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
