@@ -926,11 +926,7 @@ module dtau_tb #(
 
   function automatic logic [31:0] crc32_words(logic [31:0] words[FrameWords], int count);
     logic [31:0] crc = '1;
-    for (int w = 0; w < count; w++) begin
-      for (int b = 0; b < 32; b++) begin
-        crc = (crc[0] ^ words[w][b]) ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-      end
-    end
+    for (int w = 0; w < count; w++) crc = dtau_tb_crc_pkg::crc_step(crc, words[w]);
     return ~crc;
   endfunction
 
@@ -1409,11 +1405,7 @@ module dtau_tb #(
 
   function automatic logic [31:0] crc32_queue(logic [31:0] words[$]);
     logic [31:0] crc = '1;
-    foreach (words[w]) begin
-      for (int b = 0; b < 32; b++) begin
-        crc = (crc[0] ^ words[w][b]) ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
-      end
-    end
+    foreach (words[w]) crc = dtau_tb_crc_pkg::crc_step(crc, words[w]);
     return ~crc;
   endfunction
 

@@ -1,5 +1,6 @@
 module dtau_tb_daq
   import dtau_pkg::*;
+  import dtau_tb_crc_pkg::*;
 (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -24,13 +25,6 @@ module dtau_tb_daq
   assign taken = daq_i.valid && ready_i;
 
   initial failures_o = 0;
-
-  function automatic logic [31:0] crc_step(logic [31:0] state, logic [31:0] word);
-    for (int b = 0; b < 32; b++) begin
-      state = (state[0] ^ word[b]) ? (state >> 1) ^ 32'hEDB8_8320 : state >> 1;
-    end
-    return state;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
