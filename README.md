@@ -263,9 +263,8 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision d96d6ef with an empty HOME, unless the row says otherwise.
-Main differs from that revision in this README and the gate-level part of
-the Synthesis and layout notes only.
+main at revision 3c15009 with an empty HOME, unless the row says otherwise.
+Main differs from that revision in this README only.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -293,7 +292,7 @@ the Synthesis and layout notes only.
 | Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Revision 98319fd: exchange, jet path, pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane meet, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps. Readout units: L1A unit +340 ps setup and +19 ps hold (eab0191), latency buffer +16 ps and +1.9 ps (eab0191, second layout), derandomizer with the sender +207 ps and +6.7 ps (1971d2a), register block +422 ps and +12 ps (ea506ab). The readout wrapper (-96 ps, 1971d2a) and the fragment sender alone (-197 ps, eab0191) fail setup at WC, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision 1971d2a, readout included | 252,938 cells and 16 macros, every net routed, no router DRC violation, setup +173 ps (WC), hold +6.3 ps (BC), routed netlist equal to its RTL from any state in 125 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
 | Gate level, synthesized netlists of revision 1971d2a | full build: `good_crossing` (every output link word and the 84 DAQ words of its 4 L1As checked at their cycles, `busy_o` every cycle), `readout_back_to_back` (16 fragments, 1,232 DAQ words and 12,595 link words checked), `ditau_lane_errors` (638 DAQ words) and `ditau_finding_p` (1,171 DAQ words, a pair on link 7) pass; min build: `good_crossing` passes; reduced build: the reset test passes; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate`, `make gate GATE_CASE=<case>`, `make gate BUILD=min`, `make gate BUILD=reduced` |
-| CI, `.ci/run` on a clean clone with an empty HOME | passed in 27 min 43 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 108 s, coverage done at 987 s, both test builds side by side in 674 s (5,330 s of processor time), proofs (37 tasks, about 890 s) and mutants (66 rows) done beside them | about 30 minutes | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | passed in 30 min 6 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 130 s, coverage done at 1,005 s, both test builds side by side in 799 s (6,227 s of processor time), proofs (37 tasks, about 1,140 s) and mutants (66 rows) done beside them. An earlier run on revision d96d6ef, which differs only in the documents and the testbench's CRC function, passed in 27 min 43 s | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -529,10 +528,11 @@ failing case, its severity and the fix. Every finding is covered as below.
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
-- CI took 27 min 43 s on an otherwise quiet 8-core machine, near the half
-  hour it aims at. Coverage, whose Verilator builds hold the critical path,
-  ends at 987 s, and the two test builds then take 674 s side by side. On a
-  machine with 2 cores the run would be much longer.
+- CI took 30 min 6 s on an otherwise quiet 8-core machine (27 min 43 s in
+  an earlier run of nearly the same tree), at the half hour it aims at.
+  Coverage, whose Verilator builds hold the critical path, ends at about
+  1,000 s, and the two test builds then take 674 s to 799 s side by side. On
+  a machine with 2 cores the run would be much longer.
 
 ## Tool flow
 
