@@ -172,6 +172,8 @@ transfer while the logic behind it is in reset. Input links, exchange inputs,
 - the LUT init pass starts (see Protected LUTs).
 - the readout is empty, with event number 0 and the not-synchronised flag
   set (see Readout).
+- no lane and no output link is under test, and every PRBS checker is OFF
+  with its counts at zero (see Link test).
 
 RAM contents are not reset. The first AXI access after reset is served
 normally, whatever cycle it arrives in, once ready rises.
@@ -1521,8 +1523,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO
      - build
      - [0] spy built, [1] pile-up built, [2] e/gamma built, [3] jets built,
-       [4] energy sums built, [5] di-tau exchange built, [6] readout built
-       (2 to 6 are 1 in every build), [13:8] links,
+       [4] energy sums built, [5] di-tau exchange built, [6] readout built,
+       [7] link test built (2 to 7 are 1 in every build), [13:8] links,
        [20:16] grid rows, [29:24] grid columns
    * - 0x00008
      - CTRL
@@ -1721,6 +1723,33 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - RO, write clears
      - 0
      - [15:0] corrected pairs, [31:16] uncorrectable pairs, saturating
+   * - 0x000C0
+     - LINK_TEST0
+     - RW
+     - 0
+     - [31:0] input lanes 0 to 31 under test (see Link test), bits of lanes
+       not built read zero
+   * - 0x000C4
+     - LINK_TEST1
+     - RW
+     - 0
+     - [3:0] input lanes 32 to 35 under test, bits of lanes not built read
+       zero
+   * - 0x000C8
+     - EXCH_TEST
+     - RW
+     - 0
+     - [3:0] exchange lanes under test
+   * - 0x000CC
+     - OUT_TEST
+     - RW
+     - 0
+     - [7:0] output links under test
+   * - 0x000D0
+     - OUT_TEST_INJECT
+     - WO, reads 0
+     - 0
+     - [7:0] output links whose next pattern word gets one flipped bit
    * - 0x00100 + 4k
      - LINK_STATUS[k]
      - RO, write clears
@@ -1741,6 +1770,18 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - 0
      - [7:0] ID errors, [15:8] BX mismatches, [23:16] playback frames,
        [31:24] bank frames of exchange lane l, counts saturating
+   * - 0x00400 + 16k + 4w
+     - PRBS_STATUS[k][w]
+     - RO, write clears
+     - 0
+     - checker of input lane k (see Link test, Counts): w = 0 STATE, [1:0]
+       state, [15:8] lock losses N; w = 1 ERRORS, E; w = 2 WORDS_LO, W
+       [31:0]; w = 3 WORDS_HI, [15:0] the holding register
+   * - 0x00800 + 16l + 4w
+     - EXCH_PRBS_STATUS[l][w]
+     - RO, write clears
+     - 0
+     - checker of exchange lane l, same four words
    * - 0x01000 + 4a
      - CAL_SHADOW[a]
      - RW, shadowed
@@ -1876,7 +1917,7 @@ Access rules
   the other is 1 or written as 1, and a window read that meets an
   uncorrectable word (the data is then 0). A link beyond NumLinks, a LUT
   address beyond the build's LUT size and any address with bits [1:0] not
-  zero are unmapped.
+  zero are unmapped. So is a PRBS status window of a lane beyond NumLinks.
 - Waits. Window accesses may hold their response for a bounded number of
   cycles while the RAM port is busy (at most 64 cycles once init is done).
 - Timing. A write takes effect on the clock edge that ends its AW/W
@@ -1928,6 +1969,10 @@ Access rules
   READOUT_STATUS sets each high-water mark to its occupancy after the edge
   that ends the cycle after the write's handshake. Until that edge the
   marks still rise with the occupancies.
+- Link test registers. LINK_TEST0, LINK_TEST1, EXCH_TEST and OUT_TEST are
+  not shadowed and act as Link test states. A write to a PRBS status word
+  clears the counts of its checker, not its state, by the counter rule of
+  Link test, Counts.
 - Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
   access waits for a capture or a playback to end. SPY_CTRL itself is always
   served.
@@ -2038,7 +2083,9 @@ Readout
 
 On every level-1 accept (L1A) the block sends a fragment on the DAQ port
 that holds words 0 to 8 of the eight output frames of the accepted crossing,
-exactly as they left on ``link_tx_o``. A latency buffer keeps the frames of
+as the framers formed them. They are the words that left on ``link_tx_o``,
+except on a link under test (see Link test), whose frames are recorded all
+the same. A latency buffer keeps the frames of
 the last D crossings, a derandomizer queues the fragments, and ``busy_o``
 throttles the timing system before anything is lost. The readout never
 stalls the trigger path and never moves a trigger output, so every output
@@ -2197,7 +2244,8 @@ A fragment with data has 77 words, and one without (no data or truncated) has
      - word 8 of link k
    * - 75 (3 without data)
      - trailer: [15:0] number of words in the fragment (77 or 5), [16] at
-       least one pair corrected, [17] at least one pair uncorrectable, other
+       least one pair corrected, [17] at least one pair uncorrectable,
+       [31:24] output test bits of the crossing (zero without data), other
        bits zero
    * - 76 (4 without data)
      - CRC-32 of every earlier word of the fragment, same code as the links
@@ -2229,7 +2277,12 @@ Header:
 Word 2p and word 2p + 1 of one link are stored as one pair, with 64 data
 bits (word 2p in [31:0], word 2p + 1 in [63:32]) protected by the SECDED
 code of the Protected LUTs (72 bits). The pair of word 8 holds word 8 in
-[31:0] and zero in [63:32]. The readout decodes every pair of a fragment
+[31:0] and zero in [63:32], except that the pair of word 8 of link 0
+holds the crossing's output test bits in [39:32]. Bit i of them is 1 when
+at least one of words 0 to 8 of link i of that crossing did not leave the
+pins as the framer formed it, because the link sent a pattern word or
+``valid`` low in its cycle (see Link test). They travel in the trailer
+because that pair is decoded after the header has left. The readout decodes every pair of a fragment
 once, on its way to the port. A single-bit error is corrected and sent
 corrected, and an uncorrectable pair is sent with its stored data bits. Each
 pair with an error counts once in READOUT_ECC_COUNT, and an uncorrectable one
@@ -2311,3 +2364,159 @@ State, reset, relock and the enable
 
 A change of READOUT_CTRL.ENABLE takes effect for the next L1A decided after
 the write, so an enable never acts in the middle of an L1A.
+
+Link test
+---------
+
+Every input lane, every exchange lane and every output link can carry a
+PRBS-31 test pattern instead of frames, so that a link can be commissioned
+and its bit error rate measured while the trigger runs on the others. An
+input or exchange lane under test feeds a checker and is taken out of the
+trigger. An output link under test sends the pattern instead of its frames,
+while the readout keeps recording the frames that the framer formed.
+
+Pattern
+~~~~~~~
+
+The pattern is the bit sequence b(0), b(1), ... with
+
+    b(i) = b(i - 28) XOR b(i - 31)   for i >= 31
+
+(the PRBS-31 polynomial x^31 + x^28 + 1). Word j of the pattern holds
+b(32j + i) in data bit i, so bit 0 is the earliest bit of a word. A
+generator starts after reset from b(0) to b(30) all 1, so word 0 is
+0x7FFFFFFF and word 1 is 0x38000000. Bits 31 to 1 of any pattern word are 31
+consecutive bits of the sequence, which fix every later word. A state of 31
+zero bits is the lock-up state of the recurrence: it predicts only zeros.
+
+Output links
+~~~~~~~~~~~~
+
+Output link i is under test while bit i of OUT_TEST is 1. Each link has its
+own generator, which advances by one word in every cycle that the link sends
+a pattern word and holds otherwise.
+
+- Set. With the OUT_TEST write's handshake in cycle w, the link carries
+  pattern words from cycle w + 2 on, with ``valid`` high and ``sof`` low in
+  every cycle, whether the timing unit is locked or not. A frame in progress
+  is cut off.
+- Clear. With the handshake in cycle w, the link carries ``valid`` low from
+  cycle w + 2 until the first cycle at or after w + 2 in which it would carry
+  word 0 of a frame, and frames from that cycle on. A receiver therefore
+  never sees part of a frame after the pattern.
+- Inject. A write to OUT_TEST_INJECT with its handshake in cycle w flips data
+  bit 0 of the word on ``link_tx_o[i]`` in cycle w + 2, for every i whose bit
+  is 1 in the written value and whose link carries a pattern word in that
+  cycle. The generator is not disturbed, so a far-end checker counts exactly
+  one error per flipped word. Other links ignore the write.
+
+The frames, their words and their latency are unchanged on every link not
+under test. The readout records the words that the framers formed, whatever
+OUT_TEST is (see Readout, Fragment).
+
+Checkers
+~~~~~~~~
+
+There is one checker per input lane and one per exchange lane. Input lane k
+is under test while bit k of LINK_TEST0 or LINK_TEST1 is 1, and exchange
+lane l while bit l of EXCH_TEST is 1. A checker examines the word that its
+lane's input register holds in cycle u, which was on the pins in cycle
+u - 1, when the test bit is 1 in cycle u and ``valid`` was high. Words with
+``valid`` low are skipped and change nothing. With the test bit 0 the
+checker is OFF, and it forgets any state and run.
+
+A checker is in one of three states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - OFF
+     - 0
+     - the lane is not under test
+   * - SEARCH
+     - 1
+     - looking for the pattern
+   * - LOCKED
+     - 2
+     - running its own generator and counting errors
+
+An examined word in SEARCH is compared with the word predicted from the
+checker's loaded state, if it has one. A match adds one to the run. Any
+other word reloads the state from its bits 31 to 1 and sets the run to 0, or,
+when those 31 bits are all zero, leaves the checker with no state. The
+eighth match in a row locks the checker. A constant word (all zero, all one
+or any other) never matches its prediction, so a constant input never
+locks, and neither does a stream of empty frames.
+
+An examined word in LOCKED is compared with the checker's own next pattern
+word, and the checker then advances its generator by one word whatever it
+received, so one flipped bit on the line counts exactly one bit error. A
+word with at least one bit in error is an errored word. Sixteen errored
+words in a row lose the lock: the checker returns to SEARCH with no state
+and adds one to its lock-loss count. A shorter burst is counted in full.
+Clearing the test bit from LOCKED is not a lock loss.
+
+The state of a word examined in cycle u is seen by a STATUS read with its AR
+handshake in cycle u + 1 or later.
+
+Counts
+~~~~~~
+
+Each checker has a 32-bit bit error count E, a 48-bit word count W and an
+8-bit lock-loss count N, all saturating, and all 0 after reset.
+
+- Fate. The fate of a word is decided when it is examined. A word examined
+  in LOCKED (test bit 1 in that cycle) is counted in full: W grows by 1 and
+  E by the number of its bits in error, even if the test bit is cleared
+  after the compare.
+- Delay. A word examined in cycle u is added to E and W on the edge that
+  ends cycle u + 2, so a read with its AR handshake in cycle u + 3 or later
+  sees it. A lock loss found in cycle u is added to N on the edge that ends
+  cycle u.
+- Clear. A write to any of the four words of a checker's status window, with
+  its handshake in cycle c, clears E, W and N on the edge that ends cycle c.
+  The words examined in cycles c - 1 and c are dropped and never counted.
+  An add on that same edge wins over the clear, so the count then holds that
+  add alone (all the bits of that word, not 1). Words examined in cycle
+  c + 1 and later are counted. A lock loss in cycle c leaves N at 1.
+- Hold. The counts only move while words are examined under test, so they
+  hold when the test bit is cleared. A measurement is: set the test bit,
+  wait, clear the bit, read.
+- High word. Each checker has a 16-bit holding register, 0 after reset. A
+  read of WORDS_LO returns W [31:0] and loads W [47:32], as held in the
+  same cycle, into the holding register. A read of WORDS_HI returns the
+  holding register. So WORDS_LO followed by WORDS_HI reads one consistent
+  value of a running count. A clear does not change the holding register.
+
+Lanes under test
+~~~~~~~~~~~~~~~~
+
+A lane under test is out of the trigger, exactly as a dropped link.
+
+- Errors. From the cycle after the write that sets its test bit until the
+  cycle of the write that clears it, the lane moves none of its counters
+  (LINK_STATUS or EXCH_STATUS and EXCH_COUNT) and sets no sticky error bit,
+  whatever the frames released or judged in that time.
+- State and validity. Let X(n) be the lane's test bit held in cycle
+  R(n) - 1 for an input lane, and in cycle R(n) + 44 for an exchange lane.
+  For a crossing n with X(n) = 1 the lane skips the alignment step and the
+  window check of its state machine (the out-of-window flag holds), goes
+  DOWN, or stays DOWN, with its counts at zero, and its towers are invalid
+  in crossing n (an exchange lane is not used for crossing n). Leaving UP
+  this way sets no sticky bit. Crossings with X(n) = 0 follow the normal
+  rules, so a crossing never uses part of a frame.
+- Leaving test. From the first crossing with X(n) = 0 the lane is DOWN and
+  rejoins by the normal rule: the next BC0 frame in the window, then eight
+  good frames. Its towers are valid again no later than crossing n + OL + 8
+  when its frames are good from crossing n on.
+- A lane under test counts in the invalid-link count of the output headers
+  as a down lane does, and every candidate whose core or window touches its
+  towers carries the invalid-tower quality bits.
+- LINK_TEST and the link mask are independent. A relock puts the lane DOWN
+  as usual and does not touch the test bit, the checker or its counts.
+
+Reset clears every test bit, every count and every holding register, and
+sets every checker to OFF.

@@ -862,4 +862,44 @@ package dtau_pkg;
   localparam int unsigned ErrReadoutDed = 18;
   localparam int unsigned ErrBits = 19;
 
+  // ---------------------------------------------------------------------------
+  // LINK TEST
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned PrbsStateBits = 31;
+  localparam int unsigned PrbsWordBits = 32;
+  localparam int unsigned PrbsLockRun = 8;  // matching words to lock
+  localparam int unsigned PrbsLossRun = 16;  // errored words in a row to lose lock
+  localparam int unsigned PrbsErrorBits = 32;
+  localparam int unsigned PrbsWordCountBits = 48;
+  localparam int unsigned PrbsLossBits = 8;
+
+  // Word 0 after reset: bits b(0) to b(30) all 1, b(31) = 0
+  localparam logic [PrbsWordBits-1:0] PrbsSeedWord = 32'h7FFF_FFFF;
+
+  typedef enum logic [1:0] {
+    PrbsOff    = 2'd0,
+    PrbsSearch = 2'd1,
+    PrbsLocked = 2'd2
+  } dtau_prbs_state_e;
+
+  typedef struct packed {
+    dtau_prbs_state_e               state;
+    logic [PrbsLossBits-1:0]        losses;
+    logic [PrbsErrorBits-1:0]       errors;
+    logic [PrbsWordCountBits-1:0]   words;
+  } dtau_prbs_status_t;
+
+  // The word that follows a pattern word whose bits 31 to 1 are given, by
+  // b(i) = b(i - 28) xor b(i - 31) with bit 0 the earliest bit of a word.
+  function automatic logic [PrbsWordBits-1:0] prbs_next_word(
+      input logic [PrbsStateBits-1:0] state);
+    logic [PrbsWordBits-1:0] word;
+    for (int unsigned i = 0; i < PrbsWordBits; i++) begin
+      word[i] = ((i + 3 < PrbsStateBits) ? state[i+3] : word[i+3-PrbsStateBits])
+              ^ ((i < PrbsStateBits) ? state[i] : word[i-PrbsStateBits]);
+    end
+    return word;
+  endfunction
+
 endpackage
