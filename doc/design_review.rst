@@ -6,7 +6,8 @@ requirements and the plan only. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added the cases
 marked with a letter, the review of the jets and energy sums added I to
 M, the review of the di-tau exchange added N to Q, and the review of the
-readout on level-1 accept added R to AA. The table
+readout on level-1 accept added R to AA, and the review of the PRBS link
+test added AC to AG. The table
 keeps each case, the fix now in the design, and the test or run that covers
 it. "Planned" means the test is in the test plan but the part it covers is
 not yet in RTL.
@@ -388,3 +389,53 @@ not yet in RTL.
        lock, as planned.
      - proof ``readout_busy`` task ``levels``, which assumes the rule and
        fails at step 82 on a lost L1A without it
+   * - AC
+     - The far end already sends PRBS (``valid`` high, no start of frame)
+       and LINK_TEST is set. A test bit that waits for a frame boundary
+       never takes effect, so the checker stays off and the lane keeps
+       counting framing errors and raising interrupts.
+     - high (the feature fails at its main use)
+     - The checker and the suppression of counts and sticky bits start in
+       the cycle after the write. Only the lane state and the tower validity
+       wait for the next crossing boundary of the release timeline, which
+       needs no frame on the link.
+     - top case ``prbs_lane_lock`` (PRBS before and after lock, LINK_TEST
+       set before and after the pattern starts), link lane testbench
+   * - AD
+     - A dead fibre with ``valid`` high and zero data, or frames of zero
+       payload words: the checker loads the all-zero lock-up state of
+       PRBS-31, predicts zeros and reports a lock with no errors.
+     - high (false pass of a link)
+     - SEARCH never loads a word whose 31 state bits are zero, and a lock
+       needs eight predicted words in a row, which no constant input gives.
+     - top case ``prbs_constant`` (all-zero, all-one and empty frames),
+       checker testbench
+   * - AE
+     - The readout tap is taken at the input of the output register, so the
+       latency buffer sees link 7 word 1 at R + 54 and four of its writes
+       fall on read cycles of the one-port RAM.
+     - medium (corrupt fragments)
+     - The tap is a second register beside each output register, loaded
+       from the framer word, so the buffer sees each word in its pin cycle.
+     - top case ``prbs_readout_links`` (readout with OUT_TEST on links 0, 6
+       and 7 in turn), the latency buffer assertion that no read meets a
+       write, output stage testbench
+   * - AF
+     - OUT_TEST stays set on link 0 while the run takes data. Every fragment
+       carries six taus that the downstream trigger never received, with
+       nothing to say so.
+     - medium (mislabelled DAQ data)
+     - The output test bits of each crossing are stored with its frames and
+       sent in the fragment trailer.
+     - top case ``prbs_readout_links`` (OUT_TEST set and cleared around
+       L1As), latency buffer and derandomizer testbenches
+   * - AG
+     - A word with three bit errors meets a clear and the count reads 1.
+       LINK_TEST cleared in the cycle after a flipped word is compared
+       counts the word but drops its error.
+     - medium (the measurement depends on write timing)
+     - The fate of each word is decided at the compare and travels with it
+       as a count enable. A clear drops the words still in the pipeline,
+       and an add on the edge of a clear stays whole.
+     - top case ``prbs_clear_timing`` (clears and LINK_TEST writes at each
+       cycle around a flip), checker testbench
