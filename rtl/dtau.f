@@ -7,6 +7,7 @@ rtl/dtau_link_rx.sv
 rtl/dtau_deskew.sv
 rtl/dtau_lane_state.sv
 rtl/dtau_link_fsm.sv
+rtl/dtau_prbs_check.sv
 rtl/dtau_link_lane.sv
 rtl/dtau_exch_lane.sv
 rtl/dtau_ram_1p.sv
