@@ -240,3 +240,18 @@ bind dtau_readout dtau_cover_readout #(
     .daq_ready_i  (daq_ready_i),
     .busy_i       (busy_o)
 );
+
+bind dtau_prbs_check dtau_cover_prbs u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .test_i      (test_i),
+    .examine_i   (examine),
+    .state_i     (state_q),
+    .state_next_i(state_d),
+    .loaded_i    (loaded_q),
+    .loss_i      (loss),
+    .clear_i     (clear_i),
+    .add_i       (count2_q),
+    .in_flight_i (count || count1_q),
+    .status_i    (status_o)
+);
