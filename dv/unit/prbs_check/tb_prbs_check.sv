@@ -110,26 +110,26 @@ module tb_prbs_check;
     int bits;
   } add_t;
 
-  dtau_prbs_state_e        m_state;
-  bit                      m_loaded;
-  logic             [30:0] m_tail;  // bits 31 to 1 of the last word loaded or generated
-  int                      m_matches;
-  int                      m_errored;
-  longint                  m_errors;
-  longint                  m_words;
-  int                      m_losses;
+  add_t m_pending[$];  // adds in flight
 
-  add_t                    m_pending                                                    [$];
+  dtau_prbs_state_e m_state;
+  bit m_loaded;
+  logic [30:0] m_tail;  // bits 31 to 1 of the last word loaded or generated
+  int m_matches;
+  int m_errored;
+  longint m_errors;
+  longint m_words;
+  int m_losses;
 
   // Events seen
-  int                      n_locks = 0;
-  int                      n_losses = 0;
-  int                      n_clear_meets_add = 0;
-  int                      n_clear_drops = 0;
-  int                      n_errors_saturated = 0;
-  int                      n_words_saturated = 0;
-  int                      n_losses_saturated = 0;
-  int                      n_locked_words = 0;
+  int n_locks = 0;
+  int n_losses = 0;
+  int n_clear_meets_add = 0;
+  int n_clear_drops = 0;
+  int n_errors_saturated = 0;
+  int n_words_saturated = 0;
+  int n_losses_saturated = 0;
+  int n_locked_words = 0;
 
   function automatic void model_reset();
     m_state   = PrbsOff;
