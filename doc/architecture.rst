@@ -1455,6 +1455,71 @@ from the tap select through the 32-bit CRC compare and the class priority to
 ``used`` and the state registers. The di-tau framer reads ``result_o`` in
 the same cycle, so any logic it adds after the status word must stay short.
 
+PRBS checker
+------------
+
+``dtau_prbs_check`` is one checker of the link test. Each input lane and
+each exchange lane has one, which reads the word held in the lane's input
+register, so the checker adds no load at the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``test_i``
+     - test bit of the lane, as held in its register
+   * - ``word_i``
+     - the lane's input register (``sof`` is not read)
+   * - ``clear_i``
+     - handshake cycle of a write to the checker's status window
+   * - ``status_o``
+     - state, lock losses N, bit errors E and words W (``dtau_prbs_status_t``)
+
+A word is examined in cycle u when ``test_i`` and ``valid`` are both 1.
+Everything that decides its fate happens in that cycle: the XOR with the
+expected word, the OR-reduce to an errored flag, the state, run and
+expected word updates, and the count enable, which is 1 for a word
+examined in LOCKED. The enable then travels with the word, so a word once
+examined in LOCKED is counted whatever the test bit does later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge that ends
+     - Step
+   * - u
+     - state, run and expected word; lock loss added to N; difference word
+       and enable registered
+   * - u + 1
+     - popcount of the difference registered, with its enable
+   * - u + 2
+     - popcount added to E and one to W, both saturating
+
+One 32-bit register holds the expected word. In SEARCH it is the word
+predicted from the loaded state and in LOCKED the checker's own next
+pattern word. We form both successors beside the compare, one from the
+register and one from the received word, and the compare only picks one,
+so the generator step stays off the path through the OR-reduce. A loaded
+flag marks SEARCH with a state. A word whose bits 31 to 1 are zero leaves
+the flag clear, so the lock-up state never predicts anything. One 4-bit
+run counter counts the matches in SEARCH and the errored words in LOCKED.
+
+A clear drops the enables of both later stages on its edge, which removes
+the words examined in the clear cycle and the one before. On the same edge
+E and W load the add of that edge alone (all its error bits), and N loads
+the lock loss of the clear cycle, so an add that was already due is kept.
+The error add is 32 bits wide with a 6-bit operand, and the word count is
+a 48-bit incrementer, so each fits one cycle without a carry split.
+
+State, loaded flag, run, both enables and the three counts are reset. The
+expected word, the difference and the popcount are data and have no reset,
+because they are read only under an enable, in LOCKED or with the flag set.
+Assertions check the legal states, OFF without a run or a state, LOCKED
+entered only from the eighth match, a lock loss back to SEARCH with no
+state, enables only for words examined in LOCKED, counts that never fall
+except on a clear, at most one add after a clear, and saturation.
+
 Di-tau pair finder
 ------------------
 
