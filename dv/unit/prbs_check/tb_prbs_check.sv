@@ -805,6 +805,9 @@ module tb_prbs_check;
   endtask
 
   initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
     check_reference();
     reset_all();
     lock_needs_eight();
