@@ -235,6 +235,27 @@ def test_busy_from_descriptors():
     assert readout.busy_at(cycles[-1] + 2) == 0 and readout.busy_at(cycles[-1] + 3) == 1
 
 
+def test_busy_with_enable_clear():
+    # BUSY_ON 1: ENABLE cleared and set again while the fragment waits leaves busy_o high
+    sc = locked_scenario(ctrl=ro.Ctrl(True, 12, 1, 1))
+    c = sc.local_cycle(20)
+    sc.l1a(c)
+    ready = c + 200
+    sc.daq.hold_low(0, ready - 1)
+    sc.at(c + 20)
+    sc.write(REG_READOUT_CTRL, ro.Ctrl(False, 12, 1, 1).word)
+    sc.at(c + 100)
+    sc.write(REG_READOUT_CTRL, ro.Ctrl(True, 12, 1, 1).word)
+    sc.run_to(60)
+    sc.end()
+    readout = sc.finish().readout
+    end = ready + FRAGMENT_WORDS - 1
+    assert readout.fragments[0].end == end
+    assert readout.busy_at(c + 2) == 0
+    assert all(readout.busy_at(cycle) == 1 for cycle in range(c + 3, end + 2))
+    assert readout.busy_at(end + 2) == 0
+
+
 def test_gap_and_skipped():
     # ENABLE cleared for two L1As, then set: the next fragment carries the gap flag,
     # an ECR between them leaves it pending, and the one after has none

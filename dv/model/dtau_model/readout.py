@@ -435,7 +435,7 @@ class Readout:
                 hold = False
             else:
                 hold = self.hold
-            outcomes.add((hold, int(not locked or (ctrl.enable and hold))))
+            outcomes.add((hold, int(not locked or hold)))
         if len(outcomes) > 1:
             block.fail(f"a READOUT_CTRL write may or may not set busy_o in cycle {cycle + 1}")
         self.hold, self.busy_next = min(outcomes)

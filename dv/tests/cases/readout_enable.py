@@ -9,7 +9,7 @@ def build(sc):
     quiet_readout(sc)
     sc.random_crossings(-2, 60, "sparse")
     sc.wait_lut_init()
-    # busy_o high with one fragment queued, so that it shows the enable
+    # busy_o high with one fragment queued, so that it shows the occupancy across the enable
     set_ctrl(sc, busy_on=1, busy_off=1)
     sc.configure(orbit_len=ORBIT, readout_ctrl=None)
     sc.lock()
@@ -49,9 +49,11 @@ def build(sc):
         assert [f["gap"] for f in fields] == [0, 1, 0]
         assert [f["event"] for f in fields] == [0, 0, 1]
         assert all(f["links"] is not None for f in fields)
-        # busy_o follows only the lock while ENABLE is 0, with the fragment still queued
-        assert ro.busy_at(at(20) + 3) == 1
-        assert ro.busy_at(at(22) + 1) == 1 and ro.busy_at(at(22) + 2) == 0
-        assert ro.busy_at(at(26) + 2) == 0 and ro.busy_at(at(26) + 3) == 1
+        # busy_o keeps following the queued fragments while ENABLE is 0, and falls only
+        # after the last of them has left
+        last = ro.record_of(at(29)).fragment.end
+        assert ro.busy_at(at(20) + 2) == 0
+        assert all(ro.busy_at(c) == 1 for c in range(at(20) + 3, last + 2))
+        assert ro.busy_at(last + 2) == 0
 
     sc.check(gap_after_skipped)
