@@ -440,6 +440,43 @@ def test_derand_upsets():
     assert model.readout.sent_words(fragment)[74] == xing.frames[7][8] ^ 3
 
 
+def write_upset_run(row, link, bits, first, last):
+    """One L1A at local crossing 40 and one upset of the derandomizer row writes."""
+    sc = locked_scenario(ctrl=ro.Ctrl(True, 30, 8, 4))
+    c = sc.local_cycle(40)
+    sc.l1a(c)
+    sc.ram_write_upset(ro.derand_address(sc.cfg, row, 0), link, bits, first(c), last(c))
+    sc.run_to(70)
+    sc.end()
+    model = sc.finish()
+    return model, model.readout.fragments[0], model.crossing(10)
+
+
+def test_derand_write_upsets():
+    # row 0, whose first word is on the port at c + 27, with one data bit and with two
+    model, fragment, xing = write_upset_run(0, 2, [3], lambda c: c, lambda c: c + 26)
+    words = model.readout.sent_words(fragment)
+    assert words[ro.pair_word_index(0, 2, 0)] == xing.frames[2][0]
+    assert fragment.errors(secded.CORRECTED) == 1 and words[75] == 77 | 1 << 16
+    model, fragment, xing = write_upset_run(0, 2, [3, 6], lambda c: c, lambda c: c + 26)
+    words = model.readout.sent_words(fragment)
+    assert words[ro.pair_word_index(0, 2, 0)] == xing.frames[2][0] ^ 0b101
+    assert fragment.errors(secded.UNCORRECTABLE) == 1 and words[75] == 77 | 1 << 17
+
+
+def test_derand_write_upset_windows_fail():
+    # a window that ends before the row must be on the port, one that starts after the
+    # L1A is decided, and one that ends before it
+    for first, last in ((lambda c: c, lambda c: c + 25), (lambda c: c + 3, lambda c: c + 200),
+                        (lambda c: c - 50, lambda c: c)):
+        try:
+            write_upset_run(0, 0, [1], first, last)
+        except Exception as error:  # noqa: BLE001
+            assert "may or may not" in str(error) or "meets no" in str(error), error
+        else:
+            raise AssertionError("a derandomizer write upset window was accepted")
+
+
 def test_upset_too_close_fails():
     for ram, row, when in ((ro.LATENCY_BUFFER, 0, lambda sc, c: sc.release(10) + 55 + 1),
                            (ro.LATENCY_BUFFER, 4, lambda sc, c: c + 11 + 60 - 59),

@@ -110,6 +110,15 @@ module dtau_tb #(
     int count;
   } ram_upset_t;
 
+  typedef struct {
+    int first;
+    int last;
+    int addr;
+    int bits;    // first of its bits in ram_bits
+    int count;
+    int writes;  // writes of the row flipped so far
+  } write_upset_t;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -210,6 +219,8 @@ module dtau_tb #(
   int           ecr_cycles [$];
   level_t       ready_levels[$];
   ram_upset_t   ram_upsets [$];
+  write_upset_t write_upsets[$];
+  int           write_flips[$];  // write upsets whose row the clock edge just wrote
   int           ram_bits   [$];
 
   logic [32:0]  expected   [longint];  // {sof, data} by cycle * NumTx + link
@@ -497,6 +508,23 @@ module dtau_tb #(
           return 0;
         end
         ram_upsets.push_back('{at, ram, addr_index, ram_bits.size(), tokens.size() - 4});
+        for (int i = 4; i < tokens.size(); i++) begin
+          if (!parse_dec(tokens[i], word) || word >= int'(ReadoutRowBits)) begin
+            why = "bad RAM upset bit";
+            return 0;
+          end
+          ram_bits.push_back(word);
+        end
+      end
+      "VW": begin
+        int addr_index;
+        int last;
+        if (tokens.size() < 5 || !parse_dec(tokens[2], addr_index) || !parse_dec(tokens[3], last) ||
+            last < at || addr_index >= ram_depth(1)) begin
+          why = "bad RAM write upset line or row out of reach of this build";
+          return 0;
+        end
+        write_upsets.push_back('{at, last, addr_index, ram_bits.size(), tokens.size() - 4, 0});
         for (int i = 4; i < tokens.size(); i++) begin
           if (!parse_dec(tokens[i], word) || word >= int'(ReadoutRowBits)) begin
             why = "bad RAM upset bit";
@@ -897,6 +925,7 @@ module dtau_tb #(
 `ifndef DTAU_GATE
 `define DTAU_TB_BUFFER dut.u_readout.u_latency_buffer.u_ram.mem
 `define DTAU_TB_DERAND dut.u_readout.u_derand.u_ram.mem
+`define DTAU_TB_DERAND_PORT dut.u_readout.u_derand.u_ram
 
   function automatic int ram_depth(int ram);
     return (ram == 0) ? $size(`DTAU_TB_BUFFER) : $size(`DTAU_TB_DERAND);
@@ -906,6 +935,18 @@ module dtau_tb #(
     if (ram == 0) `DTAU_TB_BUFFER[addr][bit_index] = ~`DTAU_TB_BUFFER[addr][bit_index];
     else `DTAU_TB_DERAND[addr][bit_index] = ~`DTAU_TB_DERAND[addr][bit_index];
   endfunction
+
+  // Called at the clock edge, before the RAM takes the word, so the port still shows the
+  // write of the cycle that the edge ends.
+  function automatic void watch_derand_writes(int at);
+    if (!(`DTAU_TB_DERAND_PORT.req_i === 1'b1 && `DTAU_TB_DERAND_PORT.we_i === 1'b1)) return;
+    foreach (write_upsets[i]) begin
+      if (at >= write_upsets[i].first && at <= write_upsets[i].last &&
+          int'(`DTAU_TB_DERAND_PORT.addr_i) == write_upsets[i].addr) begin
+        write_flips.push_back(i);
+      end
+    end
+  endfunction
 `else
   function automatic int ram_depth(int ram);
     return 0;
@@ -913,6 +954,9 @@ module dtau_tb #(
 
   function automatic void ram_flip(int ram, int addr, int bit_index);
     report_error("the readout RAM backdoor has no RTL names to reach in a netlist");
+  endfunction
+
+  function automatic void watch_derand_writes(int at);
   endfunction
 `endif
 
@@ -922,6 +966,14 @@ module dtau_tb #(
       for (int i = 0; i < item.count; i++) ram_flip(item.ram, item.addr, ram_bits[item.first+i]);
       ram_upset_index++;
     end
+
+    // rows written on the edge before this drive step
+    foreach (write_flips[n]) begin
+      write_upset_t item = write_upsets[write_flips[n]];
+      for (int i = 0; i < item.count; i++) ram_flip(1, item.addr, ram_bits[item.bits+i]);
+      write_upsets[write_flips[n]].writes++;
+    end
+    write_flips.delete();
   endfunction
 
   function automatic logic [31:0] crc32_words(logic [31:0] words[FrameWords], int count);
@@ -1525,6 +1577,19 @@ module dtau_tb #(
       report_error($sformatf("readout RAM upsets %0d of %0d done", ram_upset_index,
                              ram_upsets.size()));
     end
+    foreach (write_upsets[i]) begin
+      if (write_upsets[i].writes == 0) begin
+        report_error($sformatf("derandomizer row %0d saw no write from cycle %0d to %0d",
+                               write_upsets[i].addr, write_upsets[i].first,
+                               write_upsets[i].last));
+      end
+    end
+    if (write_upsets.size() > 0) begin
+      int writes = 0;
+      foreach (write_upsets[i]) writes += write_upsets[i].writes;
+      $display("derandomizer write upsets: %0d rows, %0d writes flipped", write_upsets.size(),
+               writes);
+    end
     if (word_check_index != word_checks.size() || upset_index != upsets.size() ||
         irq_check_index != irq_checks.size()) begin
       report_error($sformatf("LUT word checks %0d of %0d, upsets %0d of %0d, irq checks %0d of %0d done",
@@ -1562,6 +1627,7 @@ module dtau_tb #(
 
     forever begin
       @(posedge clk);
+      watch_derand_writes(cycle);
       if (cycle <= end_cycle && armed) begin
         check_outputs(cycle);
         check_daq(cycle);

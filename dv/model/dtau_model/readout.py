@@ -229,6 +229,7 @@ class RamUpset:
     ram: int
     addr: int
     bits: list                # bit numbers of the 576-bit row
+    last: int = None          # set for an upset of every write to the row from cycle to last
 
     def link_mask(self, link):
         mask = 0
@@ -630,13 +631,27 @@ class Readout:
             first = fragment.row_start[row - 2]
         return first, fragment.row_start.get(row)
 
+    def _write_span(self, fragment, row):
+        """First and last cycle in which a fragment may write a row of the derandomizer:
+        from its decision to the cycle before the row's first word is on the port."""
+        c = fragment.l1a.cycle
+        start = fragment.row_start.get(row)
+        return c + DERAND_WRITE[0], self.end if start is None else start - 1
+
     def _derand_upsets(self, fragment, row, link):
         addr = derand_address(self.cfg, row, fragment.slot)
         written = fragment.l1a.cycle + DERAND_WRITE[1]
         read = fragment.row_start[row]
+        first, last = self._write_span(fragment, row)
         mask = 0
         for upset in self.upsets:
-            if upset.ram == DERANDOMIZER and upset.addr == addr and written < upset.cycle <= read:
+            if upset.ram != DERANDOMIZER or upset.addr != addr:
+                continue
+            if upset.last is None:
+                hit = written < upset.cycle <= read
+            else:
+                hit = upset.cycle <= first and last <= upset.last
+            if hit:
                 mask ^= upset.link_mask(link)
         return mask
 
@@ -723,6 +738,9 @@ class Readout:
                         self.block.fail(f"{where} is too close to the {kind} at {cycle}")
                 continue
             row, slot = divmod(upset.addr, cfg.payload_slots)
+            if upset.last is not None:
+                self._check_write_upset(upset, where, row, slot)
+                continue
             for fragment in self.fragments:
                 if fragment.slot != slot:
                     continue
@@ -735,6 +753,20 @@ class Readout:
                 if first - RAM_GUARD <= upset.cycle <= last + RAM_GUARD:
                     self.block.fail(f"{where} may meet the read of the L1A at {c} "
                                     f"({first} to {last})")
+
+    def _check_write_upset(self, upset, where, row, slot):
+        hits = 0
+        for fragment in self.fragments:
+            if fragment.slot != slot:
+                continue
+            first, last = self._write_span(fragment, row)
+            if upset.cycle <= first and last <= upset.last:
+                hits += 1
+            elif first <= upset.last and upset.cycle <= last:
+                self.block.fail(f"{where} to {upset.last} may or may not meet the row write of "
+                                f"the L1A at {fragment.l1a.cycle} ({first} to {last})")
+        if hits == 0:
+            self.block.fail(f"{where} to {upset.last} meets no row write")
 
     # SUMMARY FOR CASES
 

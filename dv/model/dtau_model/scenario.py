@@ -282,6 +282,12 @@ class Scenario:
         self.ram_upsets.append(readout.RamUpset(self.now if cycle is None else cycle, ram, addr,
                                                 readout.row_bits(link, bits)))
 
+    def ram_write_upset(self, addr, link, bits, first, last):
+        """Flips code bits of one link's pair in every write to a row of the derandomizer
+        from cycle first to last, as the RAM takes the word."""
+        self.ram_upsets.append(readout.RamUpset(first, readout.DERANDOMIZER, addr,
+                                                readout.row_bits(link, bits), last))
+
     # LINKS
 
     def set_skew(self, link, age):
@@ -619,7 +625,7 @@ class Scenario:
             busy.append("L1A or ECR strobes")
         if any(cycle >= quiet for cycle, _, _ in ro.port):
             busy.append("readout words")
-        if any(u.cycle >= quiet for u in stim.ram_upsets):
+        if any(max(u.cycle, u.last or 0) >= quiet for u in stim.ram_upsets):
             busy.append("RAM upsets")
         if busy:
             raise ScenarioError(f"block not quiet from {quiet}: {', '.join(busy)}")
@@ -690,7 +696,11 @@ class Scenario:
         events += [(cycle, 0, f"{cycle} DR {int(ready[cycle])}") for cycle in changes]
         for upset in self.stim.ram_upsets:
             bits = " ".join(str(bit) for bit in upset.bits)
-            events.append((upset.cycle, 1, f"{upset.cycle} V {upset.ram} {upset.addr} {bits}"))
+            if upset.last is None:
+                text = f"{upset.cycle} V {upset.ram} {upset.addr} {bits}"
+            else:
+                text = f"{upset.cycle} VW {upset.addr} {upset.last} {bits}"
+            events.append((upset.cycle, 1, text))
         return events
 
     def _readout_expect_lines(self):
