@@ -4,14 +4,14 @@ from dtau_model.readout_cases import (ctrl_word, decode, in_lock, link_words, qu
 
 ORBIT = 16
 FIRST = 40                      # local crossing of the first L1A
-LAST = FIRST + 195               # local crossing after which the timing system sends none
+LAST = FIRST + 195              # local crossing after which the timing system sends none
 # ready low, cycles after the first L1A
 STALLS = [(0, 500), (1760, 1950)]
 # ENABLE clear spans, handshakes that clear and set it, in cycles after the first L1A.
 # The first two come with the payload full and busy_o high, the third lets busy_o fall
 # while ENABLE is clear, and the last clears it on the edge that raises busy_o in the
 # second stall, from the eighth L1A after it (c + 3).
-SECOND_RISE = 1760 + 7 * CYCLES_PER_BX + 3
+SECOND_RISE = STALLS[1][0] + 7 * CYCLES_PER_BX + 3
 OFF_SPANS = [(200, 260), (320, 350), (1420, 1755), (SECOND_RISE - 1, SECOND_RISE + 14)]
 
 
