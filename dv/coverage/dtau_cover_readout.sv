@@ -115,6 +115,20 @@ module dtau_cover_readout
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       busy_may_rise && payload_occ_i < ctrl_i.busy_on && desc_occ_i >= HoldLimit ##1 busy_i);
 
+  // BUSY WITH ENABLE CLEAR
+  c_busy_enable_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      timing_i.locked && !ctrl_i.enable ##1 timing_i.locked && !ctrl_i.enable && busy_i);
+
+  c_enable_set_payload_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctrl_i.enable ##1 ctrl_i.enable && busy_i && payload_occ_i == PayloadDepth);
+
+  c_busy_fall_enable_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      timing_i.locked && !ctrl_i.enable ##1 timing_i.locked && !ctrl_i.enable && busy_i
+      ##1 !ctrl_i.enable && !busy_i);
+
   // STROBES
   logic counted;
   logic l1a_locked;
