@@ -235,6 +235,27 @@ def test_busy_from_descriptors():
     assert readout.busy_at(cycles[-1] + 2) == 0 and readout.busy_at(cycles[-1] + 3) == 1
 
 
+def test_busy_with_enable_clear():
+    # BUSY_ON 1: ENABLE cleared and set again while the fragment waits leaves busy_o high
+    sc = locked_scenario(ctrl=ro.Ctrl(True, 12, 1, 1))
+    c = sc.local_cycle(20)
+    sc.l1a(c)
+    ready = c + 200
+    sc.daq.hold_low(0, ready - 1)
+    sc.at(c + 20)
+    sc.write(REG_READOUT_CTRL, ro.Ctrl(False, 12, 1, 1).word)
+    sc.at(c + 100)
+    sc.write(REG_READOUT_CTRL, ro.Ctrl(True, 12, 1, 1).word)
+    sc.run_to(60)
+    sc.end()
+    readout = sc.finish().readout
+    end = ready + FRAGMENT_WORDS - 1
+    assert readout.fragments[0].end == end
+    assert readout.busy_at(c + 2) == 0
+    assert all(readout.busy_at(cycle) == 1 for cycle in range(c + 3, end + 2))
+    assert readout.busy_at(end + 2) == 0
+
+
 def test_gap_and_skipped():
     # ENABLE cleared for two L1As, then set: the next fragment carries the gap flag,
     # an ECR between them leaves it pending, and the one after has none
@@ -417,6 +438,43 @@ def test_derand_upsets():
                                       lambda sc, c: c + 40, ready_at=None)
     assert fragment.errors(secded.UNCORRECTABLE) == 1
     assert model.readout.sent_words(fragment)[74] == xing.frames[7][8] ^ 3
+
+
+def write_upset_run(row, link, bits, first, last):
+    """One L1A at local crossing 40 and one upset of the derandomizer row writes."""
+    sc = locked_scenario(ctrl=ro.Ctrl(True, 30, 8, 4))
+    c = sc.local_cycle(40)
+    sc.l1a(c)
+    sc.ram_write_upset(ro.derand_address(sc.cfg, row, 0), link, bits, first(c), last(c))
+    sc.run_to(70)
+    sc.end()
+    model = sc.finish()
+    return model, model.readout.fragments[0], model.crossing(10)
+
+
+def test_derand_write_upsets():
+    # row 0, whose first word is on the port at c + 27, with one data bit and with two
+    model, fragment, xing = write_upset_run(0, 2, [3], lambda c: c, lambda c: c + 26)
+    words = model.readout.sent_words(fragment)
+    assert words[ro.pair_word_index(0, 2, 0)] == xing.frames[2][0]
+    assert fragment.errors(secded.CORRECTED) == 1 and words[75] == 77 | 1 << 16
+    model, fragment, xing = write_upset_run(0, 2, [3, 6], lambda c: c, lambda c: c + 26)
+    words = model.readout.sent_words(fragment)
+    assert words[ro.pair_word_index(0, 2, 0)] == xing.frames[2][0] ^ 0b101
+    assert fragment.errors(secded.UNCORRECTABLE) == 1 and words[75] == 77 | 1 << 17
+
+
+def test_derand_write_upset_windows_fail():
+    # a window that ends before the row must be on the port, one that starts after the
+    # L1A is decided, and one that ends before it
+    for first, last in ((lambda c: c, lambda c: c + 25), (lambda c: c + 3, lambda c: c + 200),
+                        (lambda c: c - 50, lambda c: c)):
+        try:
+            write_upset_run(0, 0, [1], first, last)
+        except Exception as error:  # noqa: BLE001
+            assert "may or may not" in str(error) or "meets no" in str(error), error
+        else:
+            raise AssertionError("a derandomizer write upset window was accepted")
 
 
 def test_upset_too_close_fails():
