@@ -80,6 +80,7 @@ module dtau_timing
   logic                 orbit_end;
   logic                 bc0_expected;
   logic                 bc0_error_q;
+  logic                 bx_start_q;  // locked and phase 0
 
   assign orbit_end = phase_q == LastPhase && bx_q == last_bx_q;
 
@@ -117,6 +118,16 @@ module dtau_timing
   // Misplaced or missing bc0_i is only reported, the schedule stays put. A
   // missing one can only be seen from the second orbit on.
   assign bc0_expected = bx_q == '0 && phase_q == '0;
+
+  // The readout budgets the BX start from a flop, so it is decoded from the
+  // next phase. The phase holds on a drop, when the lock falls anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bx_start_q <= 1'b0;
+    end else begin
+      bx_start_q <= locked_q && !drop && phase_q == LastPhase;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,7 +352,7 @@ module dtau_timing
   end
 
   assign status_o.locked = locked_q;
-  assign status_o.bx_start = locked_q && phase_q == '0;
+  assign status_o.bx_start = bx_start_q;
   assign status_o.running = rel_q.active;
   assign status_o.ev_bc0_error = bc0_error_q;
   assign status_o.orbit = orbit_q;
@@ -397,6 +408,10 @@ module dtau_timing
   tag_bank_is_active_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rel_o.start |-> rel_o.tag.bank == status_o.active_bank);
+
+  bx_start_at_phase_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    status_o.bx_start == (locked_q && phase_q == '0));
 
   playback_not_in_timeline :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rel_o.tag.playback);

@@ -81,6 +81,7 @@ module tb_timing;
   int n_drops = 0;
   int n_locks = 0;
   int n_starts = 0;
+  int n_bx_starts = 0;
 
   function automatic bit model_active(longint c);
     return m_locked && c >= m_t0 + m_lat;
@@ -132,6 +133,7 @@ module tb_timing;
       bit exp_drop;
       bit exp_active;
       bit exp_start;
+      bit exp_bx_start;
       longint k;
       longint n;
       longint phase;
@@ -183,6 +185,9 @@ module tb_timing;
                       phase);
       end
       if (status.locked !== m_locked) mismatch("locked", status.locked, m_locked);
+      exp_bx_start = m_locked && (cycle - m_t0) % CyclesPerBx == 0;
+      if (status.bx_start !== exp_bx_start) mismatch("bx_start", status.bx_start, exp_bx_start);
+      if (exp_bx_start) n_bx_starts++;
       if (status.running !== exp_active) mismatch("running", status.running, exp_active);
       check_release("rel", rel, exp_active, exp_start, phase);
       if (status.ev_bc0_error !== m_err_next)
@@ -402,6 +407,7 @@ module tb_timing;
     expect_count("drops", n_drops, 9);
     expect_count("locks", n_locks, 8);
     expect_count("starts", n_starts, 2000);
+    expect_count("BX starts", n_bx_starts, 2000);
 
     $display("checks: %0d cycles, swaps %0d, bc0 errors %0d, drops %0d", checks, n_swaps,
              n_bc0_errors, n_drops);
