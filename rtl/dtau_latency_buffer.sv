@@ -131,51 +131,76 @@ module dtau_latency_buffer
 
   // Row p is written when link 7 sends word 2p + 1, and row 4 with word 8.
   // The write is decided one cycle ahead, so the RAM control leaves flops.
+  // The decode of the next word is kept in flops as well, and a frame start
+  // only forces row 0, so the pins pass one gate before the RAM controls.
   logic [WordIndexBits-1:0] word_q;  // index of the link 7 word on the pins, unless a frame starts
   logic [WordIndexBits-1:0] word_index;
+  logic [WordIndexBits-1:0] word_after;
+  logic                     write_word_q;  // word_q is a write word
+  logic [      RowBits-1:0] write_word_row_q;
   logic                     write_next;
   logic [      RowBits-1:0] write_row_next;
 
+  function automatic logic write_word(logic [WordIndexBits-1:0] index);
+    return index == LastPairWord || (index < LastPairWord && !index[0]);
+  endfunction
+
+  function automatic logic [RowBits-1:0] write_word_row(logic [WordIndexBits-1:0] index);
+    return index == LastPairWord ? LastRow : RowBits'(index >> 1);
+  endfunction
+
   assign word_index = frame_start ? '0 : word_q;
+  assign word_after = word_index >= WordIndexBits'(FrameWords - 1) ? NoFrame : word_index + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q <= NoFrame;
+      write_word_q <= 1'b0;
+      write_word_row_q <= '0;
     end else begin
-      word_q <= word_index >= WordIndexBits'(FrameWords - 1) ? NoFrame : word_index + 1'b1;
+      word_q <= word_after;
+      write_word_q <= write_word(word_after);
+      write_word_row_q <= write_word_row(word_after);
     end
   end
 
-  always_comb begin
-    write_next = 1'b0;
-    write_row_next = '0;
-    if (word_index == LastPairWord) begin
-      write_next = 1'b1;
-      write_row_next = LastRow;
-    end else if (word_index < LastPairWord && !word_index[0]) begin
-      write_next = 1'b1;
-      write_row_next = RowBits'(word_index >> 1);
-    end
-  end
+  assign write_next = frame_start || write_word_q;
+  assign write_row_next = frame_start ? '0 : write_word_row_q;
 
   // ---------------------------------------------------------------------------
   // READ GROUPS
   // ---------------------------------------------------------------------------
 
   // The phase counter follows the release start and keeps counting when the
-  // timeline stops, so the frames still in flight keep their phase.
+  // timeline stops, so the frames still in flight keep their phase. The lead
+  // of the next phase is kept in flops, and a release start only selects the
+  // lead of phase 0, so the start passes one gate before the group start.
   logic [PhaseBits-1:0] phase_q;  // phase of this cycle, unless a release starts
   logic [PhaseBits-1:0] phase;
+  logic [PhaseBits-1:0] phase_after;
+  logic [PhaseBits-1:0] lead_q;  // lead of phase_q
+  logic                 lead_zero_q;
   logic [PhaseBits-1:0] read_lead;  // cycles from the request to the one before the group
+  logic                 read_lead_zero;
+
+  function automatic logic [PhaseBits-1:0] lead(logic [PhaseBits-1:0] at);
+    return at < ReadPhase ? ReadPhase - 1'b1 - at : ReadPhase + LastPhase - at;
+  endfunction
 
   assign phase = rel_i.start ? '0 : phase_q;
-  assign read_lead = phase < ReadPhase ? ReadPhase - 1'b1 - phase : ReadPhase + LastPhase - phase;
+  assign phase_after = phase >= LastPhase ? '0 : phase + 1'b1;
+  assign read_lead = rel_i.start ? lead('0) : lead_q;
+  assign read_lead_zero = rel_i.start ? lead('0) == '0 : lead_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
+      lead_q <= lead('0);
+      lead_zero_q <= lead('0) == '0;
     end else begin
-      phase_q <= phase >= LastPhase ? '0 : phase + 1'b1;
+      phase_q <= phase_after;
+      lead_q <= lead(phase_after);
+      lead_zero_q <= lead(phase_after) == '0;
     end
   end
 
@@ -189,7 +214,7 @@ module dtau_latency_buffer
   logic [GroupSteps-1:0] step_q;  // bit s: cycle g + s
   logic [  SlotBits-1:0] group_slot_q;
 
-  assign group_ahead = wait_q ? wait_count_q == '0 : read_i && read_lead == '0;
+  assign group_ahead = wait_q ? wait_count_q == '0 : read_i && read_lead_zero;
   assign group_ahead_slot = wait_q ? wait_slot_q : read_slot_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,7 +225,7 @@ module dtau_latency_buffer
       step_q <= '0;
       group_slot_q <= '0;
     end else begin
-      if (read_i && read_lead != '0) begin
+      if (read_i && !read_lead_zero) begin
         wait_q <= 1'b1;
         wait_count_q <= read_lead - 1'b1;
         wait_slot_q <= read_slot_i;
@@ -372,6 +397,18 @@ module dtau_latency_buffer
 
   a_one_request_per_crossing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |=> !read_i [* CyclesPerBx - 1]);
+
+  a_lead_follows_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_lead == lead(
+      phase
+  ) && read_lead_zero == (read_lead == '0));
+
+  a_write_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_next == write_word(
+      word_index
+  ) && (!write_next || write_row_next == write_word_row(
+      word_index
+  )));
 
   a_group_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> read_lead <= LastPhase);
