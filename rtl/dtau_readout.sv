@@ -91,7 +91,7 @@ module dtau_readout
       .timing_i   (timing_i),
       .rel_i      (rel_i),
       .link_tx_i  (link_tx_i),
-      .read_i     (frag_queue && frag_data),
+      .read_i     (frag_data),
       .read_slot_i(read_slot),
       .row_valid_o(row_valid),
       .row_index_o(row_index),
@@ -158,5 +158,18 @@ module dtau_readout
           ev_ded: ev_ded,
           ev_strobe: ev_strobe
       };
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  // The reset only disables the checks here, it is not sampled by logic.
+  // verilator lint_off SYNCASYNCNET
+
+  // The read request is the data pulse alone, so the wrapper holds no gate.
+  a_data_is_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frag_data |-> frag_queue);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
