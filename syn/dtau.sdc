@@ -2,7 +2,8 @@
 # Times are in ps and loads in fF, the units of the ASAP7 libraries.
 set clock_period 2500.0
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty -setup 100.0 [get_clocks clk]
+set setup_uncertainty 100.0
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold 20.0 [get_clocks clk]
 
 # PORT DELAYS

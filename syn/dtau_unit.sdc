@@ -29,6 +29,19 @@ if {$reference_pin eq {}} {
   error "no flop to take the clock of the neighbouring units from"
 }
 
+# A bit of a packed port, counted down from its top bit
+proc top_bit {name below} {
+  set width [llength [get_ports "$name\[*\]"]]
+  return "$name\[[expr {$width - 1 - $below}]\]"
+}
+
+# SHARED BOUNDARY
+# A port with logic on both sides splits what the cycle leaves after the
+# uncertainty and the wire allowance. The driving unit gets driver_share from
+# the clock at its flops to the port, and the receiving unit the rest, so the
+# two layouts together cover the path at the top.
+set driver_share 800.0
+
 proc unit_ports {names} {
   set ports {}
   foreach name $names {
@@ -49,7 +62,10 @@ proc unit_ports {names} {
 
 # REGISTERED PORTS PER UNIT
 # The lists follow the full build. A build without the spy or the pile-up LUT
-# has more registered ports than these, never fewer.
+# has more registered ports than these, never fewer. Only the readout units
+# have shared ports.
+set shared_inputs {}
+set shared_outputs {}
 switch $unit {
   dtau_timing {
     # Configuration and exchange registers of the register block
@@ -152,58 +168,64 @@ switch $unit {
   dtau_readout {
     # Output registers of the eight framers, the configuration, readout
     # control, region ID and marks clear registers of the register block, and
-    # two bits that leave flops of the timing unit: the lock bit at the top of
-    # the timing status (locked_q) and the start bit of the release tag
-    # (rel_q.start), just below its active bit. Of the timing status and the
-    # tag the readout reads only these and the BX start, which is decoded from
-    # the phase in the timing unit. The BX start keeps half the cycle, as do
-    # l1a_i, ecr_i and daq_ready_i, which are top ports, and the outputs.
-    set timing_locked "timing_i\[[expr {[llength [get_ports {timing_i[*]}]] - 1}]\]"
-    set release_start "rel_i\[[expr {[llength [get_ports {rel_i[*]}]] - 2}]\]"
+    # three bits that leave flops of the timing unit: the lock bit and the BX
+    # start at the top of the timing status and the start bit of the release
+    # tag, just below its active bit. Of the timing status and the tag the
+    # readout reads only these. l1a_i, ecr_i and daq_ready_i are top ports and
+    # keep half the cycle, as do the outputs.
     set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
-      link_tx_i marks_clear_i $timing_locked $release_start]
+      link_tx_i marks_clear_i [top_bit timing_i 0] [top_bit timing_i 1] \
+      [top_bit rel_i 1]]
     set registered_outputs {}
   }
   dtau_l1a {
     # Configuration, readout control and region ID registers of the register
-    # block, and the occupancy registers of the derandomizer. The timing
-    # status passes logic in the timing unit and l1a_i and ecr_i are top
-    # ports, so those keep half the cycle.
-    set registered_inputs {orbit_len_i release_lat_i ctrl_i region_id_i
-      payload_occ_i desc_occ_i}
+    # block, the occupancy registers of the derandomizer, and the lock bit and
+    # the BX start of the timing unit. l1a_i and ecr_i are top ports, so they
+    # keep half the cycle.
+    set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
+      payload_occ_i desc_occ_i [top_bit timing_i 0] [top_bit timing_i 1]]
 
     # The descriptor is loaded into a FIFO entry of the derandomizer through
-    # the entry's load select alone. The queue and data pulses pass the FIFO
-    # write decode, the occupancy adders and the read request of the latency
-    # buffer, the read slot its group select and address, and the rest reach
-    # the register block's counters and read select, so those keep half the
-    # cycle.
+    # the entry's load select alone. The read slot leaves a flop and keeps
+    # half the cycle here, since the latency buffer decodes it.
     set registered_outputs {desc_o}
+
+    # The queue and data pulses are formed from flops through the occupancy
+    # compares, and the derandomizer and the latency buffer decode them. The
+    # events reach the register block's counters, so they keep half the cycle.
+    set shared_outputs {queue_o data_o}
   }
   dtau_latency_buffer {
-    # Output registers of the eight framers and the accepted slot register of
-    # the L1A unit. The read request is decoded from the L1A decision and the
-    # occupancies, and the timing status and the release tag pass logic in the
-    # timing unit, so those keep half the cycle.
-    set registered_inputs {link_tx_i read_slot_i}
+    # Output registers of the eight framers, the accepted slot register of the
+    # L1A unit, and the lock bit and release start of the timing unit. No
+    # other bit of the timing status or the release tag is read.
+    set registered_inputs [list link_tx_i read_slot_i [top_bit timing_i 0] \
+      [top_bit rel_i 1]]
 
     # Row registers of the derandomizer, which take the index and the row
     # under their load enable alone. The valid bit is that load enable for
     # 579 flops, so it keeps half the cycle.
     set registered_outputs {row_index_o row_o}
+
+    # The read request is the data pulse of the L1A decision
+    set shared_inputs {read_i}
   }
   dtau_derand {
-    # Readout control register of the register block and the row output
-    # registers of the latency buffer. The queue, descriptor and data inputs
-    # are formed in the L1A decision, the timing status passes logic in the
-    # timing unit, the marks clear is decoded from the write, and daq_ready_i
-    # is a top port, so those keep half the cycle.
-    set registered_inputs {ctrl_i row_valid_i row_index_i row_i}
+    # Readout control and marks clear registers of the register block, the
+    # lock bit of the timing unit and the row output registers of the latency
+    # buffer. The descriptor is formed in the L1A decision and daq_ready_i is
+    # a top port, so those keep half the cycle.
+    set registered_inputs [list ctrl_i marks_clear_i [top_bit timing_i 0] \
+      row_valid_i row_index_i row_i]
 
     # The occupancies feed the compares of the L1A decision, the marks, busy
     # and events reach the register block's read select and counters, and
     # daq_tx_o and busy_o are top ports, so every output keeps half the cycle.
     set registered_outputs {}
+
+    # The queue and data pulses of the L1A decision
+    set shared_inputs {queue_i data_i}
   }
   dtau_frag_sender {
     # Every input is formed in the derandomizer around the sender: the head
@@ -246,6 +268,23 @@ if {[llength $registered_outputs] > 0} {
   set outputs [unit_ports $registered_outputs]
   set_output_delay -clock clk -reference_pin $reference_pin \
     -max [expr {$setup_time + $wire_allowance}] $outputs
+  set_output_delay -clock clk -reference_pin $reference_pin \
+    -min [expr {-$hold_time}] $outputs
+}
+
+# The shortest path through a shared port still starts and ends at flops
+if {[llength $shared_inputs] > 0} {
+  set inputs [unit_ports $shared_inputs]
+  set_input_delay -clock clk -reference_pin $reference_pin \
+    -max [expr {$driver_share + $wire_allowance}] $inputs
+  set_input_delay -clock clk -reference_pin $reference_pin \
+    -min $clock_to_output_min $inputs
+}
+
+if {[llength $shared_outputs] > 0} {
+  set outputs [unit_ports $shared_outputs]
+  set_output_delay -clock clk -reference_pin $reference_pin \
+    -max [expr {$clock_period - $setup_uncertainty - $driver_share}] $outputs
   set_output_delay -clock clk -reference_pin $reference_pin \
     -min [expr {-$hold_time}] $outputs
 }
