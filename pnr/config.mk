@@ -53,14 +53,6 @@ export PLACE_DENSITY ?= 0.60
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 5
 
-# The latency buffer had 50 ps of setup left after setup repair at global
-# routing, and the hold buffers inserted after it, with the routed wires,
-# took paths from the release start 39 ps past the clock. Its repair keeps
-# 50 ps of setup in reserve.
-ifeq ($(PNR_TOP),dtau_latency_buffer)
-export SETUP_SLACK_MARGIN = 50
-endif
-
 # The candidate path and the pile-up stage came out of routing 0.7 ps short
 # of hold at WC with the 5 ps repair margin, and the grid 0.6 ps short at BC
 # on its registered outputs, so their hold repair aims higher.
