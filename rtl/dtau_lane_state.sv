@@ -8,6 +8,7 @@ module dtau_lane_state #(
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       drop_i,         // relock, DOWN without a down event
+    input  logic                       hold_i,         // crossing under test, DOWN and no alignment
     input  logic                       align_i,        // alignment step, BX 0 only
     input  logic                       align_found_i,  // a point to align on
     input  logic                       align_moved_i,  // realign a lane that is not DOWN
@@ -43,13 +44,18 @@ module dtau_lane_state #(
   logic             [GoodBits-1:0] aligned_good;
   logic                            lost;
 
-  assign load_o = align_i && align_found_i && ((state_q == LinkDown) || align_moved_i);
-  assign lost   = align_i && align_lost_i;
+  assign load_o = align_i && !hold_i && align_found_i && ((state_q == LinkDown) || align_moved_i);
+  assign lost   = align_i && !hold_i && align_lost_i;
 
+  // A crossing under test skips the alignment and finds the lane DOWN, so
+  // the update that follows counts nothing and raises no down event.
   always_comb begin
     aligned      = state_q;
     aligned_good = good_q;
-    if (lost) begin
+    if (hold_i) begin
+      aligned      = LinkDown;
+      aligned_good = '0;
+    end else if (lost) begin
       aligned = LinkDown;
     end else if (load_o) begin
       aligned      = LinkAligning;
@@ -145,6 +151,10 @@ module dtau_lane_state #(
 
   a_load_at_bx0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_o |-> align_i);
+
+  a_hold_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_i |-> (next_o == LinkDown) && !load_o && !down_o && !counted_o);
 
   a_class_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_i |-> !(good_i && bad_i));

@@ -9,6 +9,7 @@ module dtau_link_fsm #(
     input  logic                                               rst_ni,
     input  dtau_pkg::dtau_rel_t                                rel_i,
     input  logic                                               drop_i,
+    input  logic                                               test_i,
     input  logic                        [                 1:0] mask_i,
     input  logic                                               in_window_i,
     input  logic                                               at_anchor_i,
@@ -32,12 +33,23 @@ module dtau_link_fsm #(
   logic align_check;
   logic last;
   logic open_q;  // a crossing is being read
+  logic test_q;  // test bit of the cycle before, X(n) at a release
+  logic hold;
 
   // The BC0 flag of the tag stands for a compare of the BX number with 0,
   // which would sit in front of the buffer read select.
   assign start       = rel_i.active && rel_i.start;
   assign align_check = start && rel_i.tag.bc0;
   assign last        = rel_i.active && open_q && (rel_i.phase == LastPhase);
+  assign hold        = start && test_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      test_q <= 1'b0;
+    end else begin
+      test_q <= test_i;
+    end
+  end
 
   // HEADER CAPTURE
   logic bx_ok_q;
@@ -92,6 +104,7 @@ module dtau_link_fsm #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .drop_i       (drop_i),
+      .hold_i       (hold),
       .align_i      (align_check),
       .align_found_i(in_window_i),
       .align_moved_i(!at_anchor_i),
@@ -108,7 +121,11 @@ module dtau_link_fsm #(
       .down_o       (down_event)
   );
 
-  assign window_fail_d = align_check ? !in_window_i : window_fail_q;
+  // A crossing under test skips the window check, so the flag holds.
+  logic window_check;
+
+  assign window_check  = align_check && !test_q;
+  assign window_fail_d = window_check ? !in_window_i : window_fail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,6 +136,12 @@ module dtau_link_fsm #(
   end
 
   // OUTPUTS
+  // The events stop in the first cycle of the test bit, while the state
+  // follows X(n) at the next release.
+  logic events_on;
+
+  assign events_on = !test_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       col_valid_o        <= 1'b0;
@@ -130,12 +153,12 @@ module dtau_link_fsm #(
       status_o.state         <= state_d;
       status_o.out_of_window <= window_fail_d;
       status_o.masked        <= start ? mask_i[rel_i.tag.bank] : mask_q;
-      status_o.ev_framing    <= counted && (frame_class == FrameFraming);
-      status_o.ev_crc        <= counted && (frame_class == FrameCrc);
-      status_o.ev_id         <= counted && (frame_class == FrameId);
-      status_o.ev_bx         <= counted && (frame_class == FrameBx);
-      status_o.ev_window     <= align_check && !in_window_i;
-      status_o.ev_down       <= down_event;
+      status_o.ev_framing    <= events_on && counted && (frame_class == FrameFraming);
+      status_o.ev_crc        <= events_on && counted && (frame_class == FrameCrc);
+      status_o.ev_id         <= events_on && counted && (frame_class == FrameId);
+      status_o.ev_bx         <= events_on && counted && (frame_class == FrameBx);
+      status_o.ev_window     <= events_on && window_check && !in_window_i;
+      status_o.ev_down       <= events_on && down_event;
     end
   end
 
@@ -161,6 +184,17 @@ module dtau_link_fsm #(
   a_good_frame_framed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       last && frame_good |-> header_sof_q && rd_valid_i && !rd_sof_i);
+
+  a_quiet_under_test :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_i |=> !(status_o.ev_framing
+      || status_o.ev_crc || status_o.ev_id || status_o.ev_bx || status_o.ev_window
+      || status_o.ev_down));
+
+  a_held_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold |=> (state_q == LinkDown) && (status_o.out_of_window == $past(
+      window_fail_q
+  )));
 
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

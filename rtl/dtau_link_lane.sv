@@ -9,12 +9,15 @@ module dtau_link_lane #(
     input  dtau_pkg::dtau_rel_t                rel_i,
     input  logic                               drop_i,
     input  logic                        [ 1:0] mask_i,
+    input  logic                               test_i,              // LINK_TEST bit
+    input  logic                               prbs_clear_i,        // to the checker
     output logic                        [31:0] word_o,
     output logic                               word_valid_o,
     output logic                        [ 2:0] word_index_o,
     output logic                               col_valid_o,
     output logic                               col_valid_strobe_o,
-    output dtau_pkg::dtau_lane_status_t        status_o
+    output dtau_pkg::dtau_lane_status_t        status_o,
+    output dtau_pkg::dtau_prbs_status_t        prbs_status_o
 );
 
   import dtau_pkg::*;
@@ -23,6 +26,7 @@ module dtau_link_lane #(
   localparam logic [3:0] LastPayloadPhase = 4'(PayloadWords);
 
   // RECEIVER
+  dtau_link_t            in_word;
   logic                  in_bc0;
   logic           [31:0] entry_data;
   logic                  entry_valid;
@@ -37,6 +41,7 @@ module dtau_link_lane #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .link_i         (link_i),
+      .in_o           (in_word),
       .in_bc0_o       (in_bc0),
       .entry_data_o   (entry_data),
       .entry_valid_o  (entry_valid),
@@ -84,6 +89,7 @@ module dtau_link_lane #(
       .rst_ni            (rst_ni),
       .rel_i             (rel_i),
       .drop_i            (drop_i),
+      .test_i            (test_i),
       .mask_i            (mask_i),
       .in_window_i       (in_window),
       .at_anchor_i       (at_anchor),
@@ -96,6 +102,18 @@ module dtau_link_lane #(
       .col_valid_o       (col_valid_o),
       .col_valid_strobe_o(col_valid_strobe_o),
       .status_o          (status_o)
+  );
+
+  // LINK TEST
+  dtau_prbs_check #(
+      .Cfg(Cfg)
+  ) u_prbs (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .test_i  (test_i),
+      .word_i  (in_word),
+      .clear_i (prbs_clear_i),
+      .status_o(prbs_status_o)
   );
 
   // PAYLOAD RELEASE

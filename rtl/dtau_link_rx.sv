@@ -6,6 +6,7 @@ module dtau_link_rx #(
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  dtau_pkg::dtau_link_t            link_i,
+    output dtau_pkg::dtau_link_t            in_o,             // input register, for the link test
     output logic                            in_bc0_o,         // BC0 header in the input register
     output logic                     [31:0] entry_data_o,
     output logic                            entry_valid_o,
@@ -34,6 +35,7 @@ module dtau_link_rx #(
     end
   end
 
+  assign in_o     = in_q;
   assign in_bc0_o = in_q.valid && in_q.sof && in_q.data[HdrBc0Bit];
 
   // FRAME TRACKING
