@@ -8,6 +8,8 @@ module dtau_exch_lane #(
     input logic rst_ni,
     input dtau_pkg::dtau_link_t link_i,  // raw pins
     input logic drop_i,  // relock
+    input logic test_i,  // EXCH_TEST bit
+    input logic prbs_clear_i,  // to the checker
     input logic xing_start_i,  // R + 45
     // verilator lint_off UNUSEDSIGNAL
     // BX, BC0 and bank are read in R + 49, BC0, playback and the lane's mask
@@ -18,7 +20,8 @@ module dtau_exch_lane #(
     output logic [Pairs-1:0][31:0] tau_o,  // word 2 + k, R + 52 + k to R + 61 + k
     output logic result_valid_o,  // R + 58
     output dtau_pkg::dtau_exch_result_t result_o,
-    output dtau_pkg::dtau_exch_status_t status_o  // events in R + 59
+    output dtau_pkg::dtau_exch_status_t status_o,  // events in R + 59
+    output dtau_pkg::dtau_prbs_status_t prbs_status_o
 );
 
   import dtau_pkg::*;
@@ -46,16 +49,41 @@ module dtau_exch_lane #(
     end
   end
 
+  // LINK TEST
+  dtau_prbs_check #(
+      .Cfg(Cfg)
+  ) u_prbs (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .test_i  (test_i),
+      .word_i  (tap_q[0]),
+      .clear_i (prbs_clear_i),
+      .status_o(prbs_status_o)
+  );
+
   // CROSSING TIMELINE
   logic [HeaderDelay-1:0] start_q;  // bit i: xing_start_i i + 1 cycles ago
   logic                   header;
   logic                   masked;
+  logic                   test_q;  // test bit of the cycle before, X(n) at R + 45
+  logic                   test_start_q;  // X(n) from R + 46
+  logic                   hold_q;  // X(n) of the crossing judged, R + 50 to R + 59
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q <= '0;
+      start_q      <= '0;
+      test_q       <= 1'b0;
+      test_start_q <= 1'b0;
+      hold_q       <= 1'b0;
     end else begin
       start_q <= {start_q[HeaderDelay-2:0], xing_start_i};
+      test_q  <= test_i;
+      if (xing_start_i) begin
+        test_start_q <= test_q;
+      end
+      if (header) begin
+        hold_q <= test_start_q;
+      end
     end
   end
 
@@ -268,6 +296,7 @@ module dtau_exch_lane #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .drop_i       (drop_i),
+      .hold_i       (trailer && hold_q),
       .align_i      (trailer && tag_i.bc0),
       .align_found_i(!window_q),
       .align_moved_i(1'b0),
@@ -291,22 +320,31 @@ module dtau_exch_lane #(
   assign result_o.used = trailer && (state_aligned == LinkUp) && frame_good && !masked && !tag_i.playback;
 
   // STATUS
+  // The events and the last class stop in the first cycle of the test bit,
+  // and also hold for a crossing under test whose bit has since been
+  // cleared.
+  logic events_on;
+
+  assign events_on = !test_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       status_o <= '0;
     end else begin
       status_o.state       <= state_next;
-      status_o.ev_window   <= counted && (frame_class == ExchWindow);
-      status_o.ev_framing  <= counted && (frame_class == ExchFraming);
-      status_o.ev_crc      <= counted && (frame_class == ExchCrc);
-      status_o.ev_id       <= counted && (frame_class == ExchId);
-      status_o.ev_bx       <= counted && (frame_class == ExchBx);
-      status_o.ev_playback <= counted && (frame_class == ExchPlayback);
-      status_o.ev_bank     <= counted && (frame_class == ExchBank);
-      status_o.ev_down     <= down_event;
+      status_o.ev_window   <= events_on && counted && (frame_class == ExchWindow);
+      status_o.ev_framing  <= events_on && counted && (frame_class == ExchFraming);
+      status_o.ev_crc      <= events_on && counted && (frame_class == ExchCrc);
+      status_o.ev_id       <= events_on && counted && (frame_class == ExchId);
+      status_o.ev_bx       <= events_on && counted && (frame_class == ExchBx);
+      status_o.ev_playback <= events_on && counted && (frame_class == ExchPlayback);
+      status_o.ev_bank     <= events_on && counted && (frame_class == ExchBank);
+      status_o.ev_down     <= events_on && down_event;
       if (trailer) begin
+        status_o.masked <= masked;
+      end
+      if (trailer && events_on && !hold_q) begin
         status_o.last_cls <= frame_class;
-        status_o.masked   <= masked;
       end
     end
   end
@@ -365,6 +403,18 @@ module dtau_exch_lane #(
 
   a_align_from_down :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> state == LinkDown);
+
+  a_quiet_under_test :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_i |=> !(status_o.ev_window
+      || status_o.ev_framing || status_o.ev_crc || status_o.ev_id || status_o.ev_bx
+      || status_o.ev_playback || status_o.ev_bank || status_o.ev_down));
+
+  a_held_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trailer && hold_q |-> !result_o.used && (result_o.state == LinkDown) ##1
+      (state == LinkDown) && $stable(
+      status_o.last_cls
+  ));
 
   a_status_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) status_o.state == state);

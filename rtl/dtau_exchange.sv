@@ -7,6 +7,8 @@ module dtau_exchange #(
     input logic rst_ni,
     input dtau_pkg::dtau_link_t exch_rx_i[dtau_pkg::NumExchLanes],
     input logic drop_i,  // relock, as for the input lanes
+    input logic [dtau_pkg::NumExchLanes-1:0] test_i,  // EXCH_TEST
+    input logic [dtau_pkg::NumExchLanes-1:0] prbs_clear_i,
     input logic frame_start_i,  // tau frame start, R + 45
     input dtau_pkg::dtau_xing_t frame_xing_i,  // sampled with frame_start_i
     input logic [4:0] sort_overflow_i,  // tau sort overflow, sampled with frame_start_i
@@ -16,6 +18,7 @@ module dtau_exchange #(
     input logic [1:0][dtau_pkg::RegionIdBits-1:0] exch_id_i,  // below, above
     input dtau_pkg::dtau_pair_rule_t [1:0] rule_i,  // by bank
     output dtau_pkg::dtau_exch_status_t [dtau_pkg::NumExchLanes-1:0] status_o,
+    output dtau_pkg::dtau_prbs_status_t [dtau_pkg::NumExchLanes-1:0] prbs_status_o,
     output dtau_pkg::dtau_link_t link_tx_o
 );
 
@@ -44,13 +47,16 @@ module dtau_exchange #(
         .rst_ni        (rst_ni),
         .link_i        (exch_rx_i[lane]),
         .drop_i        (drop_i),
+        .test_i        (test_i[lane]),
+        .prbs_clear_i  (prbs_clear_i[lane]),
         .xing_start_i  (frame_start_i),
         .tag_i         (held_tag_q),
         .expect_id_i   (exch_id_i[lane/(NumExchLanes/2)]),
         .tau_o         (lane_tau[lane]),
         .result_valid_o(result_valid[lane]),
         .result_o      (result[lane]),
-        .status_o      (status_o[lane])
+        .status_o      (status_o[lane]),
+        .prbs_status_o (prbs_status_o[lane])
     );
 
     always_ff @(posedge clk_i) begin
