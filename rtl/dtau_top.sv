@@ -81,6 +81,10 @@ module dtau_top
   logic              [Cfg.NumLinks-1:0]               lane_col_valid;
   logic              [Cfg.NumLinks-1:0]               lane_col_valid_strobe;
   dtau_lane_status_t [Cfg.NumLinks-1:0]               lane_status;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the register block once it drives the test bits.
+  dtau_prbs_status_t [Cfg.NumLinks-1:0]               lane_prbs_status;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar link = 0; link < Cfg.NumLinks; link++) begin : gen_lane
     dtau_link_lane #(
@@ -93,12 +97,15 @@ module dtau_top
         .rel_i             (lane_rel[link/LaneGroupLinks]),
         .drop_i            (drop_lanes[link/LaneGroupLinks]),
         .mask_i            ({link_mask[1][link], link_mask[0][link]}),
+        .test_i            (1'b0),
+        .prbs_clear_i      (1'b0),
         .word_o            (lane_word[link]),
         .word_valid_o      (lane_word_valid[link]),
         .word_index_o      (lane_word_index[link]),
         .col_valid_o       (lane_col_valid[link]),
         .col_valid_strobe_o(lane_col_valid_strobe[link]),
-        .status_o          (lane_status[link])
+        .status_o          (lane_status[link]),
+        .prbs_status_o     (lane_prbs_status[link])
     );
   end
 
@@ -413,6 +420,10 @@ module dtau_top
   logic              [             1:0][RegionIdBits-1:0] exch_id;
   dtau_pair_rule_t   [             1:0]                   ditau_rule;
   dtau_exch_status_t [NumExchLanes-1:0]                   exch_status;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the register block once it drives the test bits.
+  dtau_prbs_status_t [NumExchLanes-1:0]                   exch_prbs_status;
+  // verilator lint_on UNUSEDSIGNAL
 
   // The exchange lanes relock with the input lanes of group 0
   dtau_exchange #(
@@ -422,6 +433,8 @@ module dtau_top
       .rst_ni         (rst_n),
       .exch_rx_i      (exch_rx_i),
       .drop_i         (drop_lanes[0]),
+      .test_i         ('0),
+      .prbs_clear_i   ('0),
       .frame_start_i  (tau_start),
       .frame_xing_i   (tau_start_xing),
       .sort_overflow_i(tau_overflow),
@@ -431,6 +444,7 @@ module dtau_top
       .exch_id_i      (exch_id),
       .rule_i         (ditau_rule),
       .status_o       (exch_status),
+      .prbs_status_o  (exch_prbs_status),
       .link_tx_o      (link_tx_o[DitauLink])
   );
 
