@@ -8,6 +8,7 @@ module tb_link_lane;
   localparam int XingBase = 8;  // plan index of crossing 0, frames before it lead the release
   localparam int LockCycle = 20;
   localparam int ReleaseLat = 64;
+  localparam int PrbsWords = 1024;  // pattern words the reference holds
 
   // Frame plan per crossing
   typedef enum int {
@@ -37,12 +38,15 @@ module tb_link_lane;
   dtau_rel_t                rel;
   logic                     drop;
   logic              [ 1:0] mask;
+  logic                     test;
+  logic                     prbs_clear;
   logic              [31:0] word;
   logic                     word_valid;
   logic              [ 2:0] word_index;
   logic                     col_valid;
   logic                     col_valid_strobe;
   dtau_lane_status_t        status;
+  dtau_prbs_status_t        prbs_status;
 
   always #5 clk = ~clk;
 
@@ -56,12 +60,15 @@ module tb_link_lane;
       .rel_i             (rel),
       .drop_i            (drop),
       .mask_i            (mask),
+      .test_i            (test),
+      .prbs_clear_i      (prbs_clear),
       .word_o            (word),
       .word_valid_o      (word_valid),
       .word_index_o      (word_index),
       .col_valid_o       (col_valid),
       .col_valid_strobe_o(col_valid_strobe),
-      .status_o          (status)
+      .status_o          (status),
+      .prbs_status_o     (prbs_status)
   );
 
   // SCENARIO STATE
@@ -77,6 +84,22 @@ module tb_link_lane;
   logic [31:0] pin_data[MaxCycles];
   bit pin_valid[MaxCycles];
   bit pin_sof[MaxCycles];
+  bit test_at[MaxCycles];  // LINK_TEST bit as the register holds it
+  bit clear_at[MaxCycles];  // status window write to the checker, handshake cycle
+
+  // PRBS stretch on the pins and what the checker must show
+  int prbs_first;  // first and last pin cycle of the pattern, -1 for none
+  int prbs_last;
+  int prbs_gap;  // pin cycle with valid low inside the stretch
+  int prbs_flip;  // pin cycle whose word has bit 5 flipped
+  bit exp_prbs_check[MaxCycles];
+  dtau_prbs_state_e exp_prbs_state[MaxCycles];
+  bit exp_count_check[MaxCycles];
+  longint exp_words[MaxCycles];
+  int exp_errors[MaxCycles];
+  int spot_cycle;  // cycle of a count check written from the scenario
+  int spot_words;
+  int spot_errors;
 
   bit exp_strobe[MaxCycles];
   bit exp_col_valid[MaxCycles];
@@ -121,6 +144,11 @@ module tb_link_lane;
     bank_flip = MaxXings;
     drop_cycle = -1;
     stray_cycle = -1;
+    prbs_first = -1;
+    prbs_last = -1;
+    prbs_gap = -1;
+    prbs_flip = -1;
+    spot_cycle = -1;
     for (int i = 0; i < MaxXings; i++) begin
       plan[i]       = PlanGood;
       plan_shift[i] = 0;
@@ -140,7 +168,19 @@ module tb_link_lane;
       exp_word_valid[c]  = 1'b0;
       exp_word_check[c]  = 1'b0;
       exp_word[c]        = '0;
+      test_at[c]         = 1'b0;
+      clear_at[c]        = 1'b0;
+      exp_prbs_check[c]  = 1'b0;
+      exp_prbs_state[c]  = PrbsOff;
+      exp_count_check[c] = 1'b0;
+      exp_words[c]       = 0;
+      exp_errors[c]      = 0;
     end
+  endtask
+
+  // Test bit from cycle first up to and excluding cycle last
+  task automatic test_between(input int first, input int last);
+    for (int c = first; c < last && c < MaxCycles; c++) test_at[c] = 1'b1;
   endtask
 
   task automatic set_plan(input int n, input plan_e kind);
@@ -192,6 +232,87 @@ module tb_link_lane;
       end
     end
     if (stray_cycle > 0) put(stray_cycle, header(0, Lane), 1'b1, 1'b1);
+    render_prbs();
+  endtask
+
+  // PRBS REFERENCE
+  // Bit i of the pattern follows b(i) = b(i - 28) xor b(i - 31) from 31 ones,
+  // and word j holds bits 32j to 32j + 31 with the earliest in bit 0.
+  bit prbs_bits[PrbsWords*32];
+
+  task automatic prbs_fill();
+    for (int i = 0; i < PrbsWords * 32; i++) begin
+      prbs_bits[i] = (i < 31) ? 1'b1 : prbs_bits[i-28] ^ prbs_bits[i-31];
+    end
+  endtask
+
+  function automatic logic [31:0] prbs_word(input int j);
+    logic [31:0] word;
+    for (int i = 0; i < 32; i++) word[i] = prbs_bits[32*j+i];
+    return word;
+  endfunction
+
+  task automatic render_prbs();
+    int k;
+    if (prbs_first < 0) return;
+    k = 0;
+    for (int c = prbs_first; c <= prbs_last; c++) begin
+      if (c == prbs_gap) begin
+        put(c, 32'hFFFF_FFFF, 1'b0, 1'b0);
+      end else begin
+        put(c, prbs_word(k) ^ ((c == prbs_flip) ? 32'h20 : 32'h0), 1'b1, 1'b0);
+        k++;
+      end
+    end
+  endtask
+
+  // The checker sees a clean pattern from its first examined word, so it
+  // locks on the ninth and counts every later word. A word on the pins in
+  // cycle u - 1 is examined in cycle u, its state shows in u + 1 and its
+  // counts in u + 3. A status write in cycle w clears the counts for w + 1
+  // on, and the scenarios write only once every word has been counted.
+  task automatic expect_checker(input int last_cycle);
+    int examined;
+    int lock_cycle;
+    int clear_cycle;
+    longint words;
+    int flips;
+    longint words_at[MaxCycles];
+    int flips_at[MaxCycles];
+    examined    = 0;
+    lock_cycle  = -1;
+    clear_cycle = MaxCycles;
+    words       = 0;
+    flips       = 0;
+    for (int u = 2; u <= last_cycle; u++) begin
+      if (test_at[u] && pin_valid[u-1]) begin
+        if (u - 1 < prbs_first || u - 1 > prbs_last) begin
+          $fatal(1, "%s: a word outside the pattern is examined", scenario);
+        end
+        if (u > clear_cycle - 3) $fatal(1, "%s: a word is examined near the clear", scenario);
+        if (lock_cycle >= 0) begin
+          words++;
+          flips += (u - 1 == prbs_flip);
+        end
+        examined++;
+        if (examined == PrbsLockRun + 1) lock_cycle = u;
+      end
+      if (clear_at[u] && clear_cycle == MaxCycles) clear_cycle = u;
+      words_at[u] = words;
+      flips_at[u] = flips;
+    end
+    if (lock_cycle < 0) $fatal(1, "%s: the stretch is too short to lock", scenario);
+    for (int c = 2; c <= last_cycle; c++) begin
+      exp_prbs_check[c] = 1'b1;
+      if (!test_at[c-1]) exp_prbs_state[c] = PrbsOff;
+      else if (c > lock_cycle) exp_prbs_state[c] = PrbsLocked;
+      else exp_prbs_state[c] = PrbsSearch;
+      if (c >= 5) begin
+        exp_count_check[c] = 1'b1;
+        exp_words[c]       = (c > clear_cycle) ? 0 : words_at[c-3];
+        exp_errors[c]      = (c > clear_cycle) ? 0 : flips_at[c-3];
+      end
+    end
   endtask
 
   // REFERENCE MODEL
@@ -246,10 +367,11 @@ module tb_link_lane;
 
   task automatic model_cycle(input int c);
     int r, n, bx, age;
-    bit in_window, masked;
+    bit in_window, masked, held, quiet;
     dtau_frame_class_e cls;
 
     r = c - LockCycle - ReleaseLat;
+    quiet = test_at[c];
 
     // Step 1 at the release of the header
     if (r >= 0 && r % 10 == 0) begin
@@ -258,14 +380,21 @@ module tb_link_lane;
       m_xing = n;
       m_open = 1'b1;
       masked = mask[n>=bank_flip];
-      if (bx == 0) begin
+      held   = test_at[c-1];
+      if (held) begin
+        m_state = LinkDown;
+        m_good  = 0;
+        m_bad   = 0;
+      end else if (bx == 0) begin
         age = anchor_age_at(c);
         in_window = age >= AnchorAgeMin && age <= AnchorAgeMax;
         m_window_fail = !in_window;
         if (!in_window) begin
-          exp_events[c+1][EvWindow] = 1'b1;
-          exp_masked[c+1] = masked;
-          if (m_state == LinkUp) exp_events[c+1][EvDown] = 1'b1;
+          if (!quiet) begin
+            exp_events[c+1][EvWindow] = 1'b1;
+            exp_masked[c+1] = masked;
+            if (m_state == LinkUp) exp_events[c+1][EvDown] = 1'b1;
+          end
           m_state = LinkDown;
         end else if (m_state == LinkDown || m_offset != age) begin
           m_offset = age;
@@ -296,7 +425,7 @@ module tb_link_lane;
           exp_word[c-7+i] = pin_data[c-9-m_offset+1+i];
         end
       end
-      if (m_state != LinkDown) begin
+      if (m_state != LinkDown && !quiet) begin
         exp_masked[c+1] = masked;
         case (cls)
           FrameFraming: exp_events[c+1][EvFraming] = 1'b1;
@@ -323,12 +452,12 @@ module tb_link_lane;
             m_bad = 0;
           end else if (cls == FrameBx) begin
             m_state = LinkDown;
-            exp_events[c+1][EvDown] = 1'b1;
+            exp_events[c+1][EvDown] = !quiet;
           end else begin
             m_bad++;
             if (m_bad == DownBadFrames) begin
               m_state = LinkDown;
-              exp_events[c+1][EvDown] = 1'b1;
+              exp_events[c+1][EvDown] = !quiet;
             end
           end
         end
@@ -405,6 +534,34 @@ module tb_link_lane;
     end
     if (word_valid !== exp_word_valid[c]) mismatch(c, "word_valid", exp_word_valid[c], word_valid);
     if (exp_word_check[c] && word !== exp_word[c]) mismatch(c, "word", exp_word[c], word);
+
+    // Lane under test, straight from the test bit
+    if (test_at[c-1] && events != 0) mismatch(c, "event under test", 0, events);
+    r = c - 1 - LockCycle - ReleaseLat;
+    if (r >= 0 && r % 10 == 0 && test_at[c-2] && status.state !== LinkDown) begin
+      mismatch(c, "state of a crossing under test", LinkDown, status.state);
+    end
+    if (exp_prbs_check[c] && prbs_status.state !== exp_prbs_state[c]) begin
+      mismatch(c, "checker state", exp_prbs_state[c], prbs_status.state);
+    end
+    if (exp_count_check[c] && prbs_status.words !== PrbsWordCountBits'(exp_words[c])) begin
+      mismatch(c, "checker words", int'(exp_words[c]), int'(prbs_status.words));
+    end
+    if (exp_count_check[c] && prbs_status.errors !== PrbsErrorBits'(exp_errors[c])) begin
+      mismatch(c, "checker errors", exp_errors[c], prbs_status.errors);
+    end
+    if (c == spot_cycle) begin
+      checks++;
+      if (prbs_status.words !== PrbsWordCountBits'(spot_words)) begin
+        mismatch(c, "words at the spot check", spot_words, int'(prbs_status.words));
+      end
+      if (prbs_status.errors !== PrbsErrorBits'(spot_errors)) begin
+        mismatch(c, "errors at the spot check", spot_errors, prbs_status.errors);
+      end
+    end
+    if (exp_count_check[c] && prbs_status.losses !== '0) begin
+      mismatch(c, "checker lock losses", 0, prbs_status.losses);
+    end
   endtask
 
   // Checks written straight from the scenario, beside the model
@@ -429,18 +586,23 @@ module tb_link_lane;
     int last;
     render_pins(num_xings);
     model_reset();
-    last  = release_cycle(num_xings) + 12;
+    last = release_cycle(num_xings) + 12;
+    if (prbs_first >= 0) expect_checker(last);
     rst_n = 1'b0;
-    link  = '0;
-    rel   = '0;
-    drop  = 1'b0;
+    link = '0;
+    rel = '0;
+    drop = 1'b0;
+    test = 1'b0;
+    prbs_clear = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
     for (int c = 1; c <= last; c++) begin
       link = on_pins(link, pin_data[c], pin_valid[c], pin_sof[c]);
-      rel  = timing_at(c);
+      rel = timing_at(c);
       drop = c == drop_cycle;
+      test = test_at[c];
+      prbs_clear = clear_at[c];
       model_cycle(c);
       check_cycle(c);
       @(posedge clk);
@@ -457,6 +619,15 @@ module tb_link_lane;
     rel = '0;
     drop = 1'b0;
     mask = 2'b00;
+    test = 1'b0;
+    prbs_clear = 1'b0;
+    prbs_fill();
+
+    // Reference pattern against the words the specification gives
+    checks++;
+    if (prbs_word(0) !== 32'h7FFF_FFFF || prbs_word(1) !== 32'h3800_0000) begin
+      mismatch(0, "reference pattern", 32'h3800_0000, prbs_word(1));
+    end
 
     // Reference CRC against zlib.crc32 values
     vector[0] = 32'h0000_B000;
@@ -591,6 +762,86 @@ module tb_link_lane;
     expect_valid_range(20, 39, 1'b0);
     expect_state(LinkUp);
     mask = 2'b00;
+
+    // LANE UNDER TEST
+    // Set before lock. X(32) is the bit of cycle R(32) - 1, so clearing it
+    // one cycle later leaves the BC0 frame of crossing 32 released under
+    // test, and the lane waits for the next orbit.
+    begin_scenario("test_before_lock_cleared_for_bx0", 16, 10);
+    test_between(1, release_cycle(32) - 1);
+    run(48);
+    expect_valid_range(0, 40, 1'b0);
+    expect_valid_range(41, 47, 1'b1);
+
+    begin_scenario("test_before_lock_cleared_late", 16, 10);
+    test_between(1, release_cycle(32));
+    run(64);
+    expect_valid_range(0, 56, 1'b0);
+    expect_valid_range(57, 63, 1'b1);
+
+    // Set on an up lane, one cycle either side of the sample of X(20)
+    begin_scenario("test_set_before_release", 16, 10);
+    test_between(release_cycle(20) - 1, release_cycle(30) - 1);
+    run(48);
+    expect_valid(19, 1'b1);
+    expect_valid_range(20, 40, 1'b0);
+    expect_valid_range(41, 47, 1'b1);
+
+    begin_scenario("test_set_at_release", 16, 10);
+    test_between(release_cycle(20), release_cycle(30) - 1);
+    run(48);
+    expect_valid_range(19, 20, 1'b1);
+    expect_valid_range(21, 40, 1'b0);
+    expect_valid_range(41, 47, 1'b1);
+
+    // Set inside crossing 20, whose BX frame still takes the lane down by
+    // the normal rule but raises no event
+    begin_scenario("test_set_mid_crossing", 16, 10);
+    set_plan(20, PlanBx);
+    test_between(release_cycle(20) + 3, release_cycle(30) - 1);
+    run(48);
+    expect_valid(19, 1'b1);
+    expect_valid_range(20, 40, 1'b0);
+    expect_valid_range(41, 47, 1'b1);
+
+    // Bad frames of every class and a BX 0 with no frame while under test
+    begin_scenario("test_with_bad_frames", 16, 10);
+    set_plan(21, PlanCrc);
+    set_plan(22, PlanId);
+    set_plan(23, PlanGap);
+    set_plan(24, PlanBx);
+    set_plan(25, PlanStop);
+    set_plan(26, PlanNone);
+    set_plan(27, PlanEarlySof);
+    set_plan(28, PlanNoSof);
+    set_plan(32, PlanNone);
+    test_between(release_cycle(20) - 1, release_cycle(34) - 1);
+    run(64);
+    expect_valid(19, 1'b1);
+    expect_valid_range(20, 56, 1'b0);
+    expect_valid_range(57, 63, 1'b1);
+
+    // The pattern in place of frames 21 to 44, from two cycles after the
+    // test bit, with a gap, one flipped bit and a relock, then frames again
+    begin_scenario("prbs_under_test", 16, 10);
+    for (int n = 21; n <= 44; n++) set_plan(n, PlanNone);
+    prbs_first = release_cycle(20) + 5;
+    prbs_last  = release_cycle(44) - 1;
+    prbs_gap   = release_cycle(25) + 4;
+    prbs_flip  = release_cycle(30) + 2;
+    drop_cycle = release_cycle(36) + 5;
+    test_between(release_cycle(20) + 3, release_cycle(44) - 1);
+
+    // Examined from R(20) + 6, locked on the ninth word at R(20) + 14, and
+    // 223 words counted up to R(44) - 2 with the gap left out
+    spot_cycle = release_cycle(45);
+    spot_words = 223;
+    spot_errors = 1;
+    clear_at[release_cycle(46)] = 1'b1;
+    run(64);
+    expect_valid(20, 1'b1);
+    expect_valid_range(21, 56, 1'b0);
+    expect_valid_range(57, 63, 1'b1);
 
     $display("%0d checks, %0d mismatches", checks, errors);
     if (errors == 0) begin
