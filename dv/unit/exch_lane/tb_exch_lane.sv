@@ -5,11 +5,13 @@ module tb_exch_lane;
   localparam dtau_cfg_t Cfg = CfgBuild;
   localparam int unsigned Pairs = Cfg.NumOut / 2;
   localparam int NumLanes = NumExchLanes;
-  localparam int MaxCycles = 9000;
-  localparam int MaxXings = 800;
+  localparam int MaxCycles = 10000;
+  localparam int MaxXings = 900;
   localparam int RandomXings = 400;
   localparam int OrbitLen = 16;  // crossings per orbit, only the tag BX matters to the lane
   localparam int ResetCycles = 4;
+  localparam int PrbsWords = 1024;  // pattern words the reference holds
+  localparam int PrbsLane = 3;  // lane whose checker is checked
 
   // Offsets from the crossing start, cycle R + 45
   localparam int WindowFirst = 1;
@@ -46,17 +48,20 @@ module tb_exch_lane;
   localparam int NumEvents = 8;
 
   // DUT
-  logic                                   clk = 1'b0;
-  logic                                   rst_n;
-  dtau_link_t                             link          [NumLanes];
-  logic                                   drop;
-  logic                                   xing_start;
-  dtau_tag_t                              held_tag;
-  logic              [RegionIdBits-1:0]   expect_id     [NumLanes];
-  logic              [Pairs-1:0][31:0]    tau           [NumLanes];
-  logic                                   result_valid  [NumLanes];
-  dtau_exch_result_t                      result        [NumLanes];
-  dtau_exch_status_t                      status        [NumLanes];
+  logic                                       clk = 1'b0;
+  logic                                       rst_n;
+  dtau_link_t                                 link        [NumLanes];
+  logic                                       drop;
+  logic                                       xing_start;
+  dtau_tag_t                                  held_tag;
+  logic              [RegionIdBits-1:0]       expect_id   [NumLanes];
+  logic              [       Pairs-1:0][31:0] tau         [NumLanes];
+  logic                                       result_valid[NumLanes];
+  dtau_exch_result_t                          result      [NumLanes];
+  dtau_exch_status_t                          status      [NumLanes];
+  logic                                       test        [NumLanes];
+  logic                                       prbs_clear  [NumLanes];
+  dtau_prbs_status_t                          prbs_status [NumLanes];
 
   always #5 clk = ~clk;
 
@@ -69,13 +74,16 @@ module tb_exch_lane;
         .rst_ni        (rst_n),
         .link_i        (link[l]),
         .drop_i        (drop),
+        .test_i        (test[l]),
+        .prbs_clear_i  (prbs_clear[l]),
         .xing_start_i  (xing_start),
         .tag_i         (held_tag),
         .expect_id_i   (expect_id[l]),
         .tau_o         (tau[l]),
         .result_valid_o(result_valid[l]),
         .result_o      (result[l]),
-        .status_o      (status[l])
+        .status_o      (status[l]),
+        .prbs_status_o (prbs_status[l])
     );
   end
 
@@ -93,6 +101,13 @@ module tb_exch_lane;
   int next_start;
   int next_bx;
   int first_used;  // BX 9 after the first alignment
+  int test_first;  // first crossing of the lanes under test
+  int rejoin_bx0;  // BX 0 crossing after the test bits fall
+  int prbs_first;  // pattern on the pins of PrbsLane
+  int prbs_last;
+  int prbs_gap;
+  int prbs_flip;
+  int spot_cycle;  // cycle of a count check written from the scenario
   logic bank;
 
   // PINS AND SIDE INPUTS PER CYCLE
@@ -104,6 +119,9 @@ module tb_exch_lane;
   bit drop_at[MaxCycles];
   bit reset_at[MaxCycles];
   int start_at[MaxCycles];  // crossing started in this cycle, -1 if none
+  bit test_at[NumLanes][MaxCycles];  // EXCH_TEST bit as the register holds it
+  bit clear_at[MaxCycles];  // status window write to the checker of PrbsLane
+  int random_first;  // first cycle of the random crossings
   int held_at[MaxCycles];  // crossing whose tag is held in this cycle, -1 if none
 
   // EXPECTED PER CYCLE
@@ -116,6 +134,14 @@ module tb_exch_lane;
   bit exp_masked[NumLanes][MaxCycles];
   bit [Pairs-1:0] exp_tau_check[NumLanes][MaxCycles];
   logic [Pairs-1:0][31:0] exp_tau[NumLanes][MaxCycles];
+  bit exp_prbs_check[MaxCycles];
+  dtau_prbs_state_e exp_prbs_state[MaxCycles];
+  longint exp_words[MaxCycles];
+  int exp_errors[MaxCycles];
+
+  // SEEN PER CROSSING, for the checks written from the scenario
+  bit seen_used[NumLanes][MaxXings];
+  dtau_link_state_e seen_state[NumLanes][MaxXings];
 
   // COVERAGE OF THE MODEL
   int cover_class[3][8];
@@ -130,6 +156,10 @@ module tb_exch_lane;
   int cover_drop_aligning;
   int cover_reset;
   int cover_id_jitter;
+  int cover_held;
+  int cover_held_up;
+  int cover_held_class;  // last class kept over a different class
+  int cover_quiet_event;  // event of a crossing with X(n) = 0 dropped under test
 
   int errors;
   int checks;
@@ -203,11 +233,29 @@ module tb_exch_lane;
       end
       add(where, $urandom_range(2), $urandom_range(9, 1), bad, -1);
       n = num_xings - 1;
+
+      // Lanes enter test now and then and leave it sooner, the bit changing
+      // around the sample of X(n) or inside the crossing
+      for (int l = 0; l < NumLanes; l++) begin
+        int change;
+        change = start_cycle[n] - 1 + $urandom_range(CyclesPerBx - 1);
+        if (!test_at[l][change] && $urandom_range(39) == 0) test_from(l, change, 1'b1);
+        else if (test_at[l][change] && $urandom_range(5) == 0) test_from(l, change, 1'b0);
+      end
       if ($urandom_range(7) == 0) tag[n].exch_mask = $urandom();
       if ($urandom_range(11) == 0) tag[n].playback = 1'b1;
       if ($urandom_range(19) == 0) bank = ~bank;
       tag[n].bank = bank;
     end
+  endtask
+
+  // Test bit of lane l from cycle first up to and excluding cycle last
+  task automatic test_between(input int l, input int first, input int last);
+    for (int c = first; c < last && c < MaxCycles; c++) test_at[l][c] = 1'b1;
+  endtask
+
+  task automatic test_from(input int l, input int first, input bit value);
+    for (int c = first; c < MaxCycles; c++) test_at[l][c] = value;
   endtask
 
   // FRAME RENDERING
@@ -229,7 +277,7 @@ module tb_exch_lane;
     logic [31:0] hdr;
     logic [BxBits-1:0] bx;
     hdr = $urandom();
-    bx = tag[n].bx;
+    bx  = tag[n].bx;
     if (flaws[n][FlawBx]) bx = bx + BxBits'($urandom_range(4094, 1));
     hdr[HdrBxLsb+:BxBits] = bx;
     hdr[HdrBc0Bit] = tag[n].bc0 ^ flaws[n][FlawBc0];
@@ -270,6 +318,84 @@ module tb_exch_lane;
       for (int w = 0; w < 10; w++) put(l, c + w, frame[w], 1'b1, w == 0, n);
       if (place[n] == PlaceGap) pin_valid[l][c+position[n]] = 1'b0;
       if (place[n] == PlaceEarlySof) pin_sof[l][c+position[n]] = 1'b1;
+    end
+  endtask
+
+  // PRBS REFERENCE
+  // Bit i of the pattern follows b(i) = b(i - 28) xor b(i - 31) from 31 ones,
+  // and word j holds bits 32j to 32j + 31 with the earliest in bit 0.
+  bit prbs_bits[PrbsWords*32];
+
+  task automatic prbs_fill();
+    for (int i = 0; i < PrbsWords * 32; i++) begin
+      prbs_bits[i] = (i < 31) ? 1'b1 : prbs_bits[i-28] ^ prbs_bits[i-31];
+    end
+  endtask
+
+  function automatic logic [31:0] prbs_word(input int j);
+    logic [31:0] word;
+    for (int i = 0; i < 32; i++) word[i] = prbs_bits[32*j+i];
+    return word;
+  endfunction
+
+  // Pattern on the pins of one lane from cycle first to last, with valid
+  // low in cycle gap and bit 5 flipped in cycle flip. The three cycles
+  // before it carry valid low, so no frame word is examined there.
+  task automatic put_prbs(input int l, input int first, input int last, input int gap,
+                          input int flip);
+    int k;
+    k = 0;
+    for (int c = first - 3; c < first; c++) put(l, c, 32'hFFFF_FFFF, 1'b0, 1'b0, -2);
+    for (int c = first; c <= last; c++) begin
+      if (c == gap) begin
+        put(l, c, 32'hFFFF_FFFF, 1'b0, 1'b0, -2);
+      end else begin
+        put(l, c, prbs_word(k) ^ ((c == flip) ? 32'h20 : 32'h0), 1'b1, 1'b0, -2);
+        k++;
+      end
+    end
+  endtask
+
+  // The checker of PrbsLane sees only pattern words up to the random
+  // crossings. A word on the pins in cycle u - 1 is examined in cycle u, its
+  // state shows in u + 1 and its counts in u + 3, and a status write in
+  // cycle w clears the counts for w + 1 on.
+  task automatic expect_checker(input int prbs_flip);
+    int examined;
+    int lock_cycle;
+    int clear_cycle;
+    longint words;
+    int flips;
+    longint words_at[MaxCycles];
+    int flips_at[MaxCycles];
+    examined    = 0;
+    lock_cycle  = -1;
+    clear_cycle = MaxCycles;
+    words       = 0;
+    flips       = 0;
+    for (int u = 1; u < random_first; u++) begin
+      if (test_at[PrbsLane][u] && pin_valid[PrbsLane][u-1]) begin
+        if (pin_owner[PrbsLane][u-1] != -2) $fatal(1, "a frame word is examined");
+        if (u > clear_cycle - 3) $fatal(1, "a word is examined near the clear");
+        if (lock_cycle >= 0) begin
+          words++;
+          flips += (u - 1 == prbs_flip);
+        end
+        examined++;
+        if (examined == PrbsLockRun + 1) lock_cycle = u;
+      end
+      if (clear_at[u] && clear_cycle == MaxCycles) clear_cycle = u;
+      words_at[u] = words;
+      flips_at[u] = flips;
+    end
+    if (lock_cycle < 0) $fatal(1, "the pattern is too short to lock");
+    for (int c = ResetCycles + 4; c < random_first; c++) begin
+      exp_prbs_check[c] = 1'b1;
+      if (!test_at[PrbsLane][c-1]) exp_prbs_state[c] = PrbsOff;
+      else if (c > lock_cycle) exp_prbs_state[c] = PrbsLocked;
+      else exp_prbs_state[c] = PrbsSearch;
+      exp_words[c]  = (c > clear_cycle) ? 0 : words_at[c-3];
+      exp_errors[c] = (c > clear_cycle) ? 0 : flips_at[c-3];
     end
   endtask
 
@@ -317,9 +443,13 @@ module tb_exch_lane;
 
   task automatic model();
     lane_t lane[NumLanes];
+    dtau_exch_class_e last_cls[NumLanes];
     int drop_seen;
     drop_seen = 0;
-    for (int l = 0; l < NumLanes; l++) lane[l] = '{LinkDown, 0, 0};
+    for (int l = 0; l < NumLanes; l++) begin
+      lane[l] = '{LinkDown, 0, 0};
+      last_cls[l] = ExchGood;
+    end
 
     for (int n = 0; n < num_xings; n++) begin
       int s;
@@ -330,7 +460,10 @@ module tb_exch_lane;
         if (drop_at[t] || reset_at[t]) begin
           if (lane[0].state == LinkAligning) cover_drop_aligning++;
           for (int l = 0; l < NumLanes; l++) lane[l] = '{LinkDown, 0, 0};
-          if (reset_at[t]) cover_reset++;
+          if (reset_at[t]) begin
+            for (int l = 0; l < NumLanes; l++) last_cls[l] = ExchGood;
+            cover_reset++;
+          end
           if (t > s) cover_drop_flight++;
           if (t > s && tag[n].bx == 0) $fatal(1, "relock planned during a BX 0 crossing");
           for (int t2 = t + 1; t2 <= t + 2; t2++) begin
@@ -347,8 +480,15 @@ module tb_exch_lane;
         dtau_link_state_e first;
         bit bad;
         bit used;
+        bit held;
+        bit quiet;
         int c;
-        cls = judge(l, n);
+        cls   = judge(l, n);
+
+        // X(n) is the test bit of R + 44, and the events stop while the bit
+        // is set in the cycle of the judgement
+        held  = test_at[l][s-1];
+        quiet = test_at[l][s+ResultAt];
         if (intent[n] >= 0 && cls != dtau_exch_class_e'(intent[n])) begin
           errors++;
           $display("PLAN crossing %0d lane %0d: planned class %0d, pins give %0d", n, l, intent[n],
@@ -356,7 +496,11 @@ module tb_exch_lane;
         end
 
         // Step 1
-        if (tag[n].bx == 0 && lane[l].state == LinkDown && cls != ExchWindow) begin
+        if (held) begin
+          if (lane[l].state == LinkUp) cover_held_up++;
+          lane[l] = '{LinkDown, 0, 0};
+          cover_held++;
+        end else if (tag[n].bx == 0 && lane[l].state == LinkDown && cls != ExchWindow) begin
           lane[l].state = LinkAligning;
           lane[l].good_count = 0;
           cover_align++;
@@ -364,7 +508,7 @@ module tb_exch_lane;
         first = lane[l].state;
 
         // Step 3
-        used = first == LinkUp && cls == ExchGood && !tag[n].exch_mask[l] && !tag[n].playback;
+        used  = first == LinkUp && cls == ExchGood && !tag[n].exch_mask[l] && !tag[n].playback;
         if (first == LinkUp && cls == ExchGood && tag[n].exch_mask[l]) cover_masked++;
         if (first == LinkUp && cls == ExchGood && tag[n].playback) cover_tag_playback++;
         cover_class[first][cls]++;
@@ -389,13 +533,13 @@ module tb_exch_lane;
         end else if (first == LinkUp) begin
           if (cls == ExchBx) begin
             lane[l].state = LinkDown;
-            exp_events[l][s+StatusAt][0] = 1'b1;
+            exp_events[l][s+StatusAt][0] = !quiet;
             cover_down_bx++;
           end else if (bad) begin
             lane[l].bad_count++;
             if (lane[l].bad_count == 4) begin
               lane[l].state = LinkDown;
-              exp_events[l][s+StatusAt][0] = 1'b1;
+              exp_events[l][s+StatusAt][0] = !quiet;
               cover_down_count++;
             end
           end else if (cls == ExchGood) begin
@@ -404,10 +548,15 @@ module tb_exch_lane;
         end
 
         // Status after the update
-        if (first != LinkDown && cls != ExchGood) exp_events[l][s+StatusAt][8-cls] = 1'b1;
+        if (first != LinkDown && cls != ExchGood) begin
+          exp_events[l][s+StatusAt][8-cls] = !quiet;
+          if (quiet) cover_quiet_event++;
+        end
+        if (!held && !quiet) last_cls[l] = cls;
+        else if (cls != last_cls[l]) cover_held_class++;
         exp_status_check[s+StatusAt] = 1'b1;
         exp_state[l][s+StatusAt] = lane[l].state;
-        exp_last[l][s+StatusAt] = cls;
+        exp_last[l][s+StatusAt] = last_cls[l];
         exp_masked[l][s+StatusAt] = tag[n].exch_mask[l];
 
         // Received words of a complete frame
@@ -432,7 +581,7 @@ module tb_exch_lane;
       int last;
       bit quiet;
       first = start_cycle[n] + StatusAt + 1;
-      last = start_cycle[n+1] + ResultAt;
+      last  = start_cycle[n+1] + ResultAt;
       quiet = tag[n+1].bx != 0;
       for (int c = first - 3; c <= last + 1; c++) quiet &= !drop_at[c] && !reset_at[c];
       if (!quiet) continue;
@@ -513,9 +662,29 @@ module tb_exch_lane;
         mismatch(c, l, "masked", exp_masked[l][c], status[l].masked);
       end
       if (exp_status_check[c]) begin
-        if (status[l].state !== exp_state[l][c]) mismatch(c, l, "state", exp_state[l][c], status[l].state);
+        if (status[l].state !== exp_state[l][c])
+          mismatch(c, l, "state", exp_state[l][c], status[l].state);
         if (exp_result_valid[c-1] && status[l].last_cls !== exp_last[l][c]) begin
           mismatch(c, l, "last class", exp_last[l][c], status[l].last_cls);
+        end
+      end
+      if (test_at[l][c-1] && events != 0) mismatch(c, l, "event under test", 0, events);
+      if (exp_result_valid[c]) begin
+        seen_used[l][start_at[c-ResultAt]]  = result[l].used;
+        seen_state[l][start_at[c-ResultAt]] = result[l].state;
+      end
+      if (l == PrbsLane && exp_prbs_check[c]) begin
+        if (prbs_status[l].state !== exp_prbs_state[c]) begin
+          mismatch(c, l, "checker state", exp_prbs_state[c], prbs_status[l].state);
+        end
+        if (prbs_status[l].words !== PrbsWordCountBits'(exp_words[c])) begin
+          mismatch(c, l, "checker words", int'(exp_words[c]), int'(prbs_status[l].words));
+        end
+        if (prbs_status[l].errors !== PrbsErrorBits'(exp_errors[c])) begin
+          mismatch(c, l, "checker errors", exp_errors[c], prbs_status[l].errors);
+        end
+        if (prbs_status[l].losses !== '0) begin
+          mismatch(c, l, "checker lock losses", 0, prbs_status[l].losses);
         end
       end
       for (int k = 0; k < Pairs; k++) begin
@@ -528,6 +697,20 @@ module tb_exch_lane;
 
   `include "unit_require.svh"
 
+  task automatic expect_used(input int l, input int n, input bit used);
+    checks++;
+    if (seen_used[l][n] !== used) mismatch(n, l, "crossing used", used, seen_used[l][n]);
+  endtask
+
+  task automatic expect_used_range(input int l, input int first, input int last, input bit used);
+    for (int n = first; n <= last; n++) expect_used(l, n, used);
+  endtask
+
+  task automatic expect_first_state(input int l, input int n, input dtau_link_state_e state);
+    checks++;
+    if (seen_state[l][n] !== state) mismatch(n, l, "crossing state", state, seen_state[l][n]);
+  endtask
+
   // SCENARIO
   task automatic build_plan();
     int n;
@@ -536,8 +719,10 @@ module tb_exch_lane;
     next_bx = 11;
     bank = 1'b0;
 
-    // Down lanes wait for BX 0, and a BX 0 with no frame keeps them down
+    // Down lanes wait for BX 0, and a BX 0 with no frame keeps them down.
+    // Lane 1 is under test before the first crossing and for three more.
     good(5);
+    test_between(1, 0, start_cycle[3] + 4);
     add(PlaceNone, 0, 0, '0, ExchWindow);
     good(15);
 
@@ -642,7 +827,7 @@ module tb_exch_lane;
     flawed(FlawLink, ExchId);
     while (next_bx != 0) good(1);
     good(4);
-    drop_at[start_cycle[num_xings-1] + 7] = 1'b1;
+    drop_at[start_cycle[num_xings-1]+7] = 1'b1;
     while (next_bx != 0) good(1);
     good(6);
     add(PlaceEarlySof, 0, 5, '0, ExchFraming);
@@ -667,22 +852,57 @@ module tb_exch_lane;
 
     // Relock with a crossing in flight, then a pause of the timeline
     good(3);
-    drop_at[start_cycle[num_xings-2] + 7] = 1'b1;
+    drop_at[start_cycle[num_xings-2]+7] = 1'b1;
     good(6);
-    drop_at[next_start + 8] = 1'b1;
+    drop_at[next_start+8] = 1'b1;
     pause(47, 13);
     good(3);
     while (next_bx != 0) good(1);
     good(14);
 
     // Reset in a pause of the timeline
-    reset_at[next_start + 10] = 1'b1;
-    reset_at[next_start + 11] = 1'b1;
+    reset_at[next_start+10] = 1'b1;
+    reset_at[next_start+11] = 1'b1;
     pause(40, 9);
     good(8);
 
+    // LANES UNDER TEST
+    // Lane 0 enters at the sample of X(n), lane 1 one cycle later, lane 2
+    // inside a crossing with a BX frame, and lane 3 stays in. Bad frames of
+    // every class follow, then a BX 0 crossing whose X(n) is 0 for lanes 0
+    // and 2 and 1 for lane 1.
+    while (next_bx != 0) good(1);
+    good(16);
+    test_first = num_xings;
+    good(3);
+    flawed(FlawBx, ExchBx);
+    add(PlaceNone, 0, 0, '0, ExchWindow);
+    flawed(FlawCrc, ExchCrc);
+    add(PlaceGap, 0, 3, '0, ExchFraming);
+    flawed(FlawKind, ExchId);
+    flawed(FlawPlayback, ExchPlayback);
+    flawed(FlawBank, ExchBank);
+    while (next_bx != 0) good(1);
+    rejoin_bx0 = num_xings;
+    good(48);
+    test_between(0, start_cycle[test_first+2] - 1, start_cycle[rejoin_bx0] - 1);
+    test_between(1, start_cycle[test_first+2], start_cycle[rejoin_bx0]);
+    test_between(2, start_cycle[test_first+3] + 8, start_cycle[rejoin_bx0-2] + 5);
+
+    // Lane 3 carries the pattern under test from crossing B + 21 to B + 30
+    // and rejoins at B + 32. The bit rises after the frame of B + 20 and
+    // two cycles ahead of the pattern, and falls inside B + 30.
+    test_between(3, start_cycle[rejoin_bx0+20] + 12, start_cycle[rejoin_bx0+30] + 2);
+    prbs_first = start_cycle[rejoin_bx0+20] + 14;
+    prbs_last = start_cycle[rejoin_bx0+30];
+    prbs_gap = start_cycle[rejoin_bx0+23] + 1;
+    prbs_flip = start_cycle[rejoin_bx0+26] + 4;
+    clear_at[start_cycle[rejoin_bx0+33]] = 1'b1;
+    spot_cycle = start_cycle[rejoin_bx0+31] + 5;
+
     // Random crossings
     if (num_xings + RandomXings > MaxXings) $fatal(1, "plan longer than MaxXings");
+    random_first = next_start;
     add_random(RandomXings);
   endtask
 
@@ -711,6 +931,7 @@ module tb_exch_lane;
         pin_owner[l][c] = -1;
         exp_events[l][c] = '0;
         exp_tau_check[l][c] = '0;
+        test_at[l][c] = 1'b0;
       end
     end
     for (int c = 0; c < MaxCycles; c++) begin
@@ -718,10 +939,20 @@ module tb_exch_lane;
       reset_at[c] = 1'b0;
       exp_result_valid[c] = 1'b0;
       exp_status_check[c] = 1'b0;
+      clear_at[c] = 1'b0;
+      exp_prbs_check[c] = 1'b0;
+    end
+    prbs_fill();
+    checks++;
+    if (prbs_word(0) !== 32'h7FFF_FFFF || prbs_word(1) !== 32'h3800_0000) begin
+      errors++;
+      $display("reference pattern wrong: %08h %08h", prbs_word(0), prbs_word(1));
     end
 
     build_plan();
     for (int n = 0; n < num_xings; n++) render(n);
+    put_prbs(PrbsLane, prbs_first, prbs_last, prbs_gap, prbs_flip);
+    expect_checker(prbs_flip);
     fill_inputs();
     model();
     hold_state();
@@ -745,6 +976,8 @@ module tb_exch_lane;
     for (int l = 0; l < NumLanes; l++) begin
       link[l] = '0;
       expect_id[l] = '0;
+      test[l] = 1'b0;
+      prbs_clear[l] = 1'b0;
     end
 
     for (int c = 0; c <= last; c++) begin
@@ -757,10 +990,44 @@ module tb_exch_lane;
       for (int l = 0; l < NumLanes; l++) begin
         link[l] = on_pins(link[l], pin_data[l][c], pin_valid[l][c], pin_sof[l][c]);
         expect_id[l] = id_drive[group_of(l)][c];
+        test[l] = test_at[l][c];
+        prbs_clear[l] = (l == PrbsLane) && clear_at[c];
       end
       #6;
       if (c >= ResetCycles) check_cycle(c);
+      if (c == spot_cycle) begin
+        // Examined from B + 20 plus 15, locked on the ninth word, and 77
+        // words counted up to B + 30 plus 1 with the gap left out
+        checks++;
+        if (prbs_status[PrbsLane].words !== PrbsWordCountBits'(77)) begin
+          mismatch(c, PrbsLane, "words at the spot check", 77, int'(prbs_status[PrbsLane].words));
+        end
+        if (prbs_status[PrbsLane].errors !== PrbsErrorBits'(1)) begin
+          mismatch(c, PrbsLane, "errors at the spot check", 1, prbs_status[PrbsLane].errors);
+        end
+      end
     end
+
+    // Lanes under test, crossing by crossing from the scenario
+    expect_used(0, test_first + 1, 1'b1);
+    expect_used(0, test_first + 2, 1'b0);
+    expect_first_state(0, test_first + 2, LinkDown);
+    expect_used(1, test_first + 2, 1'b1);
+    expect_first_state(1, test_first + 3, LinkDown);
+    expect_first_state(2, test_first + 3, LinkUp);
+    expect_first_state(2, test_first + 4, LinkDown);
+    expect_first_state(3, test_first + 3, LinkUp);
+    expect_used(0, rejoin_bx0 + 8, 1'b0);
+    expect_used_range(0, rejoin_bx0 + 9, rejoin_bx0 + 47, 1'b1);
+    expect_first_state(1, rejoin_bx0, LinkDown);
+    expect_first_state(1, rejoin_bx0 + 16, LinkAligning);
+    expect_used_range(1, rejoin_bx0, rejoin_bx0 + 24, 1'b0);
+    expect_used_range(1, rejoin_bx0 + 25, rejoin_bx0 + 47, 1'b1);
+    expect_used(2, rejoin_bx0 + 8, 1'b0);
+    expect_used_range(2, rejoin_bx0 + 9, rejoin_bx0 + 47, 1'b1);
+    expect_used_range(3, rejoin_bx0 + 9, rejoin_bx0 + 20, 1'b1);
+    expect_used_range(3, rejoin_bx0 + 21, rejoin_bx0 + 40, 1'b0);
+    expect_used_range(3, rejoin_bx0 + 41, rejoin_bx0 + 47, 1'b1);
 
     require(cover_class[LinkDown][ExchWindow], "window frame while down");
     require(cover_class[LinkDown][ExchGood], "good frame while down");
@@ -779,6 +1046,10 @@ module tb_exch_lane;
     require(cover_drop_aligning, "relock while aligning");
     require(cover_reset, "reset between crossings");
     require(cover_id_jitter, "expected ID changing around its read");
+    require(cover_held, "crossing under test");
+    require(cover_held_up, "up lane entering test");
+    require(cover_held_class, "last class kept under test");
+    require(cover_quiet_event, "event dropped under test");
 
     last = 0;
     for (int c = 0; c < MaxCycles; c++) last += exp_status_check[c];
