@@ -9,7 +9,9 @@ module dtau_cover_link_fsm (
     input logic drop_i,
     input dtau_pkg::dtau_link_state_e state_i,
     input dtau_pkg::dtau_link_state_e state_next_i,
-    input dtau_pkg::dtau_frame_class_e frame_class_i
+    input dtau_pkg::dtau_frame_class_e frame_class_i,
+    input logic test_i,
+    input logic hold_i  // release of a crossing under test
 );
 
   import dtau_pkg::*;
@@ -107,5 +109,34 @@ module dtau_cover_link_fsm (
 
   c_relock_up :
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_i && state_i == LinkUp);
+
+  // LANE UNDER TEST
+  logic left_test_q;  // held since the last alignment
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_test_q <= 1'b0;
+    end else if (hold_i) begin
+      left_test_q <= 1'b1;
+    end else if (load_i) begin
+      left_test_q <= 1'b0;
+    end
+  end
+
+  c_test_from_up :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_i && state_i == LinkUp);
+
+  c_test_from_aligning :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_i && state_i == LinkAligning);
+
+  c_test_anchor_in_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_i && align_check_i && in_window_i);
+
+  c_test_event_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      test_i && last_i && state_i != LinkDown && frame_class_i != FrameGood);
+
+  c_test_rejoin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) load_i && left_test_q);
 
 endmodule
