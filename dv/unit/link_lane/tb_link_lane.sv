@@ -794,6 +794,13 @@ module tb_link_lane;
     expect_valid_range(21, 40, 1'b0);
     expect_valid_range(41, 47, 1'b1);
 
+    // Set while aligning on the BC0 frame of crossing 0
+    begin_scenario("test_while_aligning", 16, 10);
+    test_between(release_cycle(5) - 1, release_cycle(10) - 1);
+    run(32);
+    expect_valid_range(0, 24, 1'b0);
+    expect_valid_range(25, 31, 1'b1);
+
     // Set inside crossing 20, whose BX frame still takes the lane down by
     // the normal rule but raises no event
     begin_scenario("test_set_mid_crossing", 16, 10);
