@@ -1455,6 +1455,51 @@ from the tap select through the 32-bit CRC compare and the class priority to
 ``used`` and the state registers. The di-tau framer reads ``result_o`` in
 the same cycle, so any logic it adds after the status word must stay short.
 
+Lanes under test
+~~~~~~~~~~~~~~~~
+
+Both kinds of lane read their test bit straight from its register and act
+on it in two ways. The events stop at once. Every event pulse a lane sends
+to the register block is gated with the test bit of the cycle in which the
+lane finds it, so no counter and no sticky bit moves from the first cycle
+of the bit to the cycle of the write that clears it. The state waits for a
+crossing boundary instead and follows X(n). ``dtau_lane_state`` takes a
+``hold_i`` for that, which skips the alignment step and puts the state
+after step 1 at DOWN with both counts at zero and no down event. The
+update that follows then counts nothing, and the crossing's towers, or the
+exchange lane's taus, are not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * -
+     - Input lanes
+     - Exchange lanes
+   * - X(n)
+     - the bit registered once, read at the release start R(n)
+     - the bit registered once, taken at ``xing_start_i`` (R + 45) and
+       moved to ``hold_q`` at the header (R + 49)
+   * - ``hold_i``
+     - release start of a crossing with X(n) = 1
+     - trailer of a crossing with X(n) = 1 (R + 58)
+   * - events gated by the bit of
+     - the release start (window check) and phase 9 (frame class, down)
+     - R + 58
+   * - held as well
+     - the out-of-window flag, since the window check is skipped
+     - the last class, written only when the events are on and X(n) is 0
+
+The exchange lane needs two registers for X(n), because the next
+crossing's bit is sampled at R + 55, before the trailer at R + 58 has read
+the current one. A crossing with X(n) = 0 runs the normal steps even when
+the bit has risen inside it, so a BX frame can still take an UP lane DOWN
+there, only without its events. The gates put one AND with the test bit in
+front of each status flop, and the hold adds one flop-driven term to the
+load select of the elastic buffer read.
+
+The checker takes the test bit and the status window clear and nothing
+else. Relock and the lane state never reach it.
+
 PRBS checker
 ------------
 
