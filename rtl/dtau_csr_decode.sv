@@ -20,8 +20,54 @@ module dtau_csr_decode
   localparam int unsigned SpyValidWord = 288;  // link validity, two words
   localparam logic [15:0] SpyCtrlWord = 16'h8000;  // SPY_CTRL, past the spy RAM words
 
+  // ---------------------------------------------------------------------------
+  // LUT WINDOWS
+  // ---------------------------------------------------------------------------
+
+  // A LUT window is mapped up to its word count, and the pile-up window only
+  // in the first row_words words of every 32 (its |ieta| bins).
+  typedef struct packed {
+    logic [AddrBits-1:0] shadow;
+    logic [AddrBits-1:0] active;
+    logic [4:0]          span;       // address bits of one bank
+    logic [31:0]         words;      // zero when the LUT is not built
+    logic [5:0]          row_words;
+    win_e                target;
+  } lut_window_t;
+
+  localparam int unsigned NumLutWindows = 6;
+
+  localparam logic [31:0] PileupMapped = Cfg.HasPileup ? 32'(PileupWords) : 32'd0;
+  localparam logic [5:0] PileupRowWords = 6'(PileupIetaBins);
+
+  localparam lut_window_t [NumLutWindows-1:0] LutWindows = '{
+      '{WinJetShadow, WinJetActive, 5'd12, 32'(JetWords), 6'd32, TargetJet},
+      '{WinEgHoeShadow, WinEgHoeActive, 5'd12, 32'(EgHoeWords), 6'd32, TargetEgHoe},
+      '{WinEgShapeShadow, WinEgShapeActive, 5'd13, 32'(EgShapeWords), 6'd32, TargetEgShape},
+      '{WinPileupShadow, WinPileupActive, 5'd12, PileupMapped, PileupRowWords, TargetPileup},
+      '{WinIsoShadow, WinIsoActive, 5'd13, 32'(IsoWords), 6'd32, TargetIso},
+      '{WinCalShadow, WinCalActive, 5'd12, 32'(CalWords), 6'd32, TargetCal}
+  };
+
+  function automatic logic in_bank(logic [AddrBits-1:0] addr, logic [AddrBits-1:0] base,
+                                   logic [4:0] span);
+    return (addr >> span) == (base >> span);
+  endfunction
+
+  function automatic logic [15:0] bank_word(logic [AddrBits-1:0] addr, logic [4:0] span);
+    logic [AddrBits-1:0] offset;
+    offset = addr & ((AddrBits'(1) << span) - AddrBits'(1));
+    return 16'(offset >> 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ADDRESS MAP
+  // ---------------------------------------------------------------------------
+
   function automatic decode_t decode(logic [AddrBits-1:0] addr);
     decode_t result;
+    logic    in_shadow;
+    logic    in_active;
     result = '{sel: SelNone, index: addr[7:2], win: TargetCal, active: 1'b0, word: '0};
     if (addr[AddrBits-1:8] == '0) begin
       unique case (addr[7:0])
@@ -76,50 +122,26 @@ module dtau_csr_decode
     end else if (addr[AddrBits-1:8] == RegExchStatus[AddrBits-1:8]) begin
       result.index = 6'(addr[4:3]);
       if (32'(addr[7:3]) < NumExchLanes) result.sel = addr[2] ? SelExchCount : SelExchStatus;
-    end else if (addr[AddrBits-1:12] == WinCalShadow[AddrBits-1:12] ||
-                 addr[AddrBits-1:12] == WinCalActive[AddrBits-1:12]) begin
-      result.win = TargetCal;
-      result.active = addr[AddrBits-1:12] == WinCalActive[AddrBits-1:12];
-      result.word = {6'b0, addr[11:2]};
-      if (32'(addr[11:2]) < CalWords) result.sel = SelWindow;
-    end else if (addr[AddrBits-1:13] == WinIsoShadow[AddrBits-1:13] ||
-                 addr[AddrBits-1:13] == WinIsoActive[AddrBits-1:13]) begin
-      result.win = TargetIso;
-      result.active = addr[AddrBits-1:13] == WinIsoActive[AddrBits-1:13];
-      result.word = {5'b0, addr[12:2]};
-      if (32'(addr[12:2]) < IsoWords) result.sel = SelWindow;
-    end else if (addr[AddrBits-1:12] == WinPileupShadow[AddrBits-1:12] ||
-                 addr[AddrBits-1:12] == WinPileupActive[AddrBits-1:12]) begin
-      result.win = TargetPileup;
-      result.active = addr[AddrBits-1:12] == WinPileupActive[AddrBits-1:12];
-      result.word = {6'b0, addr[11:2]};
-      if (Cfg.HasPileup && 32'(addr[11:2]) < PileupWords && 32'(addr[6:2]) < PileupIetaBins) begin
-        result.sel = SelWindow;
-      end
-    end else if (addr[AddrBits-1:13] == WinEgShapeShadow[AddrBits-1:13] ||
-                 addr[AddrBits-1:13] == WinEgShapeActive[AddrBits-1:13]) begin
-      result.win = TargetEgShape;
-      result.active = addr[AddrBits-1:13] == WinEgShapeActive[AddrBits-1:13];
-      result.word = {5'b0, addr[12:2]};
-      if (32'(addr[12:2]) < EgShapeWords) result.sel = SelWindow;
-    end else if (addr[AddrBits-1:12] == WinEgHoeShadow[AddrBits-1:12] ||
-                 addr[AddrBits-1:12] == WinEgHoeActive[AddrBits-1:12]) begin
-      result.win = TargetEgHoe;
-      result.active = addr[AddrBits-1:12] == WinEgHoeActive[AddrBits-1:12];
-      result.word = {6'b0, addr[11:2]};
-      if (32'(addr[11:2]) < EgHoeWords) result.sel = SelWindow;
-    end else if (addr[AddrBits-1:12] == WinJetShadow[AddrBits-1:12] ||
-                 addr[AddrBits-1:12] == WinJetActive[AddrBits-1:12]) begin
-      result.win = TargetJet;
-      result.active = addr[AddrBits-1:12] == WinJetActive[AddrBits-1:12];
-      result.word = {6'b0, addr[11:2]};
-      if (32'(addr[11:2]) < JetWords) result.sel = SelWindow;
     end else if (addr[AddrBits-1] == WinSpy[AddrBits-1]) begin
       result.win  = TargetSpy;
       result.word = {1'b0, addr[16:2]};
       if (Cfg.HasSpy && (32'(addr[10:2]) < SpyLinkWords || 32'(addr[10:2]) == SpyValidWord ||
                          32'(addr[10:2]) == SpyValidWord + 1)) begin
         result.sel = SelWindow;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumLutWindows; i++) begin
+        in_shadow = in_bank(addr, LutWindows[i].shadow, LutWindows[i].span);
+        in_active = in_bank(addr, LutWindows[i].active, LutWindows[i].span);
+        if (in_shadow || in_active) begin
+          result.win = LutWindows[i].target;
+          result.active = in_active;
+          result.word = bank_word(addr, LutWindows[i].span);
+          if (32'(result.word) < LutWindows[i].words &&
+              32'(result.word[4:0]) < LutWindows[i].row_words) begin
+            result.sel = SelWindow;
+          end
+        end
       end
     end
 
