@@ -57,5 +57,6 @@ rtl/dtau_csr_counters.sv
 rtl/dtau_csr_regs.sv
 rtl/dtau_csr_window.sv
 rtl/dtau_csr_readout.sv
+rtl/dtau_csr_test.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv

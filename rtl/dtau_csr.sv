@@ -57,6 +57,16 @@ module dtau_csr
     output dtau_readout_ctrl_t                                          readout_ctrl_o,
     output logic                                                        readout_marks_clear_o,
     input  dtau_readout_status_t                                        readout_status_i,
+    output logic                 [  Cfg.NumLinks-1:0]                   link_test_o,
+    output logic                 [  NumExchLanes-1:0]                   exch_test_o,
+    output logic                 [    NumTxLinks-1:0]                   out_test_o,
+    // Written bits, in the cycle after the OUT_TEST_INJECT handshake
+    output logic                 [    NumTxLinks-1:0]                   out_inject_o,
+    // In the handshake cycle of a write to the lane's status window
+    output logic                 [  Cfg.NumLinks-1:0]                   prbs_clear_o,
+    output logic                 [  NumExchLanes-1:0]                   exch_prbs_clear_o,
+    input  dtau_prbs_status_t    [  Cfg.NumLinks-1:0]                   prbs_status_i,
+    input  dtau_prbs_status_t    [  NumExchLanes-1:0]                   exch_prbs_status_i,
     output logic                                                        irq_o
 );
 
@@ -489,6 +499,48 @@ module dtau_csr
   );
 
   // ---------------------------------------------------------------------------
+  // LINK TEST REGISTERS AND PRBS STATUS
+  // ---------------------------------------------------------------------------
+
+  // The status clears are formed from flops alone, without the AXI valids,
+  // to keep the path from the port to the lanes short. A master holds its
+  // valids until ready, so WriteAccept is the handshake cycle.
+  logic        test_clear;
+  logic        exch_test_clear;
+  logic [31:0] test_value;
+
+  assign test_clear = write_state_q == WriteAccept && write_strobe_ok_q &&
+      write_decode_q.sel == SelPrbsStatus;
+  assign exch_test_clear = write_state_q == WriteAccept && write_strobe_ok_q &&
+      write_decode_q.sel == SelExchPrbsStatus;
+
+  dtau_csr_test #(
+      .Cfg(Cfg)
+  ) u_test (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .write_i           (write_accepted && write_decode_q.sel == SelLinkTest),
+      .write_word_i      (write_decode_q.index[2:0]),
+      .write_data_i      (write_data_q),
+      .clear_i           (test_clear),
+      .exch_clear_i      (exch_test_clear),
+      .clear_lane_i      (write_decode_q.index),
+      .read_i            (read_taken),
+      .read_sel_i        (read_decode_q.sel),
+      .read_index_i      (read_decode_q.index),
+      .read_word_i       (read_decode_q.word[1:0]),
+      .prbs_status_i     (prbs_status_i),
+      .exch_prbs_status_i(exch_prbs_status_i),
+      .read_value_o      (test_value),
+      .link_test_o       (link_test_o),
+      .exch_test_o       (exch_test_o),
+      .out_test_o        (out_test_o),
+      .out_inject_o      (out_inject_o),
+      .prbs_clear_o      (prbs_clear_o),
+      .exch_prbs_clear_o (exch_prbs_clear_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // READ MUX
   // ---------------------------------------------------------------------------
 
@@ -499,7 +551,7 @@ module dtau_csr
     5'(Cfg.GridRows),
     2'b0,
     6'(Cfg.NumLinks),
-    1'b0,
+    1'b1,  // link test
     1'b1,  // readout
     1'b1,  // di-tau exchange
     1'b1,  // energy sums
@@ -556,6 +608,7 @@ module dtau_csr
       SelExchStatus: read_value = exch_status[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
       SelExchCount: read_value = exch_count[read_decode_q.index[$clog2(NumExchLanes)-1:0]];
       SelReadout: read_value = readout_value;
+      SelLinkTest, SelPrbsStatus, SelExchPrbsStatus: read_value = test_value;
       default: read_value = '0;
     endcase
   end
@@ -619,6 +672,10 @@ module dtau_csr
   sum_coef_select_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sum_coef_sel_q == (write_decode_q.sel == SelSumCoef));
+
+  status_clear_in_write_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    test_clear || exch_test_clear |-> write_taken);
 
   one_commit_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_valid_o |=> !commit_valid_o);

@@ -19,6 +19,7 @@ module dtau_csr_decode
   localparam int unsigned SpyLinkWords = 8 * Cfg.NumLinks;
   localparam int unsigned SpyValidWord = 288;  // link validity, two words
   localparam logic [15:0] SpyCtrlWord = 16'h8000;  // SPY_CTRL, past the spy RAM words
+  localparam int unsigned PrbsWinBits = 10;  // 64 checkers of four words
 
   // ---------------------------------------------------------------------------
   // LUT WINDOWS
@@ -115,6 +116,9 @@ module dtau_csr_decode
           if (addr[7:5] == RegReadoutCtrl[7:5] && addr[7:0] <= RegReadoutEccCount[7:0]) begin
             result.sel = SelReadout;
           end
+          if (addr[7:0] >= RegLinkTest0[7:0] && addr[7:0] <= RegOutTestInject[7:0]) begin
+            result.sel = SelLinkTest;
+          end
         end
       endcase
     end else if (addr[AddrBits-1:8] == RegLinkStatus[AddrBits-1:8]) begin
@@ -122,6 +126,14 @@ module dtau_csr_decode
     end else if (addr[AddrBits-1:8] == RegExchStatus[AddrBits-1:8]) begin
       result.index = 6'(addr[4:3]);
       if (32'(addr[7:3]) < NumExchLanes) result.sel = addr[2] ? SelExchCount : SelExchStatus;
+    end else if (addr[AddrBits-1:PrbsWinBits] == WinPrbsStatus[AddrBits-1:PrbsWinBits]) begin
+      result.index = addr[PrbsWinBits-1:4];
+      result.word  = 16'(addr[3:2]);
+      if (32'(result.index) < Cfg.NumLinks) result.sel = SelPrbsStatus;
+    end else if (addr[AddrBits-1:PrbsWinBits] == WinExchPrbsStatus[AddrBits-1:PrbsWinBits]) begin
+      result.index = addr[PrbsWinBits-1:4];
+      result.word  = 16'(addr[3:2]);
+      if (32'(result.index) < NumExchLanes) result.sel = SelExchPrbsStatus;
     end else if (addr[AddrBits-1] == WinSpy[AddrBits-1]) begin
       result.win  = TargetSpy;
       result.word = {1'b0, addr[16:2]};

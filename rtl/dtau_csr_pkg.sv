@@ -39,8 +39,20 @@ package dtau_csr_pkg;
     SelExchStatus,
     SelExchCount,
     SelReadout,
+    SelLinkTest,
+    SelPrbsStatus,
+    SelExchPrbsStatus,
     SelWindow
   } sel_e;
+
+  // Link test registers and PRBS status windows
+  localparam logic [dtau_pkg::AddrBits-1:0] RegLinkTest0 = 18'h000C0;
+  localparam logic [dtau_pkg::AddrBits-1:0] RegLinkTest1 = 18'h000C4;
+  localparam logic [dtau_pkg::AddrBits-1:0] RegExchTest = 18'h000C8;
+  localparam logic [dtau_pkg::AddrBits-1:0] RegOutTest = 18'h000CC;
+  localparam logic [dtau_pkg::AddrBits-1:0] RegOutTestInject = 18'h000D0;
+  localparam logic [dtau_pkg::AddrBits-1:0] WinPrbsStatus = 18'h00400;  // + 16 * lane + 4 * word
+  localparam logic [dtau_pkg::AddrBits-1:0] WinExchPrbsStatus = 18'h00800;  // + 16 * lane + 4 * word
 
   // Window ports
   typedef enum logic [2:0] {
@@ -57,10 +69,10 @@ package dtau_csr_pkg;
 
   typedef struct packed {
     sel_e        sel;
-    logic [5:0]  index;   // link, core row, exchange lane or readout register
+    logic [5:0]  index;   // link, core row, exchange lane, readout or link test register
     win_e        win;
     logic        active;  // active-bank window, read only
-    logic [15:0] word;
+    logic [15:0] word;    // window word, or status word of a PRBS checker
   } decode_t;
 
   // Saturating event count of up to 32 bits. An event in the cycle of a
