@@ -523,6 +523,17 @@ module dtau_top
       .readout_ctrl_o       (readout_ctrl),
       .readout_marks_clear_o(readout_marks_clear),
       .readout_status_i     (readout_status),
+      // verilator lint_off PINCONNECTEMPTY
+      // The lanes and output links under test are not wired yet.
+      .link_test_o          (),
+      .exch_test_o          (),
+      .out_test_o           (),
+      .out_inject_o         (),
+      .prbs_clear_o         (),
+      .exch_prbs_clear_o    (),
+      // verilator lint_on PINCONNECTEMPTY
+      .prbs_status_i        ('0),
+      .exch_prbs_status_i   ('0),
       .irq_o                (irq_o)
   );
 
