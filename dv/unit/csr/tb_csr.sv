@@ -2299,7 +2299,8 @@ module tb_csr;
     // Jet windows, word address a of byte address 0x10000 + 4a
     for (int i = 0; i < 12; i++) begin
       int word;
-      word = i == 0 ? 0 : i == 1 ? JetWords - 1 : $urandom_range(JetWords - 1, 0);
+      // Word 0 is checked after the active reads, so the random words miss it
+      word = i == 0 ? 0 : i == 1 ? JetWords - 1 : $urandom_range(JetWords - 1, 1);
       if (word == jet_error_word || word == error_word) continue;
       write_expect(32'h0001_0000 + 4 * word, 32'h0_0100 + 32'h400 * i, AxiOkay);
       if (shadow_mem[JetWin][word] !== 32'h0_0100 + 32'h400 * i) fail("jet window write");
