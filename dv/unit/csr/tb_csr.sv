@@ -23,7 +23,7 @@ module tb_csr;
   localparam int unsigned EgHoeWords = 64;
   localparam int unsigned JetWords = 64;
   localparam int unsigned SumCoefRows = 4;
-  localparam logic [31:0] CapsExpected = 32'h0806_047F;
+  localparam logic [31:0] CapsExpected = 32'h0806_04FF;
   localparam int unsigned BufferXings = 16;
   localparam int unsigned PayloadFragments = 4;
   localparam int unsigned BusyReaction = 2;
@@ -32,7 +32,7 @@ module tb_csr;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
   localparam int unsigned SumCoefRows = 8;
-  localparam logic [31:0] CapsExpected = 32'h2410_247C;
+  localparam logic [31:0] CapsExpected = 32'h2410_24FC;
   localparam int unsigned BufferXings = 512;
   localparam int unsigned PayloadFragments = 16;
   localparam int unsigned BusyReaction = 8;
@@ -41,11 +41,22 @@ module tb_csr;
   localparam int unsigned EgHoeWords = 256;
   localparam int unsigned JetWords = 256;
   localparam int unsigned SumCoefRows = 8;
-  localparam logic [31:0] CapsExpected = 32'h2410_247F;
+  localparam logic [31:0] CapsExpected = 32'h2410_24FF;
   localparam int unsigned BufferXings = 512;
   localparam int unsigned PayloadFragments = 16;
   localparam int unsigned BusyReaction = 8;
 `endif
+
+  // Link test register and PRBS window addresses, and the LINK_TEST bits of
+  // the lanes that are built
+  localparam logic [31:0] LinkTest0 = 32'h000C0;
+  localparam logic [31:0] LinkTest1 = 32'h000C4;
+  localparam logic [31:0] ExchTest = 32'h000C8;
+  localparam logic [31:0] OutTest = 32'h000CC;
+  localparam logic [31:0] OutTestInject = 32'h000D0;
+  localparam logic [31:0] PrbsStatus = 32'h00400;
+  localparam logic [31:0] ExchPrbsStatus = 32'h00800;
+  localparam logic [63:0] LinkTestBits = (64'd1 << NumLinks) - 64'd1;
 
   // READOUT_CTRL limits and reset value
   localparam int unsigned L1aLatMin = 6;
@@ -88,6 +99,14 @@ module tb_csr;
   logic                                                        readout_marks_clear;
   dtau_readout_status_t                                        readout_status;
   logic                                                        irq;
+  logic                 [      NumLinks-1:0]                   link_test;
+  logic                 [  NumExchLanes-1:0]                   exch_test;
+  logic                 [    NumTxLinks-1:0]                   out_test;
+  logic                 [    NumTxLinks-1:0]                   out_inject;
+  logic                 [      NumLinks-1:0]                   prbs_clear;
+  logic                 [  NumExchLanes-1:0]                   exch_prbs_clear;
+  dtau_prbs_status_t    [      NumLinks-1:0]                   prbs_status;
+  dtau_prbs_status_t    [  NumExchLanes-1:0]                   exch_prbs_status;
 
   dtau_csr #(
       .Cfg(Cfg)
@@ -137,6 +156,14 @@ module tb_csr;
       .readout_ctrl_o       (readout_ctrl),
       .readout_marks_clear_o(readout_marks_clear),
       .readout_status_i     (readout_status),
+      .link_test_o          (link_test),
+      .exch_test_o          (exch_test),
+      .out_test_o           (out_test),
+      .out_inject_o         (out_inject),
+      .prbs_clear_o         (prbs_clear),
+      .exch_prbs_clear_o    (exch_prbs_clear),
+      .prbs_status_i        (prbs_status),
+      .exch_prbs_status_i   (exch_prbs_status),
       .irq_o                (irq)
   );
 
@@ -360,6 +387,10 @@ module tb_csr;
     for (int row = 0; row < SumCoefRows; row++) begin
       regs.push_back('{32'h00080 + 4 * row, 32'h0, 32'hFFFF_FFFF, 0});
     end
+    regs.push_back('{LinkTest0, 32'h0, LinkTestBits[31:0], 0});
+    regs.push_back('{LinkTest1, 32'h0, LinkTestBits[63:32], 0});
+    regs.push_back('{ExchTest, 32'h0, 32'h0000_000F, 0});
+    regs.push_back('{OutTest, 32'h0, 32'h0000_00FF, 0});
   end
 
   // ---------------------------------------------------------------------------
@@ -863,6 +894,8 @@ module tb_csr;
     eg_drop = '0;
     jet_drop = '0;
     readout_status = '0;
+    prbs_status = '0;
+    exch_prbs_status = '0;
   endtask
 
   task automatic clear_counts();
@@ -895,6 +928,16 @@ module tb_csr;
       fail($sformatf("readout_ctrl_o after reset: %h", readout_ctrl));
     end
     for (int bank = 0; bank < 2; bank++) check_rule(bank, RuleReset, "after reset");
+    read_expect(OutTestInject, 32'h0);
+    for (int word = 0; word < 4; word++) begin
+      for (int lane = 0; lane < NumLinks; lane++) read_expect(prbs_addr(0, lane, word), 32'h0);
+      for (int lane = 0; lane < NumExchLanes; lane++) read_expect(prbs_addr(1, lane, word), 32'h0);
+    end
+    checks++;
+    if (link_test !== '0 || exch_test !== '0 || out_test !== '0 || out_inject !== '0 ||
+        prbs_clear !== '0 || exch_prbs_clear !== '0) begin
+      fail("link test outputs after reset");
+    end
     if (eg_thr !== '0) fail("eg_thr_o after reset");
     if (jet_thr !== '0) fail("jet_thr_o after reset");
     if (sum_thr !== '0 || ht_thr !== '0 || sum_coef !== '0) fail("sums outputs after reset");
@@ -981,7 +1024,18 @@ module tb_csr;
         32'h0000_007F,
         32'h0000_00A2,
         32'h0000_00BC,
-        32'h0000_00C0,
+        32'h0000_00D4,
+        32'h0000_00D8,
+        32'h0000_00C2,
+        32'h0000_0401,
+        32'h0000_040E,
+        32'h0000_0400 + 16 * NumLinks,
+        32'h0000_040C + 16 * NumLinks,
+        32'h0000_07FC,
+        32'h0000_0840,
+        32'h0000_084C,
+        32'h0000_0BFC,
+        32'h0000_0C00,
         32'h0000_00FC,
         32'h0000_0100 + 4 * NumLinks,
         32'h0000_01FC,
@@ -2349,6 +2403,392 @@ module tb_csr;
     max_wait = 4;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // LINK TEST REGISTERS
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [31:0] test_outputs(logic [31:0] addr);
+    logic [63:0] lanes;
+    lanes = 64'(link_test);
+    case (addr)
+      LinkTest0: return lanes[31:0];
+      LinkTest1: return lanes[63:32];
+      ExchTest:  return 32'(exch_test);
+      OutTest:   return 32'(out_test);
+      default:   return 32'h0;
+    endcase
+  endfunction
+
+  // The outputs keep the old value in the handshake cycle and show the new
+  // one from the next cycle on.
+  task automatic test_write_timing(logic [31:0] addr, logic [31:0] data, logic [31:0] bits);
+    logic [31:0] old_outputs;
+    old_outputs = test_outputs(addr);
+    fork
+      write_expect(addr, data, AxiOkay);
+      begin
+        wait_write_handshake();
+        checks++;
+        if (test_outputs(addr) !== old_outputs) fail($sformatf("%05h output moved early", addr));
+        @(negedge clk);
+        if (test_outputs(addr) !== (data & bits)) begin
+          fail($sformatf("%05h output %08h, expected %08h", addr, test_outputs(addr), data & bits));
+        end
+      end
+    join
+    read_expect(addr, data & bits);
+  endtask
+
+  // Returns the number of cycles out_inject_o was not zero during the write,
+  // and checks that it was so only in the cycle after the handshake, with the
+  // written bits.
+  task automatic inject_expect(logic [31:0] data, logic [1:0] resp, logic [3:0] strb,
+                               output int pulses);
+    bit done = 0;
+    pulses = 0;
+    fork
+      begin
+        write_expect(OutTestInject, data, resp, strb);
+        done = 1;
+      end
+      begin
+        longint handshake = -1;
+        while (!done) begin
+          @(negedge clk);
+          if (axil_rsp.awready && axil_req.awvalid) handshake = cycle;
+          if (out_inject !== '0) begin
+            pulses++;
+            if (handshake < 0 || cycle != handshake + 1) fail("inject pulse off its cycle");
+            if (out_inject !== data[NumTxLinks-1:0]) begin
+              fail($sformatf("inject bits %02h, written %08h", out_inject, data));
+            end
+          end
+        end
+      end
+    join
+  endtask
+
+  task automatic test_link_test_regs();
+    logic [31:0] data;
+    logic [ 1:0] rresp;
+    logic [ 1:0] bresp;
+    int          pulses;
+
+    // Each register drives its own outputs from the cycle after the write
+    test_write_timing(LinkTest0, 32'hA5C3_96E1, LinkTestBits[31:0]);
+    test_write_timing(LinkTest1, 32'hFFFF_FFF6, LinkTestBits[63:32]);
+    test_write_timing(ExchTest, 32'h0000_0FF9, 32'hF);
+    test_write_timing(OutTest, 32'h1234_5696, 32'hFF);
+    checks++;
+    if ((64'(link_test) & 64'hFFFF_FFFF) !== (64'hA5C3_96E1 & LinkTestBits)) begin
+      fail("LINK_TEST1 write moved lanes 0 to 31");
+    end
+    if (exch_test !== 4'h9 || out_test !== 8'h96) fail("test bits of exchange lanes or links");
+    for (int lane = 0; lane < NumLinks; lane++) begin
+      test_write_timing(lane < 32 ? LinkTest0 : LinkTest1, 32'h1 << (lane % 32),
+                        lane < 32 ? LinkTestBits[31:0] : LinkTestBits[63:32]);
+      checks++;
+      if (link_test[lane] !== 1'b1) fail($sformatf("LINK_TEST lane %0d", lane));
+    end
+    test_write_timing(LinkTest0, 32'h0, LinkTestBits[31:0]);
+    test_write_timing(LinkTest1, 32'h0, LinkTestBits[63:32]);
+    checks++;
+    if (link_test !== '0) fail("LINK_TEST not cleared");
+
+    // A partial strobe is refused and changes nothing
+    write_expect(OutTest, 32'h0, AxiSlvErr, 4'h1);
+    write_expect(ExchTest, 32'h0, AxiSlvErr, 4'hE);
+    read_expect(OutTest, 32'h96);
+    read_expect(ExchTest, 32'h9);
+
+    // Not shadowed: a pending commit refuses nothing
+    @(negedge clk);
+    timing_status.commit_pending = 1'b1;
+    write_expect(OutTest, 32'h3C, AxiOkay);
+    write_expect(ExchTest, 32'h6, AxiOkay);
+    write_expect(LinkTest0, 32'h8, AxiOkay);
+    read_expect(OutTest, 32'h3C);
+    read_expect(LinkTest0, 32'h8 & LinkTestBits[31:0]);
+    @(negedge clk);
+    timing_status.active_bank = 1'b1;
+    read_expect(OutTest, 32'h3C);
+    timing_status = '0;
+
+    // A read taken with a write returns the old value
+    fork
+      axi_write(OutTest, 32'hC1, 4'hF, bresp);
+      axi_read(OutTest, data, rresp);
+    join
+    checks++;
+    if (data !== 32'h3C || rresp !== AxiOkay || bresp !== AxiOkay) begin
+      fail($sformatf("same-cycle OUT_TEST read %08h", data));
+    end
+    read_expect(OutTest, 32'hC1);
+
+    // OUT_TEST_INJECT pulses the written bits once and reads as zero
+    inject_expect(32'hFFFF_FF5A, AxiOkay, 4'hF, pulses);
+    checks++;
+    if (pulses != 1) fail($sformatf("inject pulse %0d cycles", pulses));
+    inject_expect(32'h0000_0081, AxiOkay, 4'hF, pulses);
+    if (pulses != 1) fail($sformatf("inject pulse %0d cycles", pulses));
+    inject_expect(32'h0000_00FF, AxiSlvErr, 4'h7, pulses);
+    if (pulses != 0) fail("inject pulse of a refused write");
+    inject_expect(32'hFFFF_FF00, AxiOkay, 4'hF, pulses);
+    if (pulses != 0) fail("inject pulse without link bits");
+    read_expect(OutTestInject, 32'h0);
+    read_expect(OutTest, 32'hC1);
+    if (out_test !== 8'hC1) fail("OUT_TEST moved by an inject");
+
+    write_expect(OutTest, 32'h0, AxiOkay);
+    write_expect(ExchTest, 32'h0, AxiOkay);
+    write_expect(LinkTest0, 32'h0, AxiOkay);
+    checks++;
+    if (link_test !== '0 || exch_test !== '0 || out_test !== '0) fail("test bits not cleared");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PRBS STATUS WINDOWS
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [31:0] prbs_addr(bit exch, int lane, int word);
+    return (exch ? ExchPrbsStatus : PrbsStatus) + 32'(16 * lane + 4 * word);
+  endfunction
+
+  function automatic dtau_prbs_status_t random_status();
+    dtau_prbs_status_t value;
+    value.state  = dtau_prbs_state_e'($urandom_range(2, 0));
+    value.losses = 8'($urandom);
+    value.errors = $urandom;
+    value.words  = {16'($urandom), $urandom};
+    return value;
+  endfunction
+
+  task automatic set_status(bit exch, int lane, dtau_prbs_status_t value);
+    if (exch) exch_prbs_status[lane] = value;
+    else prbs_status[lane] = value;
+  endtask
+
+  task automatic read_status(bit exch, int lane, dtau_prbs_status_t value, logic [15:0] held);
+    read_expect(prbs_addr(exch, lane, 0), {16'h0, value.losses, 6'h0, value.state});
+    read_expect(prbs_addr(exch, lane, 1), value.errors);
+    read_expect(prbs_addr(exch, lane, 2), value.words[31:0]);
+    read_expect(prbs_addr(exch, lane, 3), {16'h0, held});
+  endtask
+
+  // Writes to addr and checks that exactly the expected clear output was
+  // high, in the handshake cycle only, or that none was when clears is 0.
+  task automatic clear_expect(logic [31:0] addr, bit exch, int lane, logic [1:0] resp,
+                              bit clears = 1, logic [3:0] strb = 4'hF);
+    logic [NumLinks-1:0] lanes_expected;
+    logic [NumExchLanes-1:0] exch_expected;
+    bit done = 0;
+    int pulses = 0;
+    lanes_expected = exch ? '0 : NumLinks'(1) << lane;
+    exch_expected  = exch ? NumExchLanes'(1) << lane : '0;
+    fork
+      begin
+        write_expect(addr, $urandom, resp, strb);
+        done = 1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        if (prbs_clear !== '0 || exch_prbs_clear !== '0) begin
+          pulses++;
+          if (!(axil_rsp.awready && axil_req.awvalid)) fail("status clear outside the handshake");
+          if (prbs_clear !== lanes_expected || exch_prbs_clear !== exch_expected) begin
+            fail($sformatf(
+                 "write %05h cleared lanes %h, exchange lanes %h", addr, prbs_clear, exch_prbs_clear
+                 ));
+          end
+        end
+      end
+    join
+    checks++;
+    if (pulses != (clears ? 1 : 0)) begin
+      fail($sformatf("write %05h gave %0d clear cycles", addr, pulses));
+    end
+  endtask
+
+  task automatic test_prbs_status();
+    dtau_prbs_status_t lanes[NumLinks];
+    dtau_prbs_status_t exch_lanes[NumExchLanes];
+    dtau_prbs_status_t first;
+    dtau_prbs_status_t second;
+    dtau_prbs_status_t seen;  // the value of the AR handshake cycle
+    logic [15:0] held[NumLinks];
+    logic [15:0] exch_held[NumExchLanes];
+    int lane;
+    int pulses;
+    bit done;
+
+    // Every word of every checker, WORDS_HI before and after a WORDS_LO read
+    @(negedge clk);
+    foreach (lanes[k]) begin
+      lanes[k] = random_status();
+      lanes[k].words[47] = k == 0;
+      set_status(0, k, lanes[k]);
+    end
+    foreach (exch_lanes[l]) begin
+      exch_lanes[l] = random_status();
+      set_status(1, l, exch_lanes[l]);
+    end
+    foreach (lanes[k]) begin
+      read_expect(prbs_addr(0, k, 3), 32'h0);
+      read_status(0, k, lanes[k], lanes[k].words[47:32]);
+      held[k] = lanes[k].words[47:32];
+    end
+    foreach (exch_lanes[l]) begin
+      read_expect(prbs_addr(1, l, 3), 32'h0);
+      read_status(1, l, exch_lanes[l], exch_lanes[l].words[47:32]);
+      exch_held[l] = exch_lanes[l].words[47:32];
+    end
+
+    // Each checker keeps its own holding register
+    @(negedge clk);
+    foreach (lanes[k]) set_status(0, k, random_status());
+    foreach (exch_lanes[l]) set_status(1, l, random_status());
+    foreach (lanes[k]) read_expect(prbs_addr(0, k, 3), 32'(held[k]));
+    foreach (exch_lanes[l]) read_expect(prbs_addr(1, l, 3), 32'(exch_held[l]));
+
+    // A write to any word clears its own checker, in the handshake cycle
+    for (int word = 0; word < 4; word++) begin
+      clear_expect(prbs_addr(0, 0, word), 0, 0, AxiOkay);
+      clear_expect(prbs_addr(0, NumLinks - 1, word), 0, NumLinks - 1, AxiOkay);
+      clear_expect(prbs_addr(1, word, word), 1, word, AxiOkay);
+    end
+    for (int k = 0; k < NumLinks; k++) clear_expect(prbs_addr(0, k, k % 4), 0, k, AxiOkay);
+    for (int l = 0; l < NumExchLanes; l++) clear_expect(prbs_addr(1, l, 0), 1, l, AxiOkay);
+
+    // Refused, unmapped and other registers' writes clear nothing
+    clear_expect(prbs_addr(0, 1, 0), 0, 1, AxiSlvErr, 0, 4'h3);
+    clear_expect(prbs_addr(1, 2, 1), 1, 2, AxiSlvErr, 0, 4'h0);
+    clear_expect(prbs_addr(0, NumLinks, 0), 0, 0, AxiSlvErr, 0);
+    clear_expect(prbs_addr(0, NumLinks, 3), 0, 0, AxiSlvErr, 0);
+    clear_expect(prbs_addr(0, 63, 3), 0, 0, AxiSlvErr, 0);
+    clear_expect(prbs_addr(1, NumExchLanes, 0), 1, 0, AxiSlvErr, 0);
+    clear_expect(prbs_addr(0, 0, 0) + 1, 0, 0, AxiSlvErr, 0);
+    clear_expect(LinkTest0, 0, 0, AxiOkay, 0);
+    clear_expect(32'h00100, 0, 0, AxiOkay, 0);
+    clear_expect(32'h00200, 0, 0, AxiOkay, 0);
+    read_expect(prbs_addr(0, NumLinks, 2), 32'h0, AxiSlvErr);
+    read_expect(prbs_addr(1, NumExchLanes, 2), 32'h0, AxiSlvErr);
+
+    // Reads clear nothing
+    pulses = 0;
+    done   = 0;
+    fork
+      begin
+        read_expect(prbs_addr(0, 0, 1), prbs_status[0].errors);
+        read_expect(prbs_addr(1, 3, 2), exch_prbs_status[3].words[31:0]);
+        done = 1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        if (prbs_clear !== '0 || exch_prbs_clear !== '0) pulses++;
+      end
+    join
+    checks++;
+    if (pulses != 0) fail("status read raised a clear");
+
+    // A clear leaves the holding register
+    lane = NumLinks - 1;
+    held[lane] = prbs_status[lane].words[47:32];
+    read_expect(prbs_addr(0, lane, 2), prbs_status[lane].words[31:0]);
+    clear_expect(prbs_addr(0, lane, 3), 0, lane, AxiOkay);
+    clear_expect(prbs_addr(0, lane, 2), 0, lane, AxiOkay);
+    @(negedge clk);
+    prbs_status[lane] = '0;
+    read_expect(prbs_addr(0, lane, 3), 32'(held[lane]));
+
+    // W carrying into bit 32 between the two reads: WORDS_HI keeps the high
+    // half of the WORDS_LO read, and only a WORDS_LO read moves it
+    lane = NumLinks > 2 ? 2 : 0;
+    @(negedge clk);
+    prbs_status[lane].words = 48'h0000_FFFF_FFFF;
+    read_expect(prbs_addr(0, lane, 2), 32'hFFFF_FFFF);
+    @(negedge clk);
+    prbs_status[lane].words = 48'h0001_0000_0000;
+    read_expect(prbs_addr(0, lane, 3), 32'h0);
+    read_expect(prbs_addr(0, lane, 2), 32'h0);
+    read_expect(prbs_addr(0, lane, 3), 32'h1);
+    @(negedge clk);
+    prbs_status[lane].words = 48'hFFFF_0000_0005;
+    read_expect(prbs_addr(0, lane, 3), 32'h1);
+    read_expect(prbs_addr(0, lane, 0), {
+                16'h0, prbs_status[lane].losses, 6'h0, prbs_status[lane].state});
+    read_expect(prbs_addr(0, lane, 1), prbs_status[lane].errors);
+    read_expect(prbs_addr(0, lane, 3), 32'h1);
+    read_expect(prbs_addr(0, lane, 2), 32'h5);
+    read_expect(prbs_addr(0, lane, 3), 32'hFFFF);
+    @(negedge clk);
+    exch_prbs_status[1].words = 48'h7FFF_FFFF_FFFF;
+    read_expect(prbs_addr(1, 1, 2), 32'hFFFF_FFFF);
+    @(negedge clk);
+    exch_prbs_status[1].words = 48'h8000_0000_0000;
+    read_expect(prbs_addr(1, 1, 3), 32'h7FFF);
+    read_expect(prbs_addr(1, 1, 2), 32'h0);
+    read_expect(prbs_addr(1, 1, 3), 32'h8000);
+    read_expect(prbs_addr(0, lane, 3), 32'hFFFF);
+
+    // A read returns the status held in its AR handshake cycle: a change in
+    // that cycle is seen, a change in the next cycle is not
+    for (int word = 0; word < 4; word++) begin
+      for (int late = 0; late < 2; late++) begin
+        logic [31:0] expected;
+        logic [15:0] hold_before;
+        @(negedge clk);
+        first = random_status();
+        second = random_status();
+        seen = late ? first : second;
+        prbs_status[lane] = first;
+        hold_before = prbs_status[lane].words[47:32];
+        read_expect(prbs_addr(0, lane, 2), first.words[31:0]);
+        case (word)
+          0: expected = {16'h0, seen.losses, 6'h0, seen.state};
+          1: expected = seen.errors;
+          2: expected = seen.words[31:0];
+          default: expected = 32'(hold_before);
+        endcase
+        fork
+          read_expect(prbs_addr(0, lane, word), expected);
+          begin
+            wait_read_handshake();
+            if (late) @(negedge clk);
+            prbs_status[lane] = second;
+          end
+        join
+        if (word == 2) begin
+          read_expect(prbs_addr(0, lane, 3), 32'(seen.words[47:32]));
+        end
+      end
+    end
+
+    // The same for an exchange lane's WORDS_LO and its holding register
+    for (int late = 0; late < 2; late++) begin
+      @(negedge clk);
+      first = random_status();
+      second = random_status();
+      seen = late ? first : second;
+      exch_prbs_status[2] = first;
+      fork
+        read_expect(prbs_addr(1, 2, 2), seen.words[31:0]);
+        begin
+          wait_read_handshake();
+          if (late) @(negedge clk);
+          exch_prbs_status[2] = second;
+        end
+      join
+      read_expect(prbs_addr(1, 2, 3), 32'(seen.words[47:32]));
+    end
+
+    // A nonzero holding register stays for the reset check at the end
+    @(negedge clk);
+    prbs_status = '0;
+    exch_prbs_status = '0;
+    read_expect(prbs_addr(0, 0, 3), 32'(held[0]));
+    if (held[0] == 16'h0) fail("holding register left at zero before the reset");
+  endtask
+
   task automatic test_reset_mid_transaction();
     // Write waiting in B, read waiting in R, then reset
     write_expect(32'h00018, 32'h33, AxiOkay);
@@ -2422,6 +2862,8 @@ module tb_csr;
     test_readout_sticky();
     test_same_cycle();
     test_windows();
+    test_link_test_regs();
+    test_prbs_status();
     test_reset_mid_transaction();
 
     // Everything back at reset values
