@@ -41,9 +41,16 @@
 #define DTAU_READOUT_LOSS_COUNT 0x000B0u
 #define DTAU_READOUT_SKIP_COUNT 0x000B4u
 #define DTAU_READOUT_ECC_COUNT  0x000B8u
+#define DTAU_LINK_TEST0         0x000C0u
+#define DTAU_LINK_TEST1         0x000C4u
+#define DTAU_EXCH_TEST          0x000C8u
+#define DTAU_OUT_TEST           0x000CCu
+#define DTAU_OUT_TEST_INJECT    0x000D0u
 #define DTAU_LINK_STATUS(k)     (0x00100u + 4u * (unsigned)(k))
 #define DTAU_EXCH_STATUS(l)     (0x00200u + 8u * (unsigned)(l))
 #define DTAU_EXCH_COUNT(l)      (0x00204u + 8u * (unsigned)(l))
+#define DTAU_PRBS_STATUS(k, w)  (0x00400u + 16u * (unsigned)(k) + 4u * (unsigned)(w))
+#define DTAU_EXCH_PRBS_STATUS(l, w) (0x00800u + 16u * (unsigned)(l) + 4u * (unsigned)(w))
 
 /* Windows, one 32-bit word per entry */
 #define DTAU_CAL_SHADOW(a)      (0x01000u + 4u * (unsigned)(a))
@@ -94,6 +101,8 @@
 #define DTAU_CAPS_DITAU_MASK        0x00000020u
 #define DTAU_CAPS_READOUT_SHIFT     6
 #define DTAU_CAPS_READOUT_MASK      0x00000040u
+#define DTAU_CAPS_LINK_TEST_SHIFT   7
+#define DTAU_CAPS_LINK_TEST_MASK    0x00000080u
 #define DTAU_CAPS_LINKS_SHIFT       8
 #define DTAU_CAPS_LINKS_MASK        0x00003F00u
 #define DTAU_CAPS_ROWS_SHIFT        16
@@ -240,6 +249,28 @@
 #define DTAU_READOUT_CORRECTED_MASK   0x0000FFFFu
 #define DTAU_READOUT_UNCORRECTED_SHIFT 16
 #define DTAU_READOUT_UNCORRECTED_MASK 0xFFFF0000u
+
+/* Link test registers, one bit per lane or link (LINK_TEST1 bit 0 is lane 32) */
+#define DTAU_LINK_TEST0_MASK        0xFFFFFFFFu
+#define DTAU_LINK_TEST1_MASK        0x0000000Fu
+#define DTAU_EXCH_TEST_MASK         0x0000000Fu
+#define DTAU_OUT_TEST_MASK          0x000000FFu
+#define DTAU_OUT_TEST_INJECT_MASK   0x000000FFu
+
+/* PRBS_STATUS and EXCH_PRBS_STATUS, word w of a checker */
+#define DTAU_PRBS_STATE             0u
+#define DTAU_PRBS_ERRORS            1u
+#define DTAU_PRBS_WORDS_LO          2u
+#define DTAU_PRBS_WORDS_HI          3u
+#define DTAU_PRBS_STATE_SHIFT       0
+#define DTAU_PRBS_STATE_MASK        0x00000003u
+#define DTAU_PRBS_STATE_OFF         0u
+#define DTAU_PRBS_STATE_SEARCH      1u
+#define DTAU_PRBS_STATE_LOCKED      2u
+#define DTAU_PRBS_LOSSES_SHIFT      8
+#define DTAU_PRBS_LOSSES_MASK       0x0000FF00u
+#define DTAU_PRBS_WORDS_HI_SHIFT    0
+#define DTAU_PRBS_WORDS_HI_MASK     0x0000FFFFu
 
 /* LUT_STATUS */
 #define DTAU_LUT_STATUS_INIT_DONE_SHIFT      0
