@@ -34,6 +34,7 @@ rtl/dtau_pair_lookup.sv
 rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_frame_words.sv
+rtl/dtau_out_stage.sv
 rtl/dtau_out_framer.sv
 rtl/dtau_out_frames.sv
 rtl/dtau_tower_sums.sv
