@@ -28,7 +28,7 @@ module dtau_cand_path #(
     input  logic                                                    pu_cap_bank_i,
     input  logic                            [           10:0]       pu_cap_addr_i,
     input  dtau_cand_pkg::dtau_lut_report_t                         jet_lut_i,
-    output dtau_pkg::dtau_link_t                                    link_tx_o         [4],
+    output dtau_pkg::dtau_link_t                                    tx_next_o         [4],
     output dtau_pkg::dtau_lut_status_t                              lut_status_o,
     output dtau_pkg::dtau_drop_t                                    drop_o,
     output dtau_pkg::dtau_drop_t                                    eg_drop_o,
@@ -483,7 +483,7 @@ module dtau_cand_path #(
       .cand_index_i   ({eg_cand_index, cand_index}),
       .cand_word_i    ({eg_cand_word, cand_word}),
       .frame_start_o  (frame_start),
-      .link_tx_o      (link_tx_o)
+      .tx_next_o      (tx_next_o)
   );
 
   // TAU FRAME TO THE EXCHANGE
@@ -560,9 +560,9 @@ module dtau_cand_path #(
   // Lint builds the long delay from flops that see the reset as data.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   row_valid_i && row_index_i == '0 |-> ##RowToWord0
-                   link_tx_o[0].sof && link_tx_o[1].sof && link_tx_o[2].sof && link_tx_o[3].sof)
-  else $error("dtau_cand_path: word 0 missed its cycle");
+                   row_valid_i && row_index_i == '0 |-> ##(RowToWord0 - 1)
+                   tx_next_o[0].sof && tx_next_o[1].sof && tx_next_o[2].sof && tx_next_o[3].sof)
+  else $error("dtau_cand_path: word 0 not formed a cycle before its pin cycle");
   /* verilator lint_on SYNCASYNCNET */
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) |cal_result_valid |=> calib_valid)

@@ -18,7 +18,7 @@ module dtau_ditau_framer #(
     input logic [31:0] sub_i,  // sampled with lead_i
     input logic [dtau_pkg::PairCountBits-1:0] count_i,  // sampled with lead_i
     input logic [dtau_pkg::Dr2Bits-1:0] dr2_i,  // sampled with lead_i
-    output dtau_pkg::dtau_link_t link_tx_o
+    output dtau_pkg::dtau_link_t tx_next_o  // word of the output register in the next cycle
 );
 
   import dtau_pkg::*;
@@ -102,13 +102,15 @@ module dtau_ditau_framer #(
   end
 
   // WORD CONTENT
-  // The CRC runs one word behind, on the word in the output register, so the
-  // lead word goes to the output register without the CRC tree behind it.
-  // The lead comes from the used-lane choice in the same cycle.
+  // The CRC runs one word behind, on a copy of the word in the output
+  // register, so the lead word goes to the output register without the CRC
+  // tree behind it. The lead comes from the used-lane choice in the same
+  // cycle.
   logic [FrameWords-1:0][WordBits-1:0] content;
   logic [  WordBits-1:0]               word;
   logic [  WordBits-1:0]               crc_q;
   logic [  WordBits-1:0]               crc_next;
+  logic [  WordBits-1:0]               sent_q;  // data of the output register
 
   always_comb begin
     content                   = '0;
@@ -127,19 +129,23 @@ module dtau_ditau_framer #(
 
   dtau_crc32 u_crc (
       .crc_i (crc_q),
-      .data_i(link_tx_o.data),
+      .data_i(sent_q),
       .crc_o (crc_next)
   );
 
-  // OUTPUT REGISTER
+  // NEXT WORD AND CRC
+  always_comb begin
+    tx_next_o.valid = forming;
+    tx_next_o.sof   = forming && sel_q[0];
+    tx_next_o.data  = forming ? word : '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crc_q     <= '1;
-      link_tx_o <= '0;
+      crc_q  <= '1;
+      sent_q <= '0;
     end else begin
-      link_tx_o.valid <= forming;
-      link_tx_o.sof   <= forming && sel_q[0];
-      link_tx_o.data  <= forming ? word : '0;
+      sent_q <= tx_next_o.data;
       if (forming && !sel_q[0]) crc_q <= last_word ? '1 : crc_next;
     end
   end
@@ -155,7 +161,7 @@ module dtau_ditau_framer #(
   else $error("dtau_ditau_framer: CRC not at its seed between frames");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   link_tx_o.sof |-> link_tx_o.valid ##1 (link_tx_o.valid && !link_tx_o.sof) [*9])
+                   tx_next_o.sof |-> tx_next_o.valid ##1 (tx_next_o.valid && !tx_next_o.sof) [*9])
   else $error("dtau_ditau_framer: frame shorter than ten words");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start_i |-> !$isunknown(

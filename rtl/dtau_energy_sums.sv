@@ -18,7 +18,7 @@ module dtau_energy_sums #(
     input dtau_pkg::dtau_xing_t jet_xing_i,
     input logic [4:0] jet_overflow_i,
     input dtau_cand_pkg::dtau_lut_events_t jet_events_i,
-    output dtau_pkg::dtau_link_t link_tx_o
+    output dtau_pkg::dtau_link_t tx_next_o
 );
 
   import dtau_pkg::*;
@@ -110,7 +110,7 @@ module dtau_energy_sums #(
       .late_events_i  (events_q[StartDelay-1]),
       .tower_i        (tower_sums),
       .jet_i          (jet_sums),
-      .link_tx_o      (link_tx_o)
+      .tx_next_o      (tx_next_o)
   );
 
   // ASSERTIONS

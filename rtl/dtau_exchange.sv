@@ -16,7 +16,7 @@ module dtau_exchange #(
     input logic [1:0][dtau_pkg::RegionIdBits-1:0] exch_id_i,  // below, above
     input dtau_pkg::dtau_pair_rule_t [1:0] rule_i,  // by bank
     output dtau_pkg::dtau_exch_status_t [dtau_pkg::NumExchLanes-1:0] status_o,
-    output dtau_pkg::dtau_link_t link_tx_o
+    output dtau_pkg::dtau_link_t tx_next_o
 );
 
   import dtau_pkg::*;
@@ -135,7 +135,7 @@ module dtau_exchange #(
       .sub_i          (sub),
       .count_i        (count),
       .dr2_i          (dr2),
-      .link_tx_o      (link_tx_o)
+      .tx_next_o      (tx_next_o)
   );
 
   // ASSERTIONS
@@ -159,8 +159,8 @@ module dtau_exchange #(
   else $error("dtau_exchange: di-tau frame without a tau frame");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   start_q[StartDelay-1] |-> ##1 link_tx_o.valid && link_tx_o.sof)
-  else $error("dtau_exchange: di-tau word 0 did not leave");
+                   start_q[StartDelay-1] |-> tx_next_o.valid && tx_next_o.sof)
+  else $error("dtau_exchange: di-tau word 0 not formed with its frame start");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    frame_start_i |-> ##(HoldFirst - TauFrameStart) held_tag_q == $past(

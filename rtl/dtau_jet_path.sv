@@ -15,7 +15,7 @@ module dtau_jet_path #(
     input  dtau_pkg::dtau_xing_t                                 xing_i,
     input  win_req_t                                             win_req_i,
     output win_rsp_t                                             win_rsp_o,
-    output dtau_pkg::dtau_link_t                                 link_tx_o      [2],
+    output dtau_pkg::dtau_link_t                                 tx_next_o      [2],
     output dtau_cand_pkg::dtau_lut_report_t                      lut_report_o,
     output dtau_pkg::dtau_drop_t                                 drop_o,
     output logic                                                 jet_valid_o,
@@ -308,7 +308,7 @@ module dtau_jet_path #(
       .cand_index_i   (cand_index),
       .cand_word_i    (jet_word),
       .frame_start_o  (frame_start),
-      .link_tx_o      (link_tx_o)
+      .tx_next_o      (tx_next_o)
   );
 
   // JET WORDS TO THE ENERGY SUMS
@@ -324,9 +324,9 @@ module dtau_jet_path #(
   // Lint takes the reset in the disable clauses for a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   row_valid_i && row_index_i == '0 |-> ##RowToWord0
-                   link_tx_o[0].sof && link_tx_o[1].sof)
-  else $error("dtau_jet_path: word 0 missed its cycle");
+                   row_valid_i && row_index_i == '0 |-> ##(RowToWord0 - 1)
+                   tx_next_o[0].sof && tx_next_o[1].sof)
+  else $error("dtau_jet_path: word 0 not formed a cycle before its pin cycle");
 
   logic [NumOut-1:0] sent;
 

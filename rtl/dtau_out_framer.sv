@@ -15,7 +15,7 @@ module dtau_out_framer #(
     input logic cand_valid_i,
     input logic [PairBits-1:0] cand_index_i,
     input logic [1:0][31:0] cand_word_i,
-    output dtau_pkg::dtau_link_t link_tx_o[2]
+    output dtau_pkg::dtau_link_t tx_next_o[2]  // word of the output register in the next cycle
 );
 
   import dtau_pkg::*;
@@ -169,21 +169,21 @@ module dtau_out_framer #(
     );
   end
 
-  // OUTPUT REGISTER
+  // NEXT WORD AND CRC
+  always_comb begin
+    for (int link = 0; link < 2; link++) begin
+      tx_next_o[link].valid = forming;
+      tx_next_o[link].sof   = forming && sel_header_q;
+      tx_next_o[link].data  = forming ? word[link] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q <= '1;
+    end else if (forming) begin
       for (int link = 0; link < 2; link++) begin
-        link_tx_o[link] <= '0;
-      end
-    end else begin
-      for (int link = 0; link < 2; link++) begin
-        link_tx_o[link].valid <= forming;
-        link_tx_o[link].sof   <= forming && sel_header_q;
-        link_tx_o[link].data  <= forming ? word[link] : '0;
-        if (forming) begin
-          crc_q[link] <= last_word ? '1 : crc_next[link];
-        end
+        crc_q[link] <= last_word ? '1 : crc_next[link];
       end
     end
   end
@@ -201,7 +201,7 @@ module dtau_out_framer #(
   else $error("dtau_out_framer: unknown crossing info");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   link_tx_o[0].sof |-> link_tx_o[0].valid ##1 (link_tx_o[0].valid && !link_tx_o[0].sof) [*9])
+                   tx_next_o[0].sof |-> tx_next_o[0].valid ##1 (tx_next_o[0].valid && !tx_next_o[0].sof) [*9])
   else $error("dtau_out_framer: frame shorter than ten words");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

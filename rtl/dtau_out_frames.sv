@@ -16,11 +16,12 @@ module dtau_out_frames #(
     input logic [Framers-1:0][PairBits-1:0] cand_index_i,
     input logic [Framers-1:0][1:0][31:0] cand_word_i,
     output logic frame_start_o,
-    output dtau_pkg::dtau_link_t link_tx_o[2*Framers]
+    output dtau_pkg::dtau_link_t tx_next_o[2*Framers]
 );
 
   // Row 0 reaches the sorted list ten cycles after the input and word 0
-  // leaves eight cycles after that.
+  // leaves eight cycles after that, from the output register behind these
+  // framers.
   localparam int unsigned StartDelay = 3;
 
   // FRAME START
@@ -54,11 +55,11 @@ module dtau_out_frames #(
         .cand_valid_i   (cand_valid_i[f]),
         .cand_index_i   (cand_index_i[f]),
         .cand_word_i    (cand_word_i[f]),
-        .link_tx_o      (framer_tx)
+        .tx_next_o      (framer_tx)
     );
 
-    assign link_tx_o[2*f]   = framer_tx[0];
-    assign link_tx_o[2*f+1] = framer_tx[1];
+    assign tx_next_o[2*f]   = framer_tx[0];
+    assign tx_next_o[2*f+1] = framer_tx[1];
   end
 
   // ASSERTIONS
@@ -69,8 +70,8 @@ module dtau_out_frames #(
   else $error("dtau_out_frames: frame start not %0d cycles after the sorted list", StartDelay);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   frame_start_o |-> ##1 link_tx_o[0].valid && link_tx_o[0].sof)
-  else $error("dtau_out_frames: word 0 did not leave after the frame start");
+                   frame_start_o |-> tx_next_o[0].valid && tx_next_o[0].sof)
+  else $error("dtau_out_frames: word 0 not formed with the frame start");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

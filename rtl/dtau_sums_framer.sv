@@ -15,7 +15,7 @@ module dtau_sums_framer #(
     input dtau_cand_pkg::dtau_lut_events_t late_events_i,  // sampled with the summary word
     input dtau_pkg::dtau_tower_sums_t tower_i,  // read while words 2 to 4 are formed
     input dtau_pkg::dtau_jet_sums_t jet_i,  // read while words 5 to 8 are formed
-    output dtau_pkg::dtau_link_t link_tx_o
+    output dtau_pkg::dtau_link_t tx_next_o  // word of the output register in the next cycle
 );
 
   import dtau_pkg::*;
@@ -118,16 +118,18 @@ module dtau_sums_framer #(
       .crc_o (crc_next)
   );
 
-  // OUTPUT REGISTER
+  // NEXT WORD AND CRC
+  always_comb begin
+    tx_next_o.valid = forming;
+    tx_next_o.sof   = forming && sel_q[0];
+    tx_next_o.data  = forming ? word : '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crc_q     <= '1;
-      link_tx_o <= '0;
-    end else begin
-      link_tx_o.valid <= forming;
-      link_tx_o.sof   <= forming && sel_q[0];
-      link_tx_o.data  <= forming ? word : '0;
-      if (forming) crc_q <= last_word ? '1 : crc_next;
+      crc_q <= '1;
+    end else if (forming) begin
+      crc_q <= last_word ? '1 : crc_next;
     end
   end
 
@@ -141,7 +143,7 @@ module dtau_sums_framer #(
   else $error("dtau_sums_framer: CRC not at its seed between frames");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   link_tx_o.sof |-> link_tx_o.valid ##1 (link_tx_o.valid && !link_tx_o.sof) [*9])
+                   tx_next_o.sof |-> tx_next_o.valid ##1 (tx_next_o.valid && !tx_next_o.sof) [*9])
   else $error("dtau_sums_framer: frame shorter than ten words");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) frame_start_i |-> !$isunknown(

@@ -337,7 +337,7 @@ module dtau_top
       .pu_cap_bank_i     (pu_cap_bank),
       .pu_cap_addr_i     (pu_cap_addr),
       .jet_lut_i         (jet_lut),
-      .link_tx_o         (cand_tx),
+      .tx_next_o         (cand_tx),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
       .eg_drop_o         (eg_drop),
@@ -361,7 +361,7 @@ module dtau_top
       .xing_i         (jet_xing),
       .win_req_i      (jet_win_req),
       .win_rsp_o      (jet_win_rsp),
-      .link_tx_o      (jet_tx),
+      .tx_next_o      (jet_tx),
       .lut_report_o   (jet_lut),
       .drop_o         (jet_drop),
       .jet_valid_o    (jet_valid),
@@ -373,13 +373,20 @@ module dtau_top
       .jet_events_o   (jet_events)
   );
 
+  // Next words of the framers, and what the output stage makes of them
+  dtau_link_t                  tx_next       [NumTxLinks];
+  dtau_link_t                  link_tap      [NumTxLinks];
+  logic       [NumTxLinks-1:0] link_replaced;
+  logic       [NumTxLinks-1:0] out_test;
+  logic       [NumTxLinks-1:0] out_inject;
+
   // Tau on links 0 and 1, e/gamma on 2 and 3, jets on 4 and 5
   for (genvar link = 0; link < 4; link++) begin : gen_cand_tx
-    assign link_tx_o[link] = cand_tx[link];
+    assign tx_next[link] = cand_tx[link];
   end
 
-  assign link_tx_o[4] = jet_tx[0];
-  assign link_tx_o[5] = jet_tx[1];
+  assign tx_next[4] = jet_tx[0];
+  assign tx_next[5] = jet_tx[1];
 
   // ---------------------------------------------------------------------------
   // ENERGY SUMS
@@ -403,7 +410,7 @@ module dtau_top
       .jet_xing_i    (jet_start_xing),
       .jet_overflow_i(jet_overflow),
       .jet_events_i  (jet_events),
-      .link_tx_o     (link_tx_o[SumsLink])
+      .tx_next_o     (tx_next[SumsLink])
   );
 
   // ---------------------------------------------------------------------------
@@ -431,8 +438,25 @@ module dtau_top
       .exch_id_i      (exch_id),
       .rule_i         (ditau_rule),
       .status_o       (exch_status),
-      .link_tx_o      (link_tx_o[DitauLink])
+      .tx_next_o      (tx_next[DitauLink])
   );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT LINKS
+  // ---------------------------------------------------------------------------
+
+  for (genvar link = 0; link < NumTxLinks; link++) begin : gen_out_stage
+    dtau_out_stage u_out_stage (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .frame_i   (tx_next[link]),
+        .test_i    (out_test[link]),
+        .inject_i  (out_inject[link]),
+        .link_o    (link_tx_o[link]),
+        .tap_o     (link_tap[link]),
+        .replaced_o(link_replaced[link])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // READOUT
@@ -443,9 +467,9 @@ module dtau_top
   dtau_readout_status_t                    readout_status;
   dtau_link_t           [ReadoutLinks-1:0] readout_links;
 
-  // The frames are taken as they leave, from the output flops
+  // The readout records the framer words from the taps, in their pin cycles
   for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_readout_link
-    assign readout_links[link] = link_tx_o[link];
+    assign readout_links[link] = link_tap[link];
   end
 
   dtau_readout #(
@@ -543,14 +567,14 @@ module dtau_top
 
   jet_frames_with_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    link_tx_o[4].valid == link_tx_o[0].valid && link_tx_o[4].sof == link_tx_o[0].sof &&
-    link_tx_o[5].valid == link_tx_o[0].valid && link_tx_o[5].sof == link_tx_o[0].sof);
+    link_tap[4].valid == link_tap[0].valid && link_tap[4].sof == link_tap[0].sof &&
+    link_tap[5].valid == link_tap[0].valid && link_tap[5].sof == link_tap[0].sof);
 
   logic tau_sof;
   logic sums_sof;
 
-  assign tau_sof  = link_tx_o[0].sof;
-  assign sums_sof = link_tx_o[SumsLink].sof;
+  assign tau_sof  = link_tap[0].sof;
+  assign sums_sof = link_tap[SumsLink].sof;
 
   sums_frame_after_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -565,9 +589,9 @@ module dtau_top
   logic ditau_sof;
   logic ditau_valid;
 
-  assign tau_tx_valid = link_tx_o[0].valid;
-  assign ditau_sof    = link_tx_o[DitauLink].sof;
-  assign ditau_valid  = link_tx_o[DitauLink].valid;
+  assign tau_tx_valid = link_tap[0].valid;
+  assign ditau_sof    = link_tap[DitauLink].sof;
+  assign ditau_valid  = link_tap[DitauLink].valid;
 
   ditau_frame_after_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)

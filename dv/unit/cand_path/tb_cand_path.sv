@@ -76,6 +76,7 @@ module tb_cand_path;
   dtau_win_req_t                                    hoe_req;
   dtau_win_rsp_t                                    hoe_rsp;
   dtau_link_t                                       link_tx       [4];
+  dtau_link_t                                       link_next     [4];
   dtau_lut_status_t                                 lut_status;
   dtau_drop_t                                       drop;
   dtau_drop_t                                       eg_drop;
@@ -118,7 +119,7 @@ module tb_cand_path;
       .pu_cap_bank_i     (pu_cap_bank),
       .pu_cap_addr_i     (pu_cap_addr),
       .jet_lut_i         (jet_lut),
-      .link_tx_o         (link_tx),
+      .tx_next_o         (link_next),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
       .eg_drop_o         (eg_drop),
@@ -129,6 +130,20 @@ module tb_cand_path;
       .tau_index_o       (tau_index),
       .tau_word_o        (tau_word)
   );
+
+  // The framers hand out their next words, so the bench registers them as
+  // the output stage does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < 4; link++) begin
+        link_tx[link] <= '0;
+      end
+    end else begin
+      for (int link = 0; link < 4; link++) begin
+        link_tx[link] <= link_next[link];
+      end
+    end
+  end
 
   // CLOCK AND BOOKKEEPING
   int cycle;

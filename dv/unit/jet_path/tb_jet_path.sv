@@ -31,6 +31,7 @@ module tb_jet_path;
   dtau_win_req_t                              win_req;
   dtau_win_rsp_t                              win_rsp;
   dtau_link_t                                 link_tx       [2];
+  dtau_link_t                                 link_next     [2];
   dtau_cand_pkg::dtau_lut_report_t            lut_report;
   dtau_drop_t                                 drop;
   logic                                       jet_valid;
@@ -55,7 +56,7 @@ module tb_jet_path;
       .xing_i         (xing),
       .win_req_i      (win_req),
       .win_rsp_o      (win_rsp),
-      .link_tx_o      (link_tx),
+      .tx_next_o      (link_next),
       .lut_report_o   (lut_report),
       .drop_o         (drop),
       .jet_valid_o    (jet_valid),
@@ -66,6 +67,20 @@ module tb_jet_path;
       .sort_overflow_o(frame_overflow),
       .jet_events_o   (jet_events)
   );
+
+  // The framers hand out their next words, so the bench registers them as
+  // the output stage does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < 2; link++) begin
+        link_tx[link] <= '0;
+      end
+    end else begin
+      for (int link = 0; link < 2; link++) begin
+        link_tx[link] <= link_next[link];
+      end
+    end
+  end
 
   // BOOKKEEPING
   int cycle = 0;

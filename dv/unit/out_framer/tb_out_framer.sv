@@ -22,6 +22,9 @@ module tb_out_framer;
   dtau_link_t                            link_tx       [2];
   dtau_link_t                            eg_link_tx    [2];
   dtau_link_t                            jet_link_tx   [2];
+  dtau_link_t                            link_next     [2];
+  dtau_link_t                            eg_link_next  [2];
+  dtau_link_t                            jet_link_next [2];
 
   dtau_out_framer #(
       .Cfg(Cfg)
@@ -36,7 +39,7 @@ module tb_out_framer;
       .cand_valid_i   (cand_valid),
       .cand_index_i   (cand_index),
       .cand_word_i    (cand_word),
-      .link_tx_o      (link_tx)
+      .tx_next_o      (link_next)
   );
 
   // The e/gamma and jet kinds on the same inputs
@@ -54,7 +57,7 @@ module tb_out_framer;
       .cand_valid_i   (cand_valid),
       .cand_index_i   (cand_index),
       .cand_word_i    (cand_word),
-      .link_tx_o      (eg_link_tx)
+      .tx_next_o      (eg_link_next)
   );
 
   dtau_out_framer #(
@@ -71,8 +74,26 @@ module tb_out_framer;
       .cand_valid_i   (cand_valid),
       .cand_index_i   (cand_index),
       .cand_word_i    (cand_word),
-      .link_tx_o      (jet_link_tx)
+      .tx_next_o      (jet_link_next)
   );
+
+  // The framers hand out their next words, so the bench registers them as
+  // the output stage does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < 2; link++) begin
+        link_tx[link]     <= '0;
+        eg_link_tx[link]  <= '0;
+        jet_link_tx[link] <= '0;
+      end
+    end else begin
+      for (int link = 0; link < 2; link++) begin
+        link_tx[link]     <= link_next[link];
+        eg_link_tx[link]  <= eg_link_next[link];
+        jet_link_tx[link] <= jet_link_next[link];
+      end
+    end
+  end
 
   // CLOCK, DUMP AND COUNTERS
   int cycle;

@@ -21,6 +21,7 @@ module tb_sums_framer;
   dtau_tower_sums_t       tower;
   dtau_jet_sums_t         jet;
   dtau_link_t             link_tx;
+  dtau_link_t             link_next;
 
   dtau_sums_framer #(
       .Cfg(Cfg)
@@ -34,8 +35,18 @@ module tb_sums_framer;
       .late_events_i  (late_events),
       .tower_i        (tower),
       .jet_i          (jet),
-      .link_tx_o      (link_tx)
+      .tx_next_o      (link_next)
   );
+
+  // The framer hands out its next word, so the bench registers it as the
+  // output stage does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_tx <= '0;
+    end else begin
+      link_tx <= link_next;
+    end
+  end
 
   // CLOCK, DUMP AND COUNTERS
   int cycle;
