@@ -445,6 +445,10 @@ module dtau_top
   // OUTPUT LINKS
   // ---------------------------------------------------------------------------
 
+  // Tied until the register block drives OUT_TEST and OUT_TEST_INJECT
+  assign out_test   = '0;
+  assign out_inject = '0;
+
   for (genvar link = 0; link < NumTxLinks; link++) begin : gen_out_stage
     dtau_out_stage u_out_stage (
         .clk_i     (clk_i),
