@@ -240,3 +240,12 @@ bind dtau_readout dtau_cover_readout #(
     .daq_ready_i  (daq_ready_i),
     .busy_i       (busy_o)
 );
+
+bind dtau_out_stage dtau_cover_out_stage u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_i   (test_i),
+    .inject_i (inject_i),
+    .waiting_i(waiting_q),
+    .frame_i  (frame_i)
+);

@@ -17,4 +17,5 @@ dv/coverage/dtau_cover_energy_sums.sv
 dv/coverage/dtau_cover_exchange.sv
 dv/coverage/dtau_cover_ditau.sv
 dv/coverage/dtau_cover_readout.sv
+dv/coverage/dtau_cover_out_stage.sv
 dv/coverage/dtau_cover_bind.sv
