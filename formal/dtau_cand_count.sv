@@ -13,6 +13,7 @@ module dtau_cand_count #(
   logic             row_valid;
   logic       [2:0] row_index;
   dtau_link_t       link_tx   [4];
+  dtau_link_t       tx_next   [4];
 
   dtau_cand_path #(
       .Cfg(Cfg)
@@ -39,7 +40,7 @@ module dtau_cand_count #(
       .pu_cap_bank_i     (1'b0),
       .pu_cap_addr_i     ('0),
       .jet_lut_i         ('{init_done: 1'b1, default: '0}),
-      .link_tx_o         (link_tx),
+      .tx_next_o         (tx_next),
       .lut_status_o      (),
       .drop_o            (),
       .eg_drop_o         (),
@@ -50,6 +51,19 @@ module dtau_cand_count #(
       .tau_index_o       (),
       .tau_word_o        ()
   );
+
+  for (genvar link = 0; link < 4; link++) begin : gen_out_stage
+    dtau_out_stage u_out_stage (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .frame_i   (tx_next[link]),
+        .test_i    (1'b0),
+        .inject_i  (1'b0),
+        .link_o    (link_tx[link]),
+        .tap_o     (),
+        .replaced_o()
+    );
+  end
 
   // ENVIRONMENT AND PROPERTIES
   dtau_cand_count_env u_env (

@@ -23,6 +23,7 @@ module dtau_jet_count #(
   dtau_jet_t  [Slots-1:0] jets;
   dtau_xing_t             jet_xing;
   dtau_link_t             link_tx   [2];
+  dtau_link_t             tx_next   [2];
 
   dtau_jet_finder #(
       .Cfg(Cfg)
@@ -53,7 +54,7 @@ module dtau_jet_count #(
       .xing_i         (jet_xing),
       .win_req_i      ('0),
       .win_rsp_o      (),
-      .link_tx_o      (link_tx),
+      .tx_next_o      (tx_next),
       .lut_report_o   (),
       .drop_o         (),
       .jet_valid_o    (),
@@ -64,6 +65,19 @@ module dtau_jet_count #(
       .sort_overflow_o(),
       .jet_events_o   ()
   );
+
+  for (genvar link = 0; link < 2; link++) begin : gen_out_stage
+    dtau_out_stage u_out_stage (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .frame_i   (tx_next[link]),
+        .test_i    (1'b0),
+        .inject_i  (1'b0),
+        .link_o    (link_tx[link]),
+        .tap_o     (),
+        .replaced_o()
+    );
+  end
 
   // ENVIRONMENT AND PROPERTIES
   dtau_grid_hold_env u_env (

@@ -9,5 +9,5 @@ bind dtau_top dtau_jet_count_sva #(
     .xing_i      (u_jet_finder.xing_i),
     .jet_thr_i   (u_jet_finder.jet_thr_i),
     .raw_et_i    (u_jet_finder.raw_et_i),
-    .link_tx_o   (link_tx_o[4:5])
+    .link_tx_o   (link_tap[4:5])
 );

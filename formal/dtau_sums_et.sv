@@ -28,6 +28,7 @@ module dtau_sums_et #(
 
   logic [StrobeToJetStart:1] strobe_q;
   dtau_link_t link_tx;
+  dtau_link_t tx_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,7 +56,18 @@ module dtau_sums_et #(
       .jet_xing_i    (jet_xing_i),
       .jet_overflow_i(jet_overflow_i),
       .jet_events_i  (jet_events_i),
-      .link_tx_o     (link_tx)
+      .tx_next_o     (tx_next)
+  );
+
+  dtau_out_stage u_out_stage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .frame_i   (tx_next),
+      .test_i    (1'b0),
+      .inject_i  (1'b0),
+      .link_o    (link_tx),
+      .tap_o     (),
+      .replaced_o()
   );
 
   // ENVIRONMENT AND PROPERTIES

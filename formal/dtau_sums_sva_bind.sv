@@ -7,5 +7,5 @@ bind dtau_top dtau_sums_et_sva #(
     .xing_i      (u_energy_sums.xing_i),
     .sum_thr_i   (u_energy_sums.sum_thr_i),
     .et_i        (u_energy_sums.et_i),
-    .link_tx_o   (link_tx_o[SumsLink])
+    .link_tx_o   (link_tap[SumsLink])
 );

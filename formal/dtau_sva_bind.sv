@@ -26,7 +26,7 @@ bind dtau_top dtau_seed_sva #(
     .row_index(row_index),
     .clus     (row_clus),
     .xing     (row_xing),
-    .link_tx_o(link_tx_o[0:1])
+    .link_tx_o(link_tap[0:1])
 );
 
 // The e/gamma links carry the seed count and the pre-sort overflow of the
@@ -44,7 +44,7 @@ bind dtau_top dtau_seed_sva #(
     .row_index(row_index),
     .clus     (row_clus),
     .xing     (row_xing),
-    .link_tx_o(link_tx_o[2:3])
+    .link_tx_o(link_tap[2:3])
 );
 
 bind dtau_top dtau_row_contract_sva #(
