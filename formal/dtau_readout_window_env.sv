@@ -95,6 +95,7 @@ module dtau_readout_window_env
       .ctrl_i       (ctrl_i),
       .region_id_i  (region_id_i),
       .link_tx_i    (link_tx),
+      .replaced_i   ('0),
       .marks_clear_i(marks_clear_i),
       .daq_tx_o     (daq_tx_o),
       .daq_ready_i  (daq_ready_i),

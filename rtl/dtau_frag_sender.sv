@@ -34,6 +34,8 @@ module dtau_frag_sender
   localparam int unsigned RowRegs = 2;
   localparam int unsigned SofCopies = 4;
   localparam int unsigned CopyBits = WordBits / SofCopies;
+  localparam int unsigned TestBits = ReadoutLinks;
+  localparam int unsigned TestBitsLsb = WordBits;  // in the pair of word 8 of link 0
 
   // ROW FETCH
   // A read starts only when a row register is free for it, counting a read
@@ -114,6 +116,7 @@ module dtau_frag_sender
   logic                    pair_ded_q;
   logic                    pair_single_q;  // row 4, one word per pair
   logic                    pair_last_q;  // last pair of the fragment
+  logic [    TestBits-1:0] pair_test_q;  // output test bits, pair of word 8 of link 0
 
   assign pair_code = row_q[head_row_q][pair_link_q*PairCodeBits+:PairCodeBits];
 
@@ -139,6 +142,15 @@ module dtau_frag_sender
   always_ff @(posedge clk_i) begin
     if (pair_load) begin
       pair_q <= pair_data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_test_q <= '0;
+    end else if (pair_load) begin
+      pair_test_q <= (pair_row_q == LastRow && pair_link_q == '0)
+          ? pair_data[TestBitsLsb+:TestBits] : '0;
     end
   end
 
@@ -184,6 +196,8 @@ module dtau_frag_sender
   logic                         frag_data_q;
   logic                         sec_seen_q;
   logic                         ded_seen_q;
+  logic      [    TestBits-1:0] test_seen_q;
+  logic      [    WordBits-1:0] trailer;
   logic      [    WordBits-1:0] crc_q;
   logic      [    WordBits-1:0] crc_next;
   logic      [    WordBits-1:0] crc_seed;
@@ -234,6 +248,14 @@ module dtau_frag_sender
       .crc_o (crc_next)
   );
 
+  assign trailer = {
+    test_seen_q,
+    (WordBits - TestBits - FragmentCountBits - 2)'(0),
+    ded_seen_q,
+    sec_seen_q,
+    frag_data_q ? DataCount : HeaderCount
+  };
+
   // Next word
   always_comb begin
     word     = '0;
@@ -264,7 +286,7 @@ module dtau_frag_sender
         if (pair_take && pair_last_q) seq_next = SeqTrailer;
       end
       SeqTrailer: begin
-        word.data  = WordBits'({ded_seen_q, sec_seen_q, frag_data_q ? DataCount : HeaderCount});
+        word.data  = trailer;
         word.valid = 1'b1;
         seq_next   = SeqCrc;
       end
@@ -343,13 +365,16 @@ module dtau_frag_sender
       frag_data_q <= 1'b0;
       sec_seen_q  <= 1'b0;
       ded_seen_q  <= 1'b0;
+      test_seen_q <= '0;
     end else if (start) begin
       frag_data_q <= head_data_i;
       sec_seen_q  <= 1'b0;
       ded_seen_q  <= 1'b0;
+      test_seen_q <= '0;
     end else if (pair_take) begin
-      sec_seen_q <= sec_seen_q || pair_sec_q;
-      ded_seen_q <= ded_seen_q || pair_ded_q;
+      sec_seen_q  <= sec_seen_q || pair_sec_q;
+      ded_seen_q  <= ded_seen_q || pair_ded_q;
+      test_seen_q <= test_seen_q | pair_test_q;
     end
   end
 

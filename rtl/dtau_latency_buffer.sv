@@ -14,6 +14,7 @@ module dtau_latency_buffer
     input  dtau_rel_t                              rel_i,
     input  dtau_link_t          [ReadoutLinks-1:0] link_tx_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                [ReadoutLinks-1:0] replaced_i,   // link_tx_i did not leave the pins
     input  logic                                   read_i,
     input  logic                [    SlotBits-1:0] read_slot_i,
     output logic                                   row_valid_o,
@@ -55,14 +56,17 @@ module dtau_latency_buffer
 
   logic [ReadoutLinks-1:0][WordBits-1:0] word;  // word w of every link in R + 54 + w
   logic [ReadoutLinks-1:0][WordBits-1:0] last_word_q;
+  logic [ReadoutLinks-1:0]               replaced;  // beside word
 
   for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_skew
     localparam int unsigned Delay = skew(link);
 
     if (Delay == 0) begin : gen_pins
-      assign word[link] = link_tx_i[link].data;
+      assign word[link]     = link_tx_i[link].data;
+      assign replaced[link] = replaced_i[link];
     end else begin : gen_delay
       logic [Delay-1:0][WordBits-1:0] delay_q;
+      logic [Delay-1:0]               replaced_q;
 
       always_ff @(posedge clk_i) begin
         delay_q[0] <= link_tx_i[link].data;
@@ -71,7 +75,16 @@ module dtau_latency_buffer
         end
       end
 
-      assign word[link] = delay_q[Delay-1];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          replaced_q <= '0;
+        end else begin
+          replaced_q <= {replaced_q[Delay-2:0], replaced_i[link]};
+        end
+      end
+
+      assign word[link]     = delay_q[Delay-1];
+      assign replaced[link] = replaced_q[Delay-1];
     end
   end
 
@@ -124,6 +137,26 @@ module dtau_latency_buffer
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT TEST BITS
+  // ---------------------------------------------------------------------------
+
+  // Each link's replaced flags are gathered from word 0 to word 7, and word
+  // 8 joins them in the cycle that writes row 4, so the stored bits pass one
+  // OR gate before the encoder.
+  logic [ReadoutLinks-1:0] tested_q;  // words from word 0 to the one before
+  logic [ReadoutLinks-1:0] test_bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tested_q <= '0;
+    end else begin
+      tested_q <= frame_start ? replaced : tested_q | replaced;
+    end
+  end
+
+  assign test_bits = tested_q | replaced;
 
   // ---------------------------------------------------------------------------
   // WRITE SLOTS
@@ -316,11 +349,15 @@ module dtau_latency_buffer
         .code_o(low_code)
     );
 
+    logic [WordBits-1:0] last_high;  // zero, or the test bits on link 0
+
+    assign last_high = link == 0 ? WordBits'(test_bits) : '0;
+
     dtau_secded_enc #(
         .Cfg     (Cfg),
         .DataBits(PairDataBits)
     ) u_last (
-        .data_i({WordBits'(0), word[link]}),
+        .data_i({last_high, word[link]}),
         .code_o(last_code)
     );
 
@@ -440,6 +477,26 @@ module dtau_latency_buffer
 
   a_slot_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_i.start |-> !pending_full);
+
+  // The row 4 write meets word 8, so words 0 to 8 are its last nine cycles.
+  a_test_bit_set_word_8 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    last_pair_q |-> (test_bits & replaced) == replaced);
+
+  for (genvar back = 1; back < ReadoutWords; back++) begin : gen_test_bits_set
+    a_test_bit_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) last_pair_q |-> (test_bits & $past(
+        replaced, back
+    )) == $past(
+        replaced, back
+    ));
+  end
+
+  for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_test_bits_clear
+    a_test_bit_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !replaced[link] [* ReadoutWords] ##0 last_pair_q |-> !test_bits[link]);
+  end
 
   for (genvar link = 0; link < DitauLink; link++) begin : gen_aligned
     a_frames_aligned :

@@ -490,6 +490,7 @@ module dtau_top
       .ctrl_i       (readout_ctrl),
       .region_id_i  (region_id),
       .link_tx_i    (readout_links),
+      .replaced_i   (link_replaced),
       .marks_clear_i(readout_marks_clear),
       .daq_tx_o     (daq_tx_o),
       .daq_ready_i  (daq_ready_i),

@@ -155,6 +155,7 @@ module tb_derand;
   int cover_reset_mid;
   int cover_stall;
   int cover_sustained;
+  int cover_test_bits;
 
   function automatic void fail(input string text);
     errors++;
@@ -179,6 +180,7 @@ module tb_derand;
     dtau_frag_desc_t d;
     logic [31:0] header;
     logic [31:0] trailer;
+    logic [7:0] test_bits;
     int count;
     d = frag_desc[f];
     port_words.delete();
@@ -197,6 +199,7 @@ module tb_derand;
     port_words.push_back(d.orbit);
     frag_sec[f] = 0;
     frag_ded[f] = 0;
+    test_bits   = '0;
     if (frag_data[f]) begin
       for (int p = 0; p < NumRows; p++) begin
         for (int k = 0; k < NumLinks; k++) begin
@@ -207,11 +210,13 @@ module tb_derand;
           if (status == PairUncorrectable) frag_ded[f]++;
           port_words.push_back(pair[31:0]);
           if (p < NumRows - 1) port_words.push_back(pair[63:32]);
+          if (p == NumRows - 1 && k == 0) test_bits = pair[39:32];
         end
       end
     end
     count   = frag_data[f] ? FragmentWords : HeaderOnlyWords;
-    trailer = {14'h0, frag_ded[f] != 0, frag_sec[f] != 0, 16'(count)};
+    trailer = {test_bits, 6'h0, frag_ded[f] != 0, frag_sec[f] != 0, 16'(count)};
+    if (test_bits != '0) cover_test_bits++;
     port_words.push_back(trailer);
     port_words.push_back(words_crc(port_words));
     if (port_words.size() != count) $fatal(1, "fragment %0d built with %0d words", f, count);
@@ -296,6 +301,8 @@ module tb_derand;
           logic [63:0] pair;
           pair = {$urandom(), $urandom()};
           if (p == NumRows - 1) pair[63:32] = '0;
+          // Output test bits of the crossing, in half of the fragments
+          if (p == NumRows - 1 && k == 0 && $urandom_range(1) == 0) pair[39:32] = $urandom();
           value[PairBits*k+:PairBits] = pair_encode(pair);
         end
         rows_sent.push_back(value);
@@ -897,6 +904,7 @@ module tb_derand;
     require(cover_reset_mid, "reset in a stalled fragment");
     require(cover_stall, "DAQ not ready with a word on the port");
     require(cover_sustained, "one L1A every eight crossings");
+    require(cover_test_bits, "output test bits in a trailer");
 
     $display(
         "%0d fragments queued, %0d sent, %0d cycles, %0d corrected and %0d uncorrectable pairs",

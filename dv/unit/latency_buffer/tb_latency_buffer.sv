@@ -29,6 +29,7 @@ module tb_latency_buffer;
   dtau_timing_status_t                timing;
   dtau_rel_t                          rel;
   dtau_link_t          [NumLinks-1:0] link_tx;
+  logic                [NumLinks-1:0] replaced;
   logic                               read;
   logic                [SlotBits-1:0] read_slot;
   logic                               row_valid;
@@ -45,6 +46,7 @@ module tb_latency_buffer;
       .timing_i   (timing),
       .rel_i      (rel),
       .link_tx_i  (link_tx),
+      .replaced_i (replaced),
       .read_i     (read),
       .read_slot_i(read_slot),
       .row_valid_o(row_valid),
@@ -60,6 +62,7 @@ module tb_latency_buffer;
   int xing_release[MaxXings];
   int xing_slot[MaxXings];
   logic [31:0] frame[MaxXings][NumLinks][10];
+  logic [NumLinks-1:0] test_bits[MaxXings];  // a word 0 to 8 of the link replaced
   int num_xings;
 
   // Read requests: L1A cycle, crossing, group start, newest and oldest held
@@ -75,6 +78,7 @@ module tb_latency_buffer;
   logic [31:0] pin_data[NumLinks][MaxCycles];
   bit pin_valid[NumLinks][MaxCycles];
   bit pin_sof[NumLinks][MaxCycles];
+  bit pin_replaced[NumLinks][MaxCycles];
   bit read_at[MaxCycles];
   int read_of[MaxCycles];
   int ram_op[MaxCycles];
@@ -92,6 +96,10 @@ module tb_latency_buffer;
   int cover_after_drop;  // rows of the crossing read written after the lock dropped
   int cover_new_lock;  // rows handed on after the next lock
   int cover_offset[10];  // group start minus c + 2
+  int cover_replaced_word0;
+  int cover_replaced_word8;
+  int cover_replaced_word9;  // only the CRC word, no test bit
+  int cover_test_read;  // a row 4 handed on with test bits
 
   `include "link_frame.svh"
   `include "readout_code.svh"
@@ -129,6 +137,7 @@ module tb_latency_buffer;
 
   function automatic logic [63:0] pair_data(input int x, input int k, input int p);
     if (p < 4) return {frame[x][k][2*p+1], frame[x][k][2*p]};
+    if (k == 0) return {24'h0, test_bits[x], frame[x][k][8]};
     return {32'h0, frame[x][k][8]};
   endfunction
 
@@ -178,16 +187,38 @@ module tb_latency_buffer;
         r = first_release + 10 * n;
         xing_release[x] = r;
         xing_slot[x] = n % D;
+        test_bits[x] = '0;
         for (int k = 0; k < NumLinks; k++) begin
           logic [31:0] words[9];
           frame_words_t words10;
+          logic [9:0] marks;
+          int mode;
           for (int w = 0; w < 9; w++) words[w] = $urandom();
           words10 = frame_of(words);
+
+          // Words that did not leave the pins: none, one, the first, the
+          // last stored, the CRC word alone, or all
+          marks = '0;
+          mode = $urandom_range(9);
+          case (mode)
+            0: marks[$urandom_range(9)] = 1'b1;
+            1: marks[0] = 1'b1;
+            2: marks[8] = 1'b1;
+            3: marks[9] = 1'b1;
+            4: marks = '1;
+            default: ;
+          endcase
+          if (marks == 10'h001) cover_replaced_word0++;
+          if (marks == 10'h100) cover_replaced_word8++;
+          if (marks == 10'h200) cover_replaced_word9++;
+          test_bits[x][k] = |marks[8:0];
+
           for (int w = 0; w < 10; w++) begin
             frame[x][k][w] = words10[w];
             pin_data[k][r+frame_at(k)+w] = words10[w];
             pin_valid[k][r+frame_at(k)+w] = 1'b1;
             pin_sof[k][r+frame_at(k)+w] = w == 0;
+            pin_replaced[k][r+frame_at(k)+w] = marks[w];
           end
         end
         for (int p = 0; p < NumRows; p++) plan_ram(r + write_at(p), RamWrite, p * D + n % D);
@@ -337,6 +368,7 @@ module tb_latency_buffer;
         x = read_xing[j];
         void'(pending.pop_front());
         expected = row_code(x, p);
+        if (p == NumRows - 1 && test_bits[x] != '0) cover_test_read++;
         if (row_index !== 3'(p)) begin
           fail(c, $sformatf("read %0d: row index %0d, expected %0d", j, row_index, p));
         end else if (row !== expected) begin
@@ -399,9 +431,11 @@ module tb_latency_buffer;
       ram_addr[c] = 0;
       stored_at[c] = -1;
       for (int k = 0; k < NumLinks; k++) begin
-        pin_data[k][c]  = $urandom();
+        pin_data[k][c] = $urandom();
         pin_valid[k][c] = 1'b0;
-        pin_sof[k][c]   = 1'b0;
+        pin_sof[k][c] = 1'b0;
+        // Between frames the flag is free, as it is under test
+        pin_replaced[k][c] = $urandom_range(9) == 0;
       end
     end
     build_plan();
@@ -418,6 +452,7 @@ module tb_latency_buffer;
     timing = '0;
     rel = '0;
     link_tx = '0;
+    replaced = '0;
     read = 1'b0;
     read_slot = '0;
 
@@ -431,7 +466,8 @@ module tb_latency_buffer;
       timing.running = rel_at[c].active;
       rel = rel_at[c];
       for (int k = 0; k < NumLinks; k++) begin
-        link_tx[k] = on_pins(link_tx[k], pin_data[k][c], pin_valid[k][c], pin_sof[k][c]);
+        link_tx[k]  = on_pins(link_tx[k], pin_data[k][c], pin_valid[k][c], pin_sof[k][c]);
+        replaced[k] = pin_replaced[k][c];
       end
       read = read_at[c];
       read_slot = read_at[c] ? SlotBits'(xing_slot[read_xing[read_of[c]]]) : SlotBits'($urandom());
@@ -460,6 +496,10 @@ module tb_latency_buffer;
     require(cover_newest, "read of the newest crossing held");
     require(cover_after_drop, "read of a crossing written after the drop");
     require(cover_new_lock, "rows handed on after the next lock");
+    require(cover_replaced_word0, "word 0 alone replaced");
+    require(cover_replaced_word8, "word 8 alone replaced");
+    require(cover_replaced_word9, "CRC word alone replaced");
+    require(cover_test_read, "row 4 with test bits handed on");
     offsets = 0;
     foreach (cover_offset[i]) offsets += cover_offset[i] != 0;
     if (offsets < 4) require(0, "four read group offsets");
