@@ -1924,6 +1924,89 @@ table except the pile-up window read, and it names none in any build now.
 The warning does not see a clamp of the index in a separate signal, so each
 read is written with its guard around the array read itself.
 
+Output stage
+------------
+
+Every output link leaves through its own ``dtau_out_stage``. The framers
+form the next word of their links and keep no output register, and the
+units hand those words out on ``tx_next_o``. The stage holds the output
+register of the link, a PRBS-31 generator, the select in front of the
+register and a second register, the tap. The trigger path is still framer
+logic, select, output register, so no link gains a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``frame_i``
+     - in
+     - next word of the framer
+   * - ``test_i``
+     - in
+     - OUT_TEST bit of the link, as held in the register
+   * - ``inject_i``
+     - in
+     - high in the cycle after an OUT_TEST_INJECT write that selects the
+       link
+   * - ``link_o``
+     - out
+     - output register, to ``link_tx_o``
+   * - ``tap_o``
+     - out
+     - tap register, loaded from ``frame_i`` in every cycle
+   * - ``replaced_o``
+     - out
+     - ``link_o`` holds a pattern word, or valid low in place of a valid
+       framer word
+
+In normal operation ``test_i`` is low and the output register takes the
+framer word, so ``link_o`` equals ``tap_o``. Under test the register takes
+the generator's word with valid high and sof low. The generator flop holds
+the next pattern word, so the select reads a flop and the XOR of the next
+state stays off the output path. It is reset to 0x7FFFFFFF and advances
+only in a cycle that loads a pattern word. An inject flips bit 0 of the
+loaded word and leaves the generator alone.
+
+A clear does not return to the frames at once. A waiting flag is set in
+every cycle under test and stays set while the framer word is not word 0,
+and while it is set the output register loads valid low. The first word 0
+clears it and passes, so a receiver never sees the tail of a frame. A set
+during the wait simply takes over. Reset loads valid low, puts the
+generator at its seed and clears the flag, and the register block clears
+OUT_TEST at the same time.
+
+The readout takes ``tap_o`` and ``replaced_o`` of every link, never
+``link_o``. The tap is a second register rather than the input of the
+output register because the latency buffer must see each framer word in
+the cycle in which it would be on the pins. It finds its write slots from
+the words of link 7, and its five writes and five reads fill the ten phases
+of a crossing with none spare, so words seen one cycle early would move
+every write onto a read phase of the one-port RAM. A tap behind the select
+would instead put pattern words into fragments and let a link under test
+stop the writes. The tap costs 34 flops a link.
+
+The latency buffer delays the replaced flags with the same skew as the
+words. From the link 7 frame start it ORs each link's flags over words 0
+to 7, and word 8 joins them in the cycle that writes row 4, so the eight
+bits pass one OR gate before the encoder of link 0. They are stored in
+[39:32] of the pair of word 8 of link 0. The fragment sender takes them
+from that pair as it is decoded and sends them in trailer bits [31:24],
+which stay zero in a fragment without data.
+
+The di-tau framer ran its CRC on the word in its output register. It now
+keeps a copy of that data (32 flops) for the CRC, so the lead word still
+reaches the output register without the CRC tree behind it, through the
+select only.
+
+Assertions in the stage check that a pattern word never has sof, that
+``link_o`` equals ``tap_o`` when the link is neither under test nor
+waiting, that the frames resume only on a word 0, that the waiting link
+is quiet, that ``replaced_o`` is low only on a framer word, and that the
+generator never reaches the all-zero state. The latency buffer checks the
+stored bits against the flags of the last nine cycles of the row 4 write.
+
 Readout
 -------
 
