@@ -84,6 +84,8 @@ module dtau_top
   // verilator lint_off UNUSEDSIGNAL
   // Read by the register block once it drives the test bits.
   dtau_prbs_status_t [Cfg.NumLinks-1:0]               lane_prbs_status;
+  logic              [Cfg.NumLinks-1:0]               link_test;
+  logic              [Cfg.NumLinks-1:0]               lane_prbs_clear;
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar link = 0; link < Cfg.NumLinks; link++) begin : gen_lane
@@ -97,8 +99,8 @@ module dtau_top
         .rel_i             (lane_rel[link/LaneGroupLinks]),
         .drop_i            (drop_lanes[link/LaneGroupLinks]),
         .mask_i            ({link_mask[1][link], link_mask[0][link]}),
-        .test_i            (1'b0),
-        .prbs_clear_i      (1'b0),
+        .test_i            (link_test[link]),
+        .prbs_clear_i      (lane_prbs_clear[link]),
         .word_o            (lane_word[link]),
         .word_valid_o      (lane_word_valid[link]),
         .word_index_o      (lane_word_index[link]),
@@ -344,7 +346,7 @@ module dtau_top
       .pu_cap_bank_i     (pu_cap_bank),
       .pu_cap_addr_i     (pu_cap_addr),
       .jet_lut_i         (jet_lut),
-      .link_tx_o         (cand_tx),
+      .tx_next_o         (cand_tx),
       .lut_status_o      (lut_status),
       .drop_o            (drop),
       .eg_drop_o         (eg_drop),
@@ -368,7 +370,7 @@ module dtau_top
       .xing_i         (jet_xing),
       .win_req_i      (jet_win_req),
       .win_rsp_o      (jet_win_rsp),
-      .link_tx_o      (jet_tx),
+      .tx_next_o      (jet_tx),
       .lut_report_o   (jet_lut),
       .drop_o         (jet_drop),
       .jet_valid_o    (jet_valid),
@@ -380,13 +382,20 @@ module dtau_top
       .jet_events_o   (jet_events)
   );
 
+  // Next words of the framers, and what the output stage makes of them
+  dtau_link_t                  tx_next       [NumTxLinks];
+  dtau_link_t                  link_tap      [NumTxLinks];
+  logic       [NumTxLinks-1:0] link_replaced;
+  logic       [NumTxLinks-1:0] out_test;
+  logic       [NumTxLinks-1:0] out_inject;
+
   // Tau on links 0 and 1, e/gamma on 2 and 3, jets on 4 and 5
   for (genvar link = 0; link < 4; link++) begin : gen_cand_tx
-    assign link_tx_o[link] = cand_tx[link];
+    assign tx_next[link] = cand_tx[link];
   end
 
-  assign link_tx_o[4] = jet_tx[0];
-  assign link_tx_o[5] = jet_tx[1];
+  assign tx_next[4] = jet_tx[0];
+  assign tx_next[5] = jet_tx[1];
 
   // ---------------------------------------------------------------------------
   // ENERGY SUMS
@@ -410,7 +419,7 @@ module dtau_top
       .jet_xing_i    (jet_start_xing),
       .jet_overflow_i(jet_overflow),
       .jet_events_i  (jet_events),
-      .link_tx_o     (link_tx_o[SumsLink])
+      .tx_next_o     (tx_next[SumsLink])
   );
 
   // ---------------------------------------------------------------------------
@@ -423,6 +432,8 @@ module dtau_top
   // verilator lint_off UNUSEDSIGNAL
   // Read by the register block once it drives the test bits.
   dtau_prbs_status_t [NumExchLanes-1:0]                   exch_prbs_status;
+  logic              [NumExchLanes-1:0]                   exch_test;
+  logic              [NumExchLanes-1:0]                   exch_prbs_clear;
   // verilator lint_on UNUSEDSIGNAL
 
   // The exchange lanes relock with the input lanes of group 0
@@ -433,8 +444,8 @@ module dtau_top
       .rst_ni         (rst_n),
       .exch_rx_i      (exch_rx_i),
       .drop_i         (drop_lanes[0]),
-      .test_i         ('0),
-      .prbs_clear_i   ('0),
+      .test_i         (exch_test),
+      .prbs_clear_i   (exch_prbs_clear),
       .frame_start_i  (tau_start),
       .frame_xing_i   (tau_start_xing),
       .sort_overflow_i(tau_overflow),
@@ -445,8 +456,25 @@ module dtau_top
       .rule_i         (ditau_rule),
       .status_o       (exch_status),
       .prbs_status_o  (exch_prbs_status),
-      .link_tx_o      (link_tx_o[DitauLink])
+      .tx_next_o      (tx_next[DitauLink])
   );
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT LINKS
+  // ---------------------------------------------------------------------------
+
+  for (genvar link = 0; link < NumTxLinks; link++) begin : gen_out_stage
+    dtau_out_stage u_out_stage (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .frame_i   (tx_next[link]),
+        .test_i    (out_test[link]),
+        .inject_i  (out_inject[link]),
+        .link_o    (link_tx_o[link]),
+        .tap_o     (link_tap[link]),
+        .replaced_o(link_replaced[link])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // READOUT
@@ -457,9 +485,9 @@ module dtau_top
   dtau_readout_status_t                    readout_status;
   dtau_link_t           [ReadoutLinks-1:0] readout_links;
 
-  // The frames are taken as they leave, from the output flops
+  // The readout records the framer words from the taps, in their pin cycles
   for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_readout_link
-    assign readout_links[link] = link_tx_o[link];
+    assign readout_links[link] = link_tap[link];
   end
 
   dtau_readout #(
@@ -476,6 +504,7 @@ module dtau_top
       .ctrl_i       (readout_ctrl),
       .region_id_i  (region_id),
       .link_tx_i    (readout_links),
+      .replaced_i   (link_replaced),
       .marks_clear_i(readout_marks_clear),
       .daq_tx_o     (daq_tx_o),
       .daq_ready_i  (daq_ready_i),
@@ -537,17 +566,14 @@ module dtau_top
       .readout_ctrl_o       (readout_ctrl),
       .readout_marks_clear_o(readout_marks_clear),
       .readout_status_i     (readout_status),
-      // verilator lint_off PINCONNECTEMPTY
-      // The lanes and output links under test are not wired yet.
-      .link_test_o          (),
-      .exch_test_o          (),
-      .out_test_o           (),
-      .out_inject_o         (),
-      .prbs_clear_o         (),
-      .exch_prbs_clear_o    (),
-      // verilator lint_on PINCONNECTEMPTY
-      .prbs_status_i        ('0),
-      .exch_prbs_status_i   ('0),
+      .link_test_o          (link_test),
+      .exch_test_o          (exch_test),
+      .out_test_o           (out_test),
+      .out_inject_o         (out_inject),
+      .prbs_clear_o         (lane_prbs_clear),
+      .exch_prbs_clear_o    (exch_prbs_clear),
+      .prbs_status_i        (lane_prbs_status),
+      .exch_prbs_status_i   (exch_prbs_status),
       .irq_o                (irq_o)
   );
 
@@ -568,14 +594,14 @@ module dtau_top
 
   jet_frames_with_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    link_tx_o[4].valid == link_tx_o[0].valid && link_tx_o[4].sof == link_tx_o[0].sof &&
-    link_tx_o[5].valid == link_tx_o[0].valid && link_tx_o[5].sof == link_tx_o[0].sof);
+    link_tap[4].valid == link_tap[0].valid && link_tap[4].sof == link_tap[0].sof &&
+    link_tap[5].valid == link_tap[0].valid && link_tap[5].sof == link_tap[0].sof);
 
   logic tau_sof;
   logic sums_sof;
 
-  assign tau_sof  = link_tx_o[0].sof;
-  assign sums_sof = link_tx_o[SumsLink].sof;
+  assign tau_sof  = link_tap[0].sof;
+  assign sums_sof = link_tap[SumsLink].sof;
 
   sums_frame_after_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -590,9 +616,9 @@ module dtau_top
   logic ditau_sof;
   logic ditau_valid;
 
-  assign tau_tx_valid = link_tx_o[0].valid;
-  assign ditau_sof    = link_tx_o[DitauLink].sof;
-  assign ditau_valid  = link_tx_o[DitauLink].valid;
+  assign tau_tx_valid = link_tap[0].valid;
+  assign ditau_sof    = link_tap[DitauLink].sof;
+  assign ditau_valid  = link_tap[DitauLink].valid;
 
   ditau_frame_after_the_others :
   assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -255,3 +255,12 @@ bind dtau_prbs_check dtau_cover_prbs u_cover (
     .in_flight_i (count || count1_q),
     .status_i    (status_o)
 );
+
+bind dtau_out_stage dtau_cover_out_stage u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_i   (test_i),
+    .inject_i (inject_i),
+    .waiting_i(waiting_q),
+    .frame_i  (frame_i)
+);

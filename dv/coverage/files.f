@@ -18,4 +18,5 @@ dv/coverage/dtau_cover_exchange.sv
 dv/coverage/dtau_cover_ditau.sv
 dv/coverage/dtau_cover_readout.sv
 dv/coverage/dtau_cover_prbs.sv
+dv/coverage/dtau_cover_out_stage.sv
 dv/coverage/dtau_cover_bind.sv
