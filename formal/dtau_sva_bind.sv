@@ -11,7 +11,16 @@ bind dtau_timing dtau_timing_sva #(.Cfg(Cfg)) u_timing_sva (.*);
 
 bind dtau_link_fsm dtau_link_fsm_sva #(.Cfg(Cfg)) u_link_fsm_sva (.*);
 
-bind dtau_top dtau_top_latency_sva #(.Cfg(Cfg)) u_latency_sva (.*);
+// The frame timing is checked on the framer words at the taps, since a link
+// under test carries the pattern instead.
+bind dtau_top dtau_top_latency_sva #(
+    .Cfg(Cfg)
+) u_latency_sva (
+    .clk_i    (clk_i),
+    .rst_n    (rst_n),
+    .rel      (rel),
+    .link_tx_o(link_tap)
+);
 
 bind dtau_top dtau_seed_sva #(
     .Cfg(Cfg)
