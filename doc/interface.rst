@@ -2496,17 +2496,21 @@ Lanes under test
 
 A lane under test is out of the trigger, exactly as a dropped link.
 
-- Errors. From the cycle after the write that sets its test bit until the
-  cycle of the write that clears it, the lane moves none of its counters
-  (LINK_STATUS or EXCH_STATUS and EXCH_COUNT) and sets no sticky error bit,
-  whatever the frames released or judged in that time.
+- Errors. A lane counts and flags a frame in the cycle in which it judges
+  it (an input lane at the release start for the window and at the tenth
+  released word for the class, an exchange lane at R(n) + 58). When the
+  test bit is 1 in that cycle, the lane moves none of its counters
+  (LINK_STATUS or EXCH_STATUS and EXCH_COUNT), sets no sticky error bit and
+  leaves the last class of EXCH_STATUS as it was. So the errors stop from
+  the cycle after the write that sets the bit until the cycle of the write
+  that clears it.
 - State and validity. Let X(n) be the lane's test bit held in cycle
   R(n) - 1 for an input lane, and in cycle R(n) + 44 for an exchange lane.
   For a crossing n with X(n) = 1 the lane skips the alignment step and the
   window check of its state machine (the out-of-window flag holds), goes
   DOWN, or stays DOWN, with its counts at zero, and its towers are invalid
-  in crossing n (an exchange lane is not used for crossing n). Leaving UP
-  this way sets no sticky bit. Crossings with X(n) = 0 follow the normal
+  in crossing n (an exchange lane is not used for crossing n and keeps its
+  last class). Leaving UP this way sets no sticky bit. Crossings with X(n) = 0 follow the normal
   rules, so a crossing never uses part of a frame.
 - Leaving test. From the first crossing with X(n) = 0 the lane is DOWN and
   rejoins by the normal rule: the next BC0 frame in the window, then eight

@@ -44,7 +44,10 @@ module dtau_exch_lanes #(
         .tau_o         (lane_tau[lane]),
         .result_valid_o(result_valid[lane]),
         .result_o      (result[lane]),
-        .status_o      (status[lane])
+        .status_o      (status[lane]),
+        .test_i        (1'b0),
+        .prbs_clear_i  (1'b0),
+        .prbs_status_o ()
     );
   end
 

@@ -28,7 +28,10 @@ module dtau_lane_recovery #(
       .word_index_o      (),
       .col_valid_o       (col_valid),
       .col_valid_strobe_o(col_valid_strobe),
-      .status_o          ()
+      .status_o          (),
+      .test_i            (1'b0),
+      .prbs_clear_i      (1'b0),
+      .prbs_status_o     ()
   );
 
   dtau_lane_recovery_env u_env (

@@ -9,7 +9,9 @@ bind dtau_link_fsm dtau_cover_link_fsm u_cover (
     .drop_i       (drop_i),
     .state_i      (state_q),
     .state_next_i (state_d),
-    .frame_class_i(frame_class)
+    .frame_class_i(frame_class),
+    .test_i       (test_i),
+    .hold_i       (hold)
 );
 
 bind dtau_csr dtau_cover_csr u_cover (
@@ -204,8 +206,12 @@ bind dtau_exch_lane dtau_cover_exchange u_cover (
     .trailer_i    (trailer),
     .frame_class_i(frame_class),
     .state_i      (state_aligned),
-    .state_next_i (state_next),
-    .used_i       (result_o.used)
+    .state_next_i  (state_next),
+    .used_i        (result_o.used),
+    .test_i        (test_i),
+    .hold_i        (trailer && hold_q),
+    .load_i        (load),
+    .state_before_i(state)
 );
 
 bind dtau_ditau dtau_cover_ditau #(
