@@ -213,7 +213,10 @@ module dtau_readout_window_sva
       for (int link = 0; link < ReadoutLinks; link++) begin
         if (!pair_ded[link]) begin
           if (row_index == 3'(ReadoutRows - 1)) begin
-            row_data_ok &= pair[link] == {WordBits'(0), words_q[slot][link][ReadoutWords-1]};
+            // Link 0 keeps the output test bits of the crossing in [39:32]
+            row_data_ok &= pair[link][WordBits-1:0] == words_q[slot][link][ReadoutWords-1]
+                && pair[link][2*WordBits-1:WordBits+8] == '0
+                && (link == 0 || pair[link][WordBits+7:WordBits] == '0);
           end else begin
             row_data_ok &= pair[link] == {words_q[slot][link][word+1], words_q[slot][link][word]};
           end

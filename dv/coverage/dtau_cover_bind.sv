@@ -129,7 +129,7 @@ bind dtau_eg_cluster dtau_cover_eg_cluster #(
 bind dtau_top dtau_cover_eg_links u_cover (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .link_tx_i(link_tx_o)
+    .link_tx_i(link_tap)
 );
 
 bind dtau_jet_finder dtau_cover_jet_finder #(
