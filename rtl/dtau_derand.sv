@@ -7,7 +7,7 @@ module dtau_derand
     input  logic                              clk_i,
     input  logic                              rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Busy reads the lock only, and L1A_LAT belongs to the L1A unit.
+    // Busy reads the lock only, and ENABLE and L1A_LAT belong to the L1A unit.
     input  dtau_timing_status_t               timing_i,
     input  dtau_readout_ctrl_t                ctrl_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -292,7 +292,7 @@ module dtau_derand
       busy_o <= 1'b1;
     end else begin
       hold_q <= hold_next;
-      busy_o <= !timing_i.locked || (ctrl_i.enable && hold_next);
+      busy_o <= !timing_i.locked || hold_next;
     end
   end
 
@@ -342,6 +342,10 @@ module dtau_derand
 
   a_busy_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !timing_i.locked |=> busy_o);
+
+  // Busy follows H while locked, whatever ENABLE says.
+  a_busy_follows_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timing_i.locked |=> busy_o == hold_q);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

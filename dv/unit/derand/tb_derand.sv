@@ -148,6 +148,7 @@ module tb_derand;
   int cover_busy_q;
   int cover_hold_kept;
   int cover_enable_off_hold;
+  int cover_enable_toggled_busy;
   int cover_unlocked;
   int cover_clear;
   int cover_sec;
@@ -430,7 +431,7 @@ module tb_derand;
     end
     if (!enable_in && hold && locked_now()) cover_enable_off_hold++;
     if (!locked_now()) cover_unlocked++;
-    busy_model = !locked_now() || (enable_in && hold);
+    busy_model = !locked_now() || hold;
 
     high_p = marks_clear ? next_p : (next_p > high_p ? next_p : high_p);
     high_q = marks_clear ? next_q : (next_q > high_q ? next_q : high_q);
@@ -811,6 +812,37 @@ module tb_derand;
     ready_mode = ReadyHigh;
     wait_idle();
 
+    // ENABLE cleared and set again with fragments queued and busy high: busy
+    // stays high over the same fragments, and with ENABLE clear it falls
+    // only once the queue drains below the thresholds
+    busy_on_in  = Fp - K;
+    busy_off_in = Fp / 4;
+    ready_mode  = ReadyLow;
+    while (occ_p < busy_on_in) l1a(1);
+    cycles(3);
+    checks++;
+    if (busy !== 1'b1) fail("busy low with P at BUSY_ON");
+    repeat (8) begin
+      enable_in = !enable_in;
+      if ($urandom_range(1) == 1) l1a(1);
+      repeat ($urandom_range(12, 1)) begin
+        step();
+        checks++;
+        if (busy !== 1'b1) fail($sformatf("busy fell with ENABLE %b and Q %0d", enable_in, occ_q));
+      end
+    end
+    cover_enable_toggled_busy++;
+    enable_in = 1'b0;
+    cycles(4);
+    checks++;
+    if (busy !== 1'b1) fail("busy fell with ENABLE clear and fragments queued");
+    ready_mode = ReadyHigh;
+    wait_idle();
+    cycles(2);
+    checks++;
+    if (busy !== 1'b0) fail("busy high with ENABLE clear and nothing queued");
+    enable_in = 1'b1;
+
     // Relock with rows in flight, then L1As while unlocked in every cycle
     busy_on_in  = Fp - K;
     busy_off_in = Fp / 4;
@@ -890,6 +922,7 @@ module tb_derand;
     require(cover_busy_q, "busy set by Q");
     require(cover_hold_kept, "busy held between the thresholds");
     require(cover_enable_off_hold, "ENABLE cleared while busy holds");
+    require(cover_enable_toggled_busy, "ENABLE toggled with fragments queued, busy kept");
     require(cover_unlocked, "unlocked");
     require(cover_clear, "marks cleared");
     require(cover_sec, "corrected pair");
