@@ -2025,8 +2025,10 @@ cycles.
 The busy flag follows the Interface specification, Busy. The hold flag H
 is computed from the registered P and Q with BUSY_ON, BUSY_OFF and
 Fd - K, and ``busy_o`` is a flop that is high in reset, high while
-unlocked and ENABLE and H otherwise. A set and a clear in one cycle, which
-the register ranges rule out, give a set.
+unlocked and H otherwise. ENABLE does not reach it, so clearing and setting
+ENABLE with fragments queued cannot let ``busy_o`` fall and rise again over
+the same fragments. A set and a clear in one cycle, which the register
+ranges rule out, give a set.
 
 Cycles, for an L1A in cycle c with nothing queued and ``daq_ready_i`` high:
 

@@ -383,8 +383,8 @@ not yet in RTL.
        timing system may send K more L1As on top of those it sent after the
        first rise. Found by the busy proof, not by the review.
      - medium (lost L1A while the timing system obeys busy)
-     - The specification allows ENABLE to be set only while Q is 0. The
-       design is unchanged, since with ENABLE clear busy follows only the
-       lock, as planned.
-     - proof ``readout_busy`` task ``levels``, which assumes the rule and
-       fails at step 82 on a lost L1A without it
+     - ``busy_o`` no longer depends on ENABLE. It is high when the timing
+       unit is unlocked or H is set, so with ENABLE clear and fragments
+       queued it keeps following the occupancies and cannot fall and rise
+       again over the same fragments. Software may write ENABLE at any time.
+     - proof ``readout_busy`` in ``make formal`` (no truncation or loss with ENABLE, BUSY_ON and BUSY_OFF free in every cycle within their legal ranges), top case ``readout_enable_busy`` (ENABLE cleared and set again with fragments queued), derandomizer unit testbench (ENABLE toggled with fragments queued, ``busy_o`` kept high)

@@ -2160,19 +2160,20 @@ occupancies with hysteresis on P:
 - otherwise H keeps its value.
 
 ``busy_o`` is high in cycle t + 1 when the timing unit is unlocked in cycle
-t, or when READOUT_CTRL.ENABLE is 1 in cycle t and H is set for cycle t + 1.
-It is high while reset is asserted and until it has been released inside. So
-an L1A in cycle c that brings P to BUSY_ON raises ``busy_o`` in cycle c + 3.
+t, or when H is set for cycle t + 1. It does not depend on
+READOUT_CTRL.ENABLE: with ENABLE clear and fragments still queued,
+``busy_o`` keeps following the occupancies, and with nothing queued H
+clears by the rules above. It is high while reset is asserted and until it
+has been released inside. So an L1A in cycle c that brings P to BUSY_ON
+raises ``busy_o`` in cycle c + 3.
 
 The timing system's reaction rule: when ``busy_o`` rises in cycle b, it
 sends no L1A in cycle b + 10K or later while ``busy_o`` stays high, so at
 most K more L1As follow (80 cycles in the full and min builds, 20 in the
 reduced build). With BUSY_ON at most Fp - K, as the register enforces, a
 timing system that keeps this rule never meets a truncated or lost L1A,
-provided that software sets READOUT_CTRL.ENABLE only while Q is 0. Setting
-ENABLE with fragments queued can raise ``busy_o`` a second time over the
-same fragments, and the K L1As allowed after that rise can then be
-truncated or lost.
+whatever software writes to READOUT_CTRL (ENABLE, BUSY_ON and BUSY_OFF) and
+whenever it writes it.
 
 Fragment
 ~~~~~~~~
@@ -2287,7 +2288,7 @@ State, reset, relock and the enable
    * - ``daq_tx_o`` valid, ``busy_o``
      - low, high
      - fragments continue, busy high while unlocked
-     - fragments continue, busy follows only the lock
+     - fragments continue, busy follows the occupancies and the lock
    * - event number, not-synchronised flag
      - 0, set
      - kept
