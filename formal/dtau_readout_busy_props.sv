@@ -19,7 +19,6 @@ module dtau_readout_busy_props #(
 
   // TIMING SYSTEM HISTORY
   logic                   busy_q;
-  logic                   enable_q;
   logic [ WindowBits-1:0] since_rise_q;  // cycles since busy_o rose, while it stays high
   logic [SpacingBits-1:0] since_l1a_q;  // cycles since the last strobe, up to a crossing
   logic [ WindowBits-1:0] since_rise;
@@ -29,12 +28,10 @@ module dtau_readout_busy_props #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q       <= 1'b1;
-      enable_q     <= 1'b0;
       since_rise_q <= '0;
       since_l1a_q  <= SpacingBits'(CyclesPerBx - 1);
     end else begin
-      busy_q   <= busy_o;
-      enable_q <= ctrl_i.enable;
+      busy_q <= busy_o;
       if (!busy_o) begin
         since_rise_q <= '0;
       end else if (since_rise != WindowBits'(Window)) begin
@@ -51,14 +48,12 @@ module dtau_readout_busy_props #(
   end
 
   // ENVIRONMENT
-  // The register refuses other thresholds. ENABLE is set only with the
-  // readout empty, because a busy_o that falls with ENABLE and rises again
-  // would allow K more L1As on top of those already queued.
+  // The register refuses other thresholds. ENABLE and both thresholds are
+  // otherwise free in every cycle, so software may write them at any time.
   always_comb begin
     if (rst_ni) begin
       busy_on_legal : assume (ctrl_i.busy_on != '0 && 32'(ctrl_i.busy_on) <= Slots - Reaction);
       busy_off_legal : assume (ctrl_i.busy_off != '0 && ctrl_i.busy_off <= ctrl_i.busy_on);
-      enable_when_empty : assume (!ctrl_i.enable || enable_q || status_o.desc_occ == '0);
       if (l1a_i) begin
         one_l1a_per_crossing : assume (since_l1a_q == SpacingBits'(CyclesPerBx - 1));
         reaction_rule : assume (!busy_o || since_rise < WindowBits'(Window));

@@ -24,7 +24,6 @@ module dtau_readout_busy_sva #(
   // The claim holds only while the timing system has kept its rule since
   // reset, so a broken rule turns the checks below off until the next reset.
   logic busy_q;
-  logic enable_q;
   int   since_rise_q;
   int   since_l1a_q;
   int   since_rise;
@@ -33,20 +32,17 @@ module dtau_readout_busy_sva #(
 
   assign since_rise = (busy_o && !busy_q) ? 0 : since_rise_q;
   assign broken = (l1a_i && (since_l1a_q < CyclesPerBx - 1 || (busy_o && since_rise >= Window)))
-      || (ctrl_i.enable && !enable_q && status_o.desc_occ != '0)
       || ctrl_i.busy_on == '0 || 32'(ctrl_i.busy_on) > Slots - Reaction
       || ctrl_i.busy_off == '0 || ctrl_i.busy_off > ctrl_i.busy_on;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q       <= 1'b1;
-      enable_q     <= 1'b0;
       since_rise_q <= 0;
       since_l1a_q  <= CyclesPerBx - 1;
       kept_q       <= 1'b1;
     end else begin
       busy_q       <= busy_o;
-      enable_q     <= ctrl_i.enable;
       since_rise_q <= busy_o ? since_rise + 1 : 0;
       since_l1a_q  <= l1a_i ? 0 : since_l1a_q + 1;
       kept_q       <= kept_q && !broken;
