@@ -1,14 +1,17 @@
 [options]
 mode bmc
-depth 80
+depth 95
 timeout 1800
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D DTAU_BUILD_REDUCED rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_readout_window_props.sv --top dtau_formal_reset --top dtau_readout_window_props
-read_slang -D DTAU_BUILD_REDUCED --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p dtau_readout_window_env.sv dtau_readout_window_bind.sv dtau_readout_window_reset_bind.sv --top dtau_readout_window_env
+# Formal only: the reduced build with a latency buffer of D = 2 crossings
+# (CfgReducedShortBuffer), so that an L1A at the oldest edge of the recorded
+# window, A = D + 5 + q, is within the depth. The RTL takes D from Cfg.
+read_slang -D DTAU_BUILD_REDUCED -G Cfg=dtau_pkg::CfgReducedShortBuffer rtl/dtau_pkg.sv dtau_formal_reset.sv dtau_readout_window_props.sv --top dtau_formal_reset --top dtau_readout_window_props
+read_slang -D DTAU_BUILD_REDUCED -G Cfg=dtau_pkg::CfgReducedShortBuffer --unroll-limit=10000 --ignore-assertions -y rtl -Y .sv rtl/dtau_pkg.sv --blackboxed-module dtau_ram_1p dtau_readout_window_env.sv dtau_readout_window_bind.sv dtau_readout_window_reset_bind.sv --top dtau_readout_window_env
 prep -top dtau_readout_window_env
 cutpoint -blackbox
 # The occupancies and the encoded row are cut free, so an L1A may meet any

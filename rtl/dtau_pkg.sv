@@ -97,6 +97,32 @@ package dtau_pkg;
       HasPileup: 1'b1
   };
 
+  // Formal only: the reduced build with a latency buffer of two crossings,
+  // so that the readout_window proof reaches the oldest edge of the recorded
+  // window within its depth. No build uses it.
+  localparam dtau_cfg_t CfgReducedShortBuffer = '{
+      NumLinks: 4,
+      GridRows: 6,
+      GridCols: 8,
+      HaloRows: 1,
+      HaloCols: 1,
+      EtBits: 4,
+      IsoHalfRows: 1,
+      IsoHalfCols: 1,
+      MergeRows: 2,
+      RowKeep: 2,
+      NumOut: 4,
+      IetaBinBits: 2,
+      NttShift: 2,
+      JetHalf: 1,
+      ReadoutXings: 2,
+      DerandFragments: 4,
+      DerandDescs: 8,
+      BusyReaction: 2,
+      HasSpy: 1'b1,
+      HasPileup: 1'b1
+  };
+
   // Build selection for tools that cannot pass a struct parameter
 `ifdef DTAU_BUILD_MIN
   localparam dtau_cfg_t CfgBuild = CfgMin;
