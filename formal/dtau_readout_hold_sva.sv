@@ -5,15 +5,8 @@ module dtau_readout_hold_sva (
     input logic                daq_ready_i
 );
 
-  port_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      daq_tx_o.valid && !daq_ready_i |=> daq_tx_o.valid && $stable(
-      {daq_tx_o.data, daq_tx_o.sof, daq_tx_o.eof}
-  ));
-
-  no_gap_in_fragment :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      daq_tx_o.valid && !daq_tx_o.eof |=> daq_tx_o.valid);
+  // The hold under backpressure and the no-gap rule of the port are the
+  // sender's own a_port_hold and a_no_gap, so only this one is added here.
 
   // Word 0 follows a last word or an idle port
   sof_after_fragment :

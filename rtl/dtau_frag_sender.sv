@@ -379,6 +379,8 @@ module dtau_frag_sender
   // ASSERTIONS
   // The reset only disables the checks below, it is not sampled as data.
   // verilator lint_off SYNCASYNCNET
+  // The two port rules that readout_hold proves as port_held and
+  // no_gap_in_fragment. They are the only copies run in simulation.
   a_port_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       daq_tx_o.valid && !daq_ready_i |=> daq_tx_o.valid && $stable(
