@@ -317,7 +317,7 @@ not yet in RTL.
      - Skew registers delay links 0 to 5 by eight cycles and link 6 by
        three, so row p holds pair p of every link and is written whole at R
        + 55, 57, 59, 61 and 62. The other five cycles of each crossing read.
-     - top case ``readout_back_to_back`` (L1As in consecutive crossings for a whole derandomizer depth, every fragment word against the model), the latency buffer unit testbench (every write and read cycle of the RAM port), the assertion of the latency buffer that no read meets a write, proof ``readout_window`` (no read meets a write, and the row read for an accepted crossing is that crossing's own write, bounded at 80 cycles)
+     - top case ``readout_back_to_back`` (L1As in consecutive crossings for a whole derandomizer depth, every fragment word against the model), the latency buffer unit testbench (every write and read cycle of the RAM port), the assertion of the latency buffer that no read meets a write, proof ``readout_window`` (no read meets a write, and the row read for an accepted crossing is that crossing's own write, at a formal-only latency buffer of two crossings to 95 cycles, which reaches both edges of the recorded window)
    * - T
      - Ready low, BUSY_ON 4 and a payload of 8. The timing system still
        sends L1As while it reacts to busy, and with BUSY_ON 1 busy is high
