@@ -320,47 +320,33 @@ failing case, its severity and the fix. Every finding is covered as below.
 
 ## Known issues
 
-- `make pnr-unit-readout` fails setup at WC by 96 ps on revision 1971d2a
-  (88 endpoints, meets at BC and meets hold), the fifth layout of the
-  readout alone. The paths come in through ports budgeted at half the
-  cycle: `timing_i` bx_start into the L1A unit's orbit and slot registers
-  and `daq_ready_i` into the sender's port and CRC registers, each behind
-  more than 1.3 ns of hold buffers, and READOUT_CTRL.ENABLE through two
-  gates of the L1A decision to the event bits of `status_o`. The reduced
-  top, laid out whole with the readout, meets every check, with +649 ps on
-  `daq_ready_i`, and the L1A unit, latency buffer and derandomizer meet
-  alone. Decoding bx_start into a flop in the timing unit and registering
-  the four L1A events before the counters (which moves those counts one
-  edge later) would take the readout off the list. Its routed netlist is
-  equal to its RTL from any state.
-- The fragment sender laid out alone fails setup at WC by 197 ps (revision
-  eab0191) on its handshake paths with the derandomizer, which run from an
-  input to an output with half the cycle at both ends. The same paths meet
-  in the derandomizer's layout (+207 ps). The router also warned during the
-  readout layout that a buffered net ahead of the clear pin of
+- The readout is signed off by the layouts of its three parts (L1A unit,
+  latency buffer, derandomizer with the sender). The wrapper holds no logic
+  of its own, and the fragment sender's handshake paths with the
+  derandomizer meet inside the derandomizer's layout, so neither is laid
+  out for sign-off. The router warned during an earlier layout of the
+  wrapper that a buffered net ahead of the clear pin of
   `u_latency_buffer.last_pair_q` may be disturbed by its neighbours. The
   flow checks no crosstalk after routing.
-- The latency buffer laid out alone meets setup by 16 ps, in its second
-  layout and only with 50 ps of setup kept in reserve during repair (the
-  Synthesis and layout notes).
+- The skipped, lost, no-data and truncated events of the L1A unit reach the
+  counters of the register block with half the cycle budgeted at each end.
+  Registering them would move those counts one edge later, so they stay
+  as they are (the Synthesis and layout notes, Readout boundaries).
 - The readout proofs are partly bounded (depths in the Verification notes).
   `readout_order` (every L1A once, in order, with consecutive event
   numbers and the gap flag) covers 38 cycles, which hold a full queue, lost
   L1As and two whole fragments. `readout_busy` proves no truncation or loss
   without a bound only with the sender cut and its fragment ends assumed,
   and checks those assumptions with the sender to 56 cycles. The no-gap
-  part of `readout_hold` covers 46 cycles, and `readout_window` 80 cycles,
-  which reach the newest edge of the recorded window but not the oldest.
-  The rest is checked by the concurrent copies in every top-level test.
-- The busy claim holds only when software sets READOUT_CTRL.ENABLE with the
-  descriptor queue empty (the Interface specification, Busy). The design
-  does not refuse an earlier write.
-- The readout cases plant upsets in the derandomizer only in rows 2 to 4.
-  The specification does not fix when the derandomizer reads its RAM, so a
-  sender that reads rows 0 and 1 as soon as they are written would meet it,
-  and an upset planted later would never reach the port. The readout error
-  counts and sticky bit 18 are checked as settled by the trailer handshake,
-  and sticky bits 16 and 17 within a few cycles, not cycle by cycle.
+  part of `readout_hold` covers 46 cycles. `readout_window` reaches both
+  edges of the recorded window only at a formal-only latency buffer of two
+  crossings, to 95 cycles, which covers release latencies up to 8 cycles.
+  At the real depths it neither closed by induction nor reached the oldest
+  edge in 15 minutes. The rest is checked by the concurrent copies in every
+  top-level test.
+- The readout error counts and sticky bit 18 are checked as settled by the
+  trailer handshake, and sticky bits 16 and 17 within a few cycles, not
+  cycle by cycle.
 - The DAQ sink of the testbench checks `busy_o` only around reset. A late
   `busy_o` at other times is caught by the testbench's comparison with the
   model (planted faults in the Verification notes).
