@@ -14,7 +14,20 @@ schedule that never stalls. Only the AXI4-Lite
 register port has backpressure. On every level-1 accept the readout sends
 what the eight output links carried for the accepted crossing as a fragment
 on a DAQ port with valid/ready backpressure, and raises `busy_o` to throttle
-the timing system before anything is lost.
+the timing system before anything is lost. Every input lane, exchange lane
+and output link can carry a PRBS-31 test pattern instead of frames, so a
+link can be commissioned and its bit error rate measured while the trigger
+runs on the others.
+
+Release 1.4 adds the PRBS link test: a checker on every input and exchange
+lane, a generator in one output stage per output link, and the test
+registers. A lane under test is taken out of the trigger like a dropped
+link, and the readout keeps recording the frames the framers formed, with
+the links under test marked in every fragment. Release 1.3.1 fixed the
+misses of release 1.3. `busy_o` now follows the occupancies whatever
+software writes to READOUT_CTRL, the readout is signed off by the layouts
+of its three parts, the latency buffer meets with the default repair
+settings, and the cases plant upsets in every derandomizer row.
 
 Release 1.3 closes the readout on level-1 accept. Its order, its busy
 rule, the DAQ port under backpressure and the window of recorded crossings
@@ -64,8 +77,14 @@ the revision they were taken on.
  | and the neighbour taus, di-tau framer                           |
  +-----------------------------------------------------------------+
 
- link_tx_o[0..7] as sent
+ framer next words of links 0..7
       |
+      v
+ +-----------------------------------------------------------------+
+ | dtau_out_stage x 8: output register, PRBS-31 generator and its  |--> link_tx_o[0..7]
+ | select (OUT_TEST), tap register of the framer word              |
+ +-----------------------------------------------------------------+
+      | taps: the framer words in their pin cycles
       v
  +-----------------------------------------------------------------+
  | dtau_readout: l1a_i, ecr_i sampling and event number (dtau_l1a),|--> daq_tx_o
@@ -179,6 +198,21 @@ the block, and the specification decides any disagreement.
   and lost L1As, L1As skipped while disabled and uncorrectable pairs are
   flagged in the fragments and counted, and a gap flag marks the first
   fragment after any missing event.
+- PRBS-31 link test in every build. Each of the 36 input lanes and four
+  exchange lanes has a checker on its input register, which skips words
+  whose 31 state bits are zero, locks after eight predicted words, then
+  runs its own generator so that one flipped bit counts exactly one error,
+  and loses the lock only after 16 errored words in a row. It counts bit
+  errors (32 bits), words compared while locked (48 bits, read through a
+  holding register) and lock losses (8 bits), all saturating, in a
+  compare, popcount and add pipeline whose count enable is fixed at the
+  compare. A lane under test is held DOWN with its towers invalid, counts
+  no link error and raises no link interrupt, and rejoins by the normal
+  rule when the test ends. Each output link can send the pattern instead
+  of its frames (OUT_TEST), with one flipped bit per OUT_TEST_INJECT write,
+  and returns to its frames only at a frame start. The readout records the
+  framer words from a tap register beside each output register, and every
+  fragment's trailer says which links sent the pattern for its crossing.
 - Spy RAM of 64 crossings between the lane release and the grid (full and
   reduced builds). It captures the payload and link validity of 64
   consecutive crossings, or plays its contents to the grid in place of the
@@ -197,7 +231,9 @@ rule, and `include/dtau_regs.h` the addresses.
 | 0x0004C to 0x0007C | SPY_CTRL, EG_THR, EG_DROP_COUNT, JET_THR, JET_DROP_COUNT, SUM_THR, HT_THR, REGION_ID, EXCH_ID, EXCH_MASK, DITAU_THR, DITAU_WP, DITAU_DR2 |
 | 0x00080 to 0x0009C | SUM_COEF of each core row |
 | 0x000A0 to 0x000B8 | READOUT_CTRL (enable, L1A_LAT, BUSY_ON, BUSY_OFF), READOUT_STATUS (occupancies, high-water marks, busy), READOUT_EVENT, READOUT_L1A_COUNT, READOUT_LOSS_COUNT, READOUT_SKIP_COUNT, READOUT_ECC_COUNT |
+| 0x000C0 to 0x000D0 | LINK_TEST0/1, EXCH_TEST, OUT_TEST, OUT_TEST_INJECT (write only) |
 | 0x00100, 0x00200 | LINK_STATUS per link, EXCH_STATUS and EXCH_COUNT per exchange lane |
+| 0x00400, 0x00800 | PRBS_STATUS of each input lane and EXCH_PRBS_STATUS of each exchange lane, four words each (state and lock losses, bit errors, words low and high) |
 | 0x01000 to 0x11FFF | LUT windows, shadow and active banks |
 | 0x20000 | spy window |
 
