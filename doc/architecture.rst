@@ -11,12 +11,12 @@ stalls. Only the AXI4-Lite slave has backpressure.
                     (rx, CRC, elastic      (capture,   (double     (LUT and      (maxima, clusters,
                      buffer, link FSM)      playback)   buffer)     subtraction)  isolation, pre-sort)
      -> dtau_cand_path: dtau_calib -> dtau_sorter -> dtau_iso_decision
-                        -> dtau_out_framer -> link_tx_o[0:3]
+                        -> dtau_out_framer -> dtau_out_stage -> link_tx_o[0:3]
    dtau_pileup -> dtau_jet_finder -> dtau_jet_path: dtau_sorter -> jet LUT -> dtau_out_framer
-                                                    -> link_tx_o[4:5]
+                                                    -> dtau_out_stage -> link_tx_o[4:5]
    dtau_pileup, dtau_jet_path -> dtau_energy_sums: dtau_tower_sums, dtau_jet_sums
-                                 -> dtau_sums_framer -> link_tx_o[6]
-   exch_rx_i[4], dtau_cand_path -> dtau_exchange -> link_tx_o[7]
+                                 -> dtau_sums_framer -> dtau_out_stage -> link_tx_o[6]
+   exch_rx_i[4], dtau_cand_path -> dtau_exchange -> dtau_out_stage -> link_tx_o[7]
    dtau_timing (bc0_i, BX and orbit, release timeline, tag, commit)
    dtau_csr (AXI4-Lite, registers, counters, sticky errors, irq_o)
 
@@ -2120,7 +2120,8 @@ stored bits against the flags of the last nine cycles of the row 4 write.
 Readout
 -------
 
-The readout taps ``link_tx_o`` as sent and has no path back into the trigger
+The readout takes the framer words from the tap registers of the output
+stages, in the cycles they leave the pins, and has no path back into the trigger
 units, so it cannot move an output frame. It is one wrapper,
 ``dtau_readout``, with four units. Every cycle figure below counts from the
 cycle c of the L1A strobe or from the release R of a crossing.
@@ -2402,14 +2403,16 @@ derandomizer and register block flops and pass a few gates.
 Latency buffer
 ~~~~~~~~~~~~~~
 
-``dtau_latency_buffer`` taps ``link_tx_o`` as sent. Skew registers delay
+``dtau_latency_buffer`` reads the tap registers of the output stages, which
+hold the framer words in their pin cycles. Skew registers delay
 links 0 to 5 by 8 cycles and link 6 by 3, so word w of every link lines up
 with word w of link 7 in R + 54 + w. The pair of a link is
 {word 2p + 1, word 2p}, with word 2p taken from a register of the previous
 aligned word and word 2p + 1 from the aligned word of the cycle. Row 4
-holds {0, word 8}. A row is written whole, with no write mask, in the cycle
+holds {0, word 8}, except that bits [39:32] of link 0 hold the output test
+bits of the crossing. A row is written whole, with no write mask, in the cycle
 in which link 7 shows word 2p + 1 (word 8 for row 4), so the pair of link 7
-is encoded from the pins. Those pins leave the di-tau framer flops.
+is encoded from its tap register.
 
 The SECDED code is linear, so we encode each half of a pair on its own and
 join the two codes by XOR. A link has three encoders: the word of the cycle
