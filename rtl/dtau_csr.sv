@@ -158,8 +158,16 @@ module dtau_csr
   // The SUM_COEF enables take a kept copy of their select, loaded with the
   // decode, and the AXI valids join last. Through the shared accept terms the
   // valids reached the 32 enables of a coefficient row too late.
-  (* keep *)logic sum_coef_sel_q;
+  (* keep *) logic sum_coef_sel_q;
   logic sum_coef_write;
+
+  // The LINK_STATUS clears take a kept one-hot of their link and the strobe
+  // check in the same way. Through the shared accept terms the valids reached
+  // the link counters too late in the min build.
+  (* keep *) logic [Cfg.NumLinks-1:0] link_clear_sel_q;
+  logic write_handshake;
+
+  assign write_handshake = axil_req_i.awvalid && axil_req_i.wvalid && write_state_q == WriteAccept;
 
   assign sum_coef_write = axil_req_i.awvalid && axil_req_i.wvalid && write_state_q == WriteAccept
       && sum_coef_sel_q && write_strobe_ok_q && !commit_busy;
@@ -169,6 +177,7 @@ module dtau_csr
       write_state_q <= WriteIdle;
       write_decode_q <= '0;
       sum_coef_sel_q <= 1'b0;
+      link_clear_sel_q <= '0;
       write_data_q <= '0;
       write_strobe_ok_q <= 1'b0;
       bresp_q <= AxiOkay;
@@ -176,9 +185,13 @@ module dtau_csr
       unique case (write_state_q)
         WriteIdle: begin
           if (axil_req_i.awvalid && axil_req_i.wvalid) begin
-            write_state_q <= WriteAccept;
+            write_state_q  <= WriteAccept;
             write_decode_q <= write_decode;
             sum_coef_sel_q <= write_decode.sel == SelSumCoef;
+            for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
+              link_clear_sel_q[link] <= write_decode.sel == SelLinkStatus
+                  && write_decode.index == 6'(link) && axil_req_i.wstrb == 4'hF;
+            end
             write_data_q <= axil_req_i.wdata;
             write_strobe_ok_q <= axil_req_i.wstrb == 4'hF;
           end
@@ -444,7 +457,7 @@ module dtau_csr
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .status_i(lane_status_i[link]),
-        .clear_i (clear_taken && write_decode_q.sel == SelLinkStatus && write_decode_q.index == 6'(link)),
+        .clear_i(write_handshake && link_clear_sel_q[link]),
         .value_o(link_status[link])
     );
   end
@@ -672,6 +685,13 @@ module dtau_csr
   sum_coef_select_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sum_coef_sel_q == (write_decode_q.sel == SelSumCoef));
+
+  for (genvar link = 0; link < Cfg.NumLinks; link++) begin : gen_link_clear_copy
+    link_clear_select_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_clear_sel_q[link] == (write_strobe_ok_q && write_decode_q.sel == SelLinkStatus
+        && write_decode_q.index == 6'(link)));
+  end
 
   status_clear_in_write_handshake :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
