@@ -92,7 +92,7 @@ mutants:
 
 # SYNTHESIS AND TIMING
 
-SYNTH_UNITS = timing link_lane grid row_pipe jet_finder tower_sums energy_sums cand_path csr
+SYNTH_UNITS = timing link_lane prbs_check grid row_pipe jet_finder tower_sums energy_sums cand_path out_stage csr
 SYNTH_TARGETS = $(addprefix synth-,$(LINT_BUILDS))
 SYNTH_UNIT_TARGETS = $(addprefix synth-unit-,$(SYNTH_UNITS))
 .PHONY: $(SYNTH_TARGETS) $(SYNTH_UNIT_TARGETS)

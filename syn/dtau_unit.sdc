@@ -42,6 +42,13 @@ proc top_bit {name below} {
 # two layouts together cover the path at the top.
 set driver_share 800.0
 
+# OUTPUT STAGE BOUNDARY
+# The framers hand their next word to the output stage without a register.
+# The output stage keeps out_share for its pattern select and the setup of its
+# link register, and the framer gets the rest of the cycle from its own flops.
+set out_share 300.0
+set framer_share [expr {$clock_period - $setup_uncertainty - $wire_allowance - $out_share}]
+
 proc unit_ports {names} {
   set ports {}
   foreach name $names {
@@ -63,9 +70,12 @@ proc unit_ports {names} {
 # REGISTERED PORTS PER UNIT
 # The lists follow the full build. A build without the spy or the pile-up LUT
 # has more registered ports than these, never fewer. Only the readout units
-# have shared ports.
+# have shared ports, and only the framers' next words and the output stage's
+# frame input take the split of the output stage boundary.
 set shared_inputs {}
 set shared_outputs {}
+set framer_outputs {}
+set framer_inputs {}
 switch $unit {
   dtau_timing {
     # Configuration and exchange registers of the register block
@@ -74,10 +84,34 @@ switch $unit {
     set registered_outputs {}
   }
   dtau_link_lane {
-    # Release and drop copies of the lane group in the timing unit, mask
-    # register of the register block
-    set registered_inputs {rel_i drop_i mask_i}
+    # Release and drop copies of the lane group in the timing unit, mask and
+    # link test registers of the register block. The status clear of the
+    # checker is decoded from the write state, and the checker status reaches
+    # the register block's read select, so those keep half the cycle.
+    set registered_inputs {rel_i drop_i mask_i test_i}
     set registered_outputs {}
+  }
+  dtau_prbs_check {
+    # Link test register of the register block and the input register of the
+    # lane. The clear and the status keep half the cycle, as in the lane.
+    set registered_inputs {test_i word_i}
+    set registered_outputs {}
+  }
+  dtau_exch_lane {
+    # Drop copy of lane group 0 in the timing unit, exchange test and region
+    # ID registers of the register block, and the tau frame start and held
+    # tag registers of the exchange. The pins are top ports, and every output
+    # reaches the pair finder, the lane status capture or the register block
+    # through logic, so those keep half the cycle.
+    set registered_inputs {drop_i test_i xing_start_i tag_i expect_id_i}
+    set registered_outputs {}
+  }
+  dtau_out_stage {
+    # Link test and inject registers of the register block. The outputs leave
+    # flops for the pins and the readout and keep half the cycle.
+    set registered_inputs {test_i inject_i}
+    set registered_outputs {}
+    set framer_inputs {frame_i}
   }
   dtau_spy {
     # Output registers of the lanes and the window request register of the
@@ -131,6 +165,9 @@ switch $unit {
     set registered_inputs {active_bank_i row_valid_i row_index_i jets_i xing_i
       win_req_i}
     set registered_outputs {}
+
+    # Next words of the two jet framers, taken by the output stages
+    set framer_outputs {tx_next_o}
   }
   dtau_energy_sums {
     # Output registers of the pile-up stage, the threshold and coefficient
@@ -140,6 +177,9 @@ switch $unit {
     set registered_inputs {et_i xing_valid_i xing_i sum_thr_i ht_thr_i coef_i
       jet_start_i jet_xing_i jet_overflow_i}
     set registered_outputs {}
+
+    # Next word of the sums framer, taken by the output stage
+    set framer_outputs {tx_next_o}
   }
   dtau_cand_path {
     # Output registers of the row pipeline, the bank register, the window
@@ -153,29 +193,37 @@ switch $unit {
     # The tau frame exports reach the exchange through its capture enables and
     # the pair finder's index decode, so they keep half the cycle.
     set registered_outputs {}
+
+    # Next words of the tau and e/gamma framers, taken by the output stages
+    set framer_outputs {tx_next_o}
   }
   dtau_exchange {
     # Drop copy of lane group 0 in the timing unit, the tau frame exports of
     # the candidate path (its frame start, sorter and pair lookup output
-    # registers) and the region ID and pair rule registers of the register
-    # block. The lane status reaches the event counters of the register block
-    # through logic, and the exchange inputs and link 7 are top ports, so
-    # those keep half the cycle.
+    # registers) and the region ID, pair rule and exchange test registers of
+    # the register block. The lane status and the checker status reach the
+    # event counters and the read select of the register block through logic,
+    # the checker clears are decoded there, and the exchange inputs are top
+    # ports, so those keep half the cycle.
     set registered_inputs {drop_i frame_start_i frame_xing_i sort_overflow_i
-      tau_valid_i tau_index_i tau_word_i exch_id_i rule_i}
+      tau_valid_i tau_index_i tau_word_i exch_id_i rule_i test_i}
     set registered_outputs {}
+
+    # Next word of the di-tau framer, taken by the output stage of link 7
+    set framer_outputs {tx_next_o}
   }
   dtau_readout {
-    # Output registers of the eight framers, the configuration, readout
-    # control, region ID and marks clear registers of the register block, and
+    # Tap and replaced registers of the eight output stages, the
+    # configuration, readout control, region ID and marks clear registers of
+    # the register block, and
     # three bits that leave flops of the timing unit: the lock bit and the BX
     # start at the top of the timing status and the start bit of the release
     # tag, just below its active bit. Of the timing status and the tag the
     # readout reads only these. l1a_i, ecr_i and daq_ready_i are top ports and
     # keep half the cycle, as do the outputs.
     set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
-      link_tx_i marks_clear_i [top_bit timing_i 0] [top_bit timing_i 1] \
-      [top_bit rel_i 1]]
+      link_tx_i replaced_i marks_clear_i [top_bit timing_i 0] \
+      [top_bit timing_i 1] [top_bit rel_i 1]]
     set registered_outputs {}
   }
   dtau_l1a {
@@ -197,11 +245,11 @@ switch $unit {
     set shared_outputs {queue_o data_o}
   }
   dtau_latency_buffer {
-    # Output registers of the eight framers, the accepted slot register of the
-    # L1A unit, and the lock bit and release start of the timing unit. No
+    # Tap and replaced registers of the eight output stages, the accepted
+    # slot register of the L1A unit, and the lock bit and release start of the timing unit. No
     # other bit of the timing status or the release tag is read.
-    set registered_inputs [list link_tx_i read_slot_i [top_bit timing_i 0] \
-      [top_bit rel_i 1]]
+    set registered_inputs [list link_tx_i replaced_i read_slot_i \
+      [top_bit timing_i 0] [top_bit rel_i 1]]
 
     # Row registers of the derandomizer, which take the index and the row
     # under their load enable alone. The valid bit is that load enable for
@@ -243,11 +291,12 @@ switch $unit {
   }
   dtau_csr {
     # Lane and exchange lane status registers, the response registers of the
-    # six LUTs and the drop registers of the three sorters. The timing status,
-    # the spy response and the LUT status are partly combinational.
+    # six LUTs, the drop registers of the three sorters and the count and
+    # state registers of the PRBS checkers. The timing status, the spy
+    # response and the LUT status are partly combinational.
     set registered_inputs {lane_status_i exch_status_i cal_win_rsp_i iso_win_rsp_i
       pu_win_rsp_i eg_shape_win_rsp_i eg_hoe_win_rsp_i jet_win_rsp_i drop_i
-      eg_drop_i jet_drop_i}
+      eg_drop_i jet_drop_i prbs_status_i exch_prbs_status_i}
     set registered_outputs {}
   }
   default {
@@ -270,6 +319,23 @@ if {[llength $registered_outputs] > 0} {
     -max [expr {$setup_time + $wire_allowance}] $outputs
   set_output_delay -clock clk -reference_pin $reference_pin \
     -min [expr {-$hold_time}] $outputs
+}
+
+# The framers' next words split the cycle with the output stage
+if {[llength $framer_outputs] > 0} {
+  set outputs [unit_ports $framer_outputs]
+  set_output_delay -clock clk -reference_pin $reference_pin \
+    -max [expr {$clock_period - $setup_uncertainty - $framer_share}] $outputs
+  set_output_delay -clock clk -reference_pin $reference_pin \
+    -min [expr {-$hold_time}] $outputs
+}
+
+if {[llength $framer_inputs] > 0} {
+  set inputs [unit_ports $framer_inputs]
+  set_input_delay -clock clk -reference_pin $reference_pin \
+    -max [expr {$framer_share + $wire_allowance}] $inputs
+  set_input_delay -clock clk -reference_pin $reference_pin \
+    -min $clock_to_output_min $inputs
 }
 
 # The shortest path through a shared port still starts and ends at flops
