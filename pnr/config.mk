@@ -32,7 +32,9 @@ export CORE_UTILIZATION ?= 45
 # sums (5,900 ports, 10,000 cells) take the tower grid of the pile-up stage
 # and need about as low a utilization. The pile-up
 # stage (21,660 ports with the raw ET of the jets) had 1,844 um at 7% where
-# its pins need 2,079 um, and 4% gives it some 17% more.
+# its pins need 2,079 um, and 4% gives it some 17% more. The register block
+# (5,894 ports with the PRBS checker status) had 325 um at 45% where its pins
+# need 566 um, and 11% gives it some 16% more.
 ifeq ($(PNR_TOP),dtau_grid)
 export CORE_UTILIZATION = 20
 endif
@@ -44,6 +46,9 @@ export CORE_UTILIZATION = 8
 endif
 ifeq ($(PNR_TOP),dtau_energy_sums)
 export CORE_UTILIZATION = 4
+endif
+ifeq ($(PNR_TOP),dtau_csr)
+export CORE_UTILIZATION = 11
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
