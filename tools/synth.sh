@@ -136,9 +136,17 @@ if {$rams eq "macro"} {
   report_checks -from $macros -path_count $path_count > $out_dir/macro_out.txt
   report_checks -to $macros -path_count $path_count > $out_dir/macro_in.txt
 }
+# The framers hand their next words to the output stages without a register,
+# so the paths into the output stage registers are written apart.
+set stage_inputs [get_pins -quiet -hierarchical {*u_out_stage.link_o*/D
+  *u_out_stage.replaced_o*/D *u_out_stage.waiting_q*/D}]
+if {[llength $stage_inputs] > 0} {
+  report_checks -to $stage_inputs -path_count $path_count > $out_dir/out_stage.txt
+}
 # The status word of the di-tau link takes the lane checks of the same cycle,
-# from the exchange input taps and the lane CRC through the frame class.
-set framer [get_cells -quiet -hierarchical *u_exchange.u_framer.link_tx_o*]
+# from the exchange input taps and the lane CRC through the frame class and
+# the output stage of link 7.
+set framer [get_pins -quiet -hierarchical {*gen_out_stage?7?.u_out_stage.link_o*/D}]
 if {[llength $framer] > 0} {
   set lane_inputs [get_cells -quiet -hierarchical {*u_exchange.gen_lane*.u_lane.tap_q*
     *u_exchange.gen_lane*.u_lane.crc_q*}]
