@@ -22,4 +22,11 @@ puts "=== setup WC, register to register"
 report_checks -corner WC -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -digits 1
 
+# NEXT WORDS OF THE FRAMERS
+set next_words [get_ports -quiet tx_next_o*]
+if {[llength $next_words] > 0} {
+  puts "=== setup WC, framer next words"
+  report_checks -corner WC -path_delay max -to $next_words -digits 1
+}
+
 sta::redirect_file_end
