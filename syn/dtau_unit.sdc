@@ -215,12 +215,11 @@ switch $unit {
   dtau_readout {
     # Tap and replaced registers of the eight output stages, the
     # configuration, readout control, region ID and marks clear registers of
-    # the register block, and
-    # three bits that leave flops of the timing unit: the lock bit and the BX
-    # start at the top of the timing status and the start bit of the release
-    # tag, just below its active bit. Of the timing status and the tag the
-    # readout reads only these. l1a_i, ecr_i and daq_ready_i are top ports and
-    # keep half the cycle, as do the outputs.
+    # the register block, and three bits that leave flops of the timing unit:
+    # the lock bit and the BX start at the top of the timing status and the
+    # start bit of the release tag, just below its active bit. Of the timing
+    # status and the tag the readout reads only these. l1a_i, ecr_i and
+    # daq_ready_i are top ports and keep half the cycle, as do the outputs.
     set registered_inputs [list orbit_len_i release_lat_i ctrl_i region_id_i \
       link_tx_i replaced_i marks_clear_i [top_bit timing_i 0] \
       [top_bit timing_i 1] [top_bit rel_i 1]]
@@ -246,8 +245,9 @@ switch $unit {
   }
   dtau_latency_buffer {
     # Tap and replaced registers of the eight output stages, the accepted
-    # slot register of the L1A unit, and the lock bit and release start of the timing unit. No
-    # other bit of the timing status or the release tag is read.
+    # slot register of the L1A unit, and the lock bit and release start of
+    # the timing unit. No other bit of the timing status or the release tag
+    # is read.
     set registered_inputs [list link_tx_i replaced_i read_slot_i \
       [top_bit timing_i 0] [top_bit rel_i 1]]
 
