@@ -103,11 +103,18 @@ package dtau_cand_pkg;
     return count;
   endfunction
 
+  // The thresholds ascend, so the compares form a thermometer code and the
+  // count is the position of its top edge. That avoids a chain of 31 adds.
   function automatic logic [JetCompBits-1:0] compress_jet_et(logic [JetEtBits-1:0] value);
+    logic [ JetCompSteps:0] above;
     logic [JetCompBits-1:0] count;
+    above = '0;
+    for (int step = 0; step < JetCompSteps; step++) begin
+      above[step] = value >= JetCompTable[step];
+    end
     count = '0;
     for (int step = 0; step < JetCompSteps; step++) begin
-      if (value >= JetCompTable[step]) count = count + 1'b1;
+      if (above[step] ^ above[step+1]) count = count | JetCompBits'(step + 1);
     end
     return count;
   endfunction
