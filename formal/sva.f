@@ -35,3 +35,9 @@ formal/dtau_readout_order_sva.sv
 formal/dtau_readout_order_sva_bind.sv
 formal/dtau_readout_busy_sva.sv
 formal/dtau_readout_busy_sva_bind.sv
+formal/dtau_prbs_ref_pkg.sv
+formal/dtau_prbs_check_sva.sv
+formal/dtau_lane_test_hold_sva.sv
+formal/dtau_exch_test_hold_sva.sv
+formal/dtau_out_frames_sva.sv
+formal/dtau_prbs_sva_bind.sv
