@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import algorithm, ditau, exchange, sums
+from . import algorithm, ditau, exchange, prbs, sums
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, jet_frames, output_frames, payload_slots, tower_position
 from .lut_errors import KIND_OF, LutErrors
@@ -161,6 +161,7 @@ class Block:
         self.reset_release = 10
         self.lut_errors = LutErrors(self)
         self.readout = Readout(self)
+        self.prbs = prbs.LinkTest(self)
         self._internal_reset()
         self._receive()
 
@@ -315,6 +316,8 @@ class Block:
             self._judge(self.exch_pending.pop(0))
         self.lut_errors.finish(stim.end)
         self.readout.finish()
+        self.prbs.finish(stim.end)
+        self.prbs.apply_outputs(stim.end)
         if self.axi_index < len(stim.axi):
             op = stim.axi[self.axi_index]
             self.fail(f"AXI command at cycle {op.cycle} ({op.note or hex(op.addr)}) not done by END")
@@ -339,6 +342,7 @@ class Block:
         self._internal_reset()
         self.lut_errors.reset(cycle)
         self.readout.reset(cycle)
+        self.prbs.reset(cycle)
         self.reset_release = cycle + length
 
     def _init_pass(self, cycle):
@@ -566,8 +570,18 @@ class Block:
                                                   xing.exch_id)
             masked = bool(xing.exch_mask >> lane.index & 1)
             status_before, count_before = lane.status_word(), lane.count_word()
-            state, used, counted, down = exchange.lane_step(lane, cls, xing.bx, masked,
-                                                            xing.playback)
+            if self.prbs.exch_under_test(lane.index, release + prbs.EXCH_TEST_SAMPLE):
+                # out of the trigger as a dropped lane, its frame class still recorded
+                lane.drop()
+                lane.last_cls = cls
+                state, used, counted, down = exchange.DOWN, False, False, False
+            else:
+                saved = dict(lane.counts)
+                state, used, counted, down = exchange.lane_step(lane, cls, xing.bx, masked,
+                                                                xing.playback)
+                if self.prbs.exch_under_test(lane.index, release + prbs.EXCH_EVENT):
+                    lane.counts = saved
+                    counted = down = False
             results.append(exchange.LaneResult(cls, state, used, words, start))
 
             source = f"exchange lane {lane.index} at {release}"
@@ -622,14 +636,27 @@ class Block:
         before = lane.status_word()
         source = f"lane {lane.index} at {release}"
 
+        # lane under test
+        if self.prbs.input_under_test(lane.index, release - 1):
+            lane.state, lane.good, lane.bad = DOWN, 0, 0
+            lane.payload = self._spy_down_words(lane, release)
+            self.touch(key, before ^ lane.status_word(), 0, lo, hi, source)
+            return DOWN, None, False, [0] * TOWER_SLOTS
+        testing = self.prbs.input_events_test(lane.index, release)
+
+        def counted():
+            if testing is None:
+                self.fail(f"{source}: a LINK_TEST write falls where the lane's counters move")
+            return not testing
+
         # alignment
         if bx == 0:
             age = self.anchor_age(lane.index, release)
             if age is None or not ANCHOR_AGE_MIN <= age <= ANCHOR_AGE_MAX:
                 lane.out_of_window = True
-                if not masked:
+                if not masked and counted():
                     self.set_sticky(ERR_WINDOW, lo, hi, source)
-                if lane.state == UP and not masked:
+                if lane.state == UP and not masked and counted():
                     self.set_sticky(ERR_LINK_DOWN, lo, hi, source)
                 lane.state, lane.good, lane.bad = DOWN, 0, 0
             else:
@@ -669,10 +696,11 @@ class Block:
                         FRAMING: ("framing", 20, 0xFF, ERR_FRAMING),
                         LINK_ID: ("link_id", 28, 0xF, ERR_LINK_ID)}
             name, lsb, top, bit = field_of[cls]
-            setattr(lane, name, min(getattr(lane, name) + 1, top))
-            event = top << lsb
-            if not masked:
-                self.set_sticky(bit, lo, hi, source)
+            if counted():
+                setattr(lane, name, min(getattr(lane, name) + 1, top))
+                event = top << lsb
+                if not masked:
+                    self.set_sticky(bit, lo, hi, source)
 
         # state update
         if state == ALIGNING:
@@ -691,7 +719,7 @@ class Block:
                     lane.state, lane.good, lane.bad = DOWN, 0, 0
             else:
                 lane.bad = 0
-            if lane.state == DOWN and not masked:
+            if lane.state == DOWN and not masked and counted():
                 self.set_sticky(ERR_LINK_DOWN, lo, hi, source)
 
         self.touch(key, before ^ lane.status_word(), event, lo, hi, source)
@@ -1037,7 +1065,10 @@ class Block:
         addr = op.addr & ADDR_MASK
         if addr in (REG_LUT_ERR_COUNT, REG_LUT_ERR_CAPTURE):
             return self._read_lut_errors(op, addr, interval)
-        value, resp = self._read_value(addr)
+        tested = self.prbs.read(op, addr, *interval)
+        if tested is not None and self.prbs.lane_key(addr) is not None:
+            return tested[1]
+        value, resp = self._read_value(addr) if tested is None else tested
         win = self._window(addr) if resp == OKAY else None
         if win is not None:
             self.lut_errors.window_reads.append((interval, op.cycle))
@@ -1179,6 +1210,9 @@ class Block:
             lane.crc = lane.bx = lane.framing = lane.link_id = 0
             clear(addr, 0xFFFFFFF0)
             return OKAY
+        resp = self.prbs.write(addr, data, lo, hi, source)
+        if resp is not None:
+            return resp
         lane = self._exch_lane(addr)
         if lane is not None:
             if addr & 4:

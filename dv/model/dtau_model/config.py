@@ -285,6 +285,6 @@ def spy_valid_addr(crossing, high=False):
 
 def caps_value(cfg):
     return (int(cfg.has_spy) | int(cfg.has_pileup) << 1 | 1 << 2 | 1 << 3 | 1 << 4 | 1 << 5
-            | 1 << 6
+            | 1 << 6 | 1 << 7
             | cfg.num_links << 8
             | cfg.grid_rows << 16 | cfg.grid_cols << 24)

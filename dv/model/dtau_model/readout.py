@@ -208,6 +208,7 @@ class Fragment:
     row_start: dict = field(default_factory=dict)
     start: int = None         # word 0 first on the port
     trailer: int = None       # handshake of the trailer
+    test_bits: int = 0        # output test bits of the crossing, as decoded
     end: int = None           # handshake of the last word
 
     @property
@@ -575,7 +576,7 @@ class Readout:
         elif index == fragment.length - 2:
             fragment.words[index] = trailer_word(
                 fragment.length, fragment.errors(secded.CORRECTED) > 0,
-                fragment.errors(secded.UNCORRECTABLE) > 0)
+                fragment.errors(secded.UNCORRECTABLE) > 0) | fragment.test_bits << 24
         elif index == fragment.length - 1:
             words = [fragment.words[i] for i in range(index)]
             fragment.words[index] = crc32(words)
@@ -599,10 +600,14 @@ class Readout:
         for link in range(OUTPUT_LINKS):
             frame = xing.frames[link]
             code = pair_code(frame, row)
+            if row == READOUT_ROWS - 1 and link == 0:
+                code = self._test_bits_code(frame, xing)
             code ^= self._buffer_upsets(fragment, row, link, xing)
             code ^= self._derand_upsets(fragment, row, link)
             data, status = decode_pair(code)
             fragment.status[(row, link)] = status
+            if row == READOUT_ROWS - 1 and link == 0:
+                fragment.test_bits = data >> 32 & 0xFF
             halves = (0,) if row == READOUT_ROWS - 1 else (0, 1)
             for half in halves:
                 index = pair_word_index(row, link, half)
@@ -611,6 +616,12 @@ class Readout:
                 opened = open_words.get((cycle, link))
                 if opened is not None and opened != "crc":
                     fragment.masks[index] = opened.mask
+
+    def _test_bits_code(self, frame, xing):
+        cycles = [[link_word_cycle(xing.release, link, word) for word in range(2 * READOUT_ROWS - 1)]
+                  for link in range(OUTPUT_LINKS)]
+        bits = self.block.prbs.test_bits(cycles)
+        return secded.encode(pair_data(frame, READOUT_ROWS - 1) | bits << 32, PAIR_DATA_BITS)
 
     def _buffer_upsets(self, fragment, row, link, xing):
         addr = buffer_address(self.cfg, row, fragment.l1a.number)

@@ -47,6 +47,7 @@ class Scenario:
         self.content = {}
         self.neighbours = {}
         self.exch_pins = {}
+        self.pin_words = {"L": {}, "E": {}}   # words in place of the rendered ones
 
         # readout
         self.timing = TimingSystem(self.cfg, seed)
@@ -306,6 +307,11 @@ class Scenario:
             raise ScenarioError(f"unknown fault {kind}")
         self.faults.setdefault((link, number), []).append((kind, params))
 
+    def link_words(self, link, pins, kind="L"):
+        """Pin words {cycle: (data, valid, sof)} of an input link (kind L) or an exchange lane
+        (kind E) in place of what the lane would carry in those cycles."""
+        self.pin_words[kind].setdefault(link, {}).update(pins)
+
     def header_cycle(self, link, number):
         shift = sum(c for n, c in self.slips[link] if n <= number)
         return self.link_origin + CYCLES_PER_BX * number - self.skew[link] + shift
@@ -510,6 +516,12 @@ class Scenario:
                     exch[0][cycle, lane] = word
                     exch[1][cycle, lane] = word_valid
                     exch[2][cycle, lane] = word_sof
+        for kind, arrays in (("L", (data, valid, sof)), ("E", exch)):
+            for lane, pins in self.pin_words[kind].items():
+                for cycle, words in pins.items():
+                    if 0 <= cycle < size:
+                        for array, value in zip(arrays, words):
+                            array[cycle, lane] = value
         for start, length in self.resets:
             for array in (data, valid, sof) + exch:
                 array[start:start + length] = 0
