@@ -103,6 +103,15 @@ module dtau_tb #(
   } level_t;  // a pin level from a cycle on
 
   typedef struct {
+    int          cycle;
+    int          link;
+    bit          clear;      // PZ: clear the receiver, PX: check it
+    logic        locked;
+    int unsigned errors;
+    int unsigned losses;
+  } prbs_check_t;  // far-end receiver of an output link
+
+  typedef struct {
     int cycle;
     int ram;    // 0 latency buffer, 1 derandomizer
     int addr;
@@ -190,6 +199,24 @@ module dtau_tb #(
       .failures_o(daq_failures)
   );
 
+  logic        prbs_clear [NumTx];
+  logic        prbs_locked[NumTx];
+  int unsigned prbs_errors[NumTx];
+  int unsigned prbs_words [NumTx];
+  int unsigned prbs_losses[NumTx];
+
+  for (genvar j = 0; j < NumTx; j++) begin : g_prbs_rx
+    dtau_tb_prbs_rx rx (
+        .clk_i   (clk),
+        .clear_i (prbs_clear[j]),
+        .link_i  (link_tx[j]),
+        .locked_o(prbs_locked[j]),
+        .errors_o(prbs_errors[j]),
+        .words_o (prbs_words[j]),
+        .losses_o(prbs_losses[j])
+    );
+  end
+
   // ---------------------------------------------------------------------------
   // STIMULUS AND EXPECTED DATA
   // ---------------------------------------------------------------------------
@@ -211,6 +238,8 @@ module dtau_tb #(
   level_t       ready_levels[$];
   ram_upset_t   ram_upsets [$];
   int           ram_bits   [$];
+  prbs_check_t  prbs_checks[$];
+  int           prbs_index;
 
   logic [32:0]  expected   [longint];  // {sof, data} by cycle * NumTx + link
   logic [31:0]  open_mask  [longint];  // bits that may differ unless the proof holds
@@ -503,6 +532,25 @@ module dtau_tb #(
             return 0;
           end
           ram_bits.push_back(word);
+        end
+      end
+      "PX", "PZ": begin
+        int locked;
+        int losses;
+        if (tokens[1] == "PZ") begin
+          if (tokens.size() != 3 || !parse_dec(tokens[2], link) || link >= NumTx) begin
+            why = "bad receiver clear line";
+            return 0;
+          end
+          prbs_checks.push_back('{at, link, 1, 1'b0, 0, 0});
+        end else begin
+          if (tokens.size() != 6 || !parse_dec(tokens[2], link) || link >= NumTx ||
+              !parse_dec(tokens[3], locked) || locked > 1 || !parse_dec(tokens[4], value) ||
+              !parse_dec(tokens[5], losses)) begin
+            why = "bad receiver check line";
+            return 0;
+          end
+          prbs_checks.push_back('{at, link, 0, locked[0], value, losses});
         end
       end
       "QUIET": begin
@@ -972,6 +1020,8 @@ module dtau_tb #(
       exch_index++;
     end
 
+    far_end(at);
+
     // Strobes and the ready pattern are driven in reset too, where the block ignores them.
     ram_backdoor(at);
     l1a = 1'b0;
@@ -987,6 +1037,39 @@ module dtau_tb #(
     while (ready_index < ready_levels.size() && ready_levels[ready_index].cycle <= at) begin
       daq_ready = ready_levels[ready_index].value;
       ready_index++;
+    end
+  endfunction
+
+  // A check at cycle c sees every word up to that of cycle c, and a clear at cycle c drops
+  // the word of cycle c.
+  function automatic void far_end(int at);
+    for (int j = 0; j < NumTx; j++) prbs_clear[j] = 1'b0;
+    while (prbs_index < prbs_checks.size() && prbs_checks[prbs_index].cycle <= at) begin
+      prbs_check_t check = prbs_checks[prbs_index];
+      if (!check.clear && check.cycle >= at) break;
+      prbs_index++;
+      if (check.clear && check.cycle < at) begin
+        report_error($sformatf("far-end receiver clear at cycle %0d came late", check.cycle));
+      end else if (check.clear) begin
+        prbs_clear[check.link] = 1'b1;
+      end else begin
+        $display("far end link %0d at cycle %0d: locked %b, %0d bit errors in %0d words, %0d lock losses",
+                 check.link, check.cycle, prbs_locked[check.link], prbs_errors[check.link],
+                 prbs_words[check.link], prbs_losses[check.link]);
+        if (prbs_locked[check.link] !== check.locked || prbs_errors[check.link] != check.errors ||
+            prbs_losses[check.link] != check.losses) begin
+          report_mismatch(check.cycle, $sformatf(
+                          "far end link %0d: expected locked %b, %0d bit errors, %0d lock losses, seen locked %b, %0d, %0d",
+                          check.link,
+                          check.locked,
+                          check.errors,
+                          check.losses,
+                          prbs_locked[check.link],
+                          prbs_errors[check.link],
+                          prbs_losses[check.link]
+                          ));
+        end
+      end
     end
   endfunction
 
@@ -1360,8 +1443,10 @@ module dtau_tb #(
         int best = -1;
         xing.cycle += delay;
         if (xing.cycle > end_cycle) continue;
-        // A reset between word 0 of link 0 and that of a later link leaves no later frame.
-        if (delay > 0 && !expected.exists(longint'(xing.cycle) * NumTx + longint'(j))) continue;
+        // A reset between word 0 of link 0 and that of a later link leaves no later frame,
+        // and a link under test sends no frame.
+        if (!expected.exists(longint'(xing.cycle) * NumTx + longint'(j))) continue;
+        if (expected[longint'(xing.cycle)*NumTx+longint'(j)][32] !== 1'b1) continue;
         while (first < frame_starts[j].size() &&
                frame_starts[j][first].cycle < xing.cycle - MatchWindow)
           first++;
@@ -1525,6 +1610,10 @@ module dtau_tb #(
       report_error($sformatf("readout RAM upsets %0d of %0d done", ram_upset_index,
                              ram_upsets.size()));
     end
+    if (prbs_index != prbs_checks.size()) begin
+      report_error($sformatf("far-end receiver checks %0d of %0d done", prbs_index,
+                             prbs_checks.size()));
+    end
     if (word_check_index != word_checks.size() || upset_index != upsets.size() ||
         irq_check_index != irq_checks.size()) begin
       report_error($sformatf("LUT word checks %0d of %0d, upsets %0d of %0d, irq checks %0d of %0d done",
@@ -1627,6 +1716,8 @@ module dtau_tb #(
     ecr_index        = 0;
     ready_index      = 0;
     ram_upset_index  = 0;
+    prbs_index       = 0;
+    prbs_clear       = '{default: 1'b0};
     busy_index       = 0;
     busy_expect      = 1'b1;
     busy_seen        = 1'b1;
