@@ -416,3 +416,21 @@ def stream(first, count, flips=None, gaps=(), start=0, words=None):
 
 def status_addr(lane, word, exchange=False):
     return (REG_EXCH_PRBS_STATUS if exchange else REG_PRBS_STATUS) + 16 * lane + 4 * word
+
+
+def test_write(sc, addr, value, at=None):
+    """Write with its handshake in cycle at (by default the first free cycle)."""
+    sc.sync()
+    if at is not None:
+        sc.at(at - 1)
+    return sc.write(addr, value, taken_at=sc.now + 1)
+
+
+def read_status(sc, lane, exchange=False):
+    return [sc.read(status_addr(lane, word, exchange)) for word in range(4)]
+
+
+def decoded(ops):
+    """State, lock losses, errors and words of four status reads, as the model gave them."""
+    state, errors, low, high = [op.data for op in ops]
+    return dict(state=state & 3, losses=state >> 8 & 0xFF, errors=errors, words=high << 32 | low)

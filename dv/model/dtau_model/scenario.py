@@ -48,6 +48,7 @@ class Scenario:
         self.neighbours = {}
         self.exch_pins = {}
         self.pin_words = {"L": {}, "E": {}}   # words in place of the rendered ones
+        self.far_end = []         # drive lines of the testbench's output link receivers
 
         # readout
         self.timing = TimingSystem(self.cfg, seed)
@@ -311,6 +312,14 @@ class Scenario:
         """Pin words {cycle: (data, valid, sof)} of an input link (kind L) or an exchange lane
         (kind E) in place of what the lane would carry in those cycles."""
         self.pin_words[kind].setdefault(link, {}).update(pins)
+
+    def far_end_clear(self, link, cycle):
+        """Clears the testbench's receiver of an output link, dropping the word of cycle."""
+        self.far_end.append((cycle, 0, f"{cycle} PZ {link}"))
+
+    def far_end_check(self, link, cycle, locked, errors, losses=0):
+        """Lock and counts of that receiver with every word up to that of cycle seen."""
+        self.far_end.append((cycle, 1, f"{cycle} PX {link} {int(locked)} {errors} {losses}"))
 
     def header_cycle(self, link, number):
         shift = sum(c for n, c in self.slips[link] if n <= number)
@@ -671,6 +680,7 @@ class Scenario:
             events.append((op.cycle, 2 + order, text))
         events += lut_errors.drive_events(self)
         events += self._readout_drive_events()
+        events += self.far_end
         if self.quiet_cycle is not None:
             events.append((self.quiet_cycle, 0, f"{self.quiet_cycle} QUIET"))
         events.sort(key=lambda e: (e[0], e[1]))
