@@ -29,7 +29,7 @@ PROOF_SVA_LIST = ROOT / "formal" / "sva.f"
 COVER_LIST = ROOT / "dv" / "coverage" / "files.f"
 
 TOP_BENCH = "dtau_tb"
-RING_BENCH = "dtau_ring_tb"   # cases named ring_* run three regions
+RING_BENCH = "dtau_ring_tb"   # cases named ring_* or *_ring run three regions
 BUILD_DEFINES = {"full": [], "min": ["DTAU_BUILD_MIN"], "reduced": ["DTAU_BUILD_REDUCED"]}
 # The model generates top-level cases for these builds only
 CASE_BUILDS = ("full", "min")
@@ -128,7 +128,8 @@ def discover(only, rtl_list, build, proof_sva=False, cover=False):
     cases = sorted(CASE_DIR.glob("*.py"))
     if build in CASE_BUILDS:
         for case in cases:
-            bench = ring_bench if case.stem.startswith("ring_") else top_bench
+            ring = case.stem.startswith("ring_") or case.stem.endswith("_ring")
+            bench = ring_bench if ring else top_bench
             benches[bench.name] = bench
             tests.append(Test(case.stem, "case", bench, case))
     else:

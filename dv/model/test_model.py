@@ -917,7 +917,7 @@ def test_cases_generate():
         module = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(module)
         # A ring case builds three regions at once
-        if path.stem.startswith("ring_"):
+        if path.stem.startswith("ring_") or path.stem.endswith("_ring"):
             for build in ("full", "min"):
                 ring = generate(module.build, build, getattr(module, "SEED", 1))
                 for region in ring.regions:

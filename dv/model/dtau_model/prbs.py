@@ -434,3 +434,43 @@ def decoded(ops):
     """State, lock losses, errors and words of four status reads, as the model gave them."""
     state, errors, low, high = [op.data for op in ops]
     return dict(state=state & 3, losses=state >> 8 & 0xFF, errors=errors, words=high << 32 | low)
+
+
+def check_test_bits(model, windows):
+    """Checks the output test bits of every fragment with data against the windows
+    {link: [(first pattern cycle, first cycle after the clear)]} of the case, and returns
+    how many fragments were checked and which links were marked.
+
+    A link carries valid low from the clear to the first start of a frame, so a crossing
+    is marked when any of its words 0 to 8 falls between the first pattern word and that
+    frame start.
+    """
+    from .config import DITAU_OFFSET, OUTPUT_OFFSET, SUMS_OFFSET
+    offset = {6: SUMS_OFFSET, 7: DITAU_OFFSET}
+    starts = {link: sorted(x.release + offset.get(link, OUTPUT_OFFSET) for x in model.crossings)
+              for link in range(OUTPUT_LINKS)}
+    spans = []
+    for link, items in windows.items():
+        for first, cleared in items:
+            back = next((c for c in starts[link] if c >= cleared), None)
+            if back is None:
+                back = cleared + 10 ** 6
+            assert back - cleared < 10, (link, back, cleared)
+            spans.append((link, first, back))
+    checked, marked = 0, set()
+    for fragment in model.readout.fragments:
+        if not fragment.data or fragment.truncated:
+            continue
+        trailer = fragment.words.get(fragment.length - 2)
+        if trailer is None:
+            continue
+        xing = model.readout.xings[(fragment.l1a.lock, fragment.l1a.number)]
+        bits = 0
+        for link, first, back in spans:
+            word0 = xing.release + offset.get(link, OUTPUT_OFFSET)
+            if word0 + 8 >= first and word0 < back:
+                bits |= 1 << link
+        assert trailer >> 24 == bits, (fragment.l1a.number, hex(trailer), hex(bits))
+        checked += 1
+        marked |= {link for link in range(OUTPUT_LINKS) if bits >> link & 1}
+    return checked, marked

@@ -33,14 +33,15 @@ def decode(words):
     assert header >> 24 == FRAGMENT_MARKER and header >> 22 & 3 == 0, hex(header)
     assert words[1] >> 24 == 0, hex(words[1])
     trailer = words[-2]
-    assert trailer & 0xFFFF == length and trailer >> 18 == 0, (hex(trailer), length)
+    assert trailer & 0xFFFF == length and trailer >> 18 & 0x3F == 0, (hex(trailer), length)
     assert words[-1] == zlib.crc32(b"".join(w.to_bytes(4, "little") for w in words[:-1]))
     fields = dict(bx=header & 0xFFF, no_data=header >> 12 & 1, truncated=header >> 13 & 1,
                   gap=header >> 14 & 1, not_sync=header >> 15 & 1, region=header >> 16 & 0x3F,
                   event=words[1], orbit=words[2], corrected=trailer >> 16 & 1,
-                  uncorrectable=trailer >> 17 & 1, links=None)
+                  uncorrectable=trailer >> 17 & 1, out_test=trailer >> 24, links=None)
     if length == SHORT_FRAGMENT_WORDS:
         assert fields["no_data"] or fields["truncated"]
+        assert fields["out_test"] == 0, hex(trailer)
         return fields
     assert length == FRAGMENT_WORDS and not fields["no_data"] and not fields["truncated"]
     links = [[0] * 9 for _ in range(OUTPUT_LINKS)]
@@ -62,12 +63,16 @@ def sent(model, record):
 
 
 def link_words(model, xing):
-    """Words 0 to 8 of the eight frames of a crossing, taken from link_tx_o."""
+    """Words 0 to 8 of the eight frames of a crossing, taken from link_tx_o, or from the
+    framer where a link under test sent the pattern or nothing in their place."""
     frames = []
     for link in range(OUTPUT_LINKS):
         words = []
         for word in range(9):
             cycle = link_word_cycle(xing.release, link, word)
+            if model.prbs.out_mode(link, cycle)[0] != "frame":
+                words.append(xing.frames[link][word])
+                continue
             value, _ = model.outputs[cycle][link]
             words.append(value)
         frames.append(words)

@@ -1,9 +1,8 @@
-from dtau_model import DITAU_OFFSET, OUTPUT_OFFSET, SUMS_OFFSET, prbs
+from dtau_model import prbs
 
 ORBIT = 16
 INJECTS = 3
 SPAN = 260                      # cycles each link spends under test
-OFFSET = {6: SUMS_OFFSET, 7: DITAU_OFFSET}
 
 
 def build(sc):
@@ -33,26 +32,7 @@ def build(sc):
     sc.end_after((sc.now - sc.link_origin) // 10 + 4)
 
     def trailer_bits(model):
-        starts = {link: sorted(xing.release + OFFSET.get(link, OUTPUT_OFFSET)
-                               for xing in model.crossings) for link in range(8)}
-        back = {}
-        for link, (first, cleared) in windows.items():
-            back[link] = next(c for c in starts[link] if c >= cleared)
-            assert back[link] - cleared < 10, (link, back[link], cleared)
-        checked = 0
-        marked = set()
-        for fragment in model.readout.fragments:
-            if not fragment.data or fragment.truncated or 75 not in fragment.words:
-                continue
-            xing = model.readout.xings[(fragment.l1a.lock, fragment.l1a.number)]
-            bits = 0
-            for link, (first, cleared) in windows.items():
-                word0 = xing.release + OFFSET.get(link, OUTPUT_OFFSET)
-                if word0 + 8 >= first and word0 < back[link]:
-                    bits |= 1 << link
-            assert fragment.words[75] >> 24 == bits, (fragment.l1a.number, hex(bits))
-            checked += 1
-            marked |= {link for link in range(8) if bits >> link & 1}
+        checked, marked = prbs.check_test_bits(model, {k: [w] for k, w in windows.items()})
         print(f"output test bits checked in {checked} fragments, links marked {sorted(marked)}")
         assert checked > 20 and len(marked) >= 4
 
