@@ -4,7 +4,7 @@ ORBIT = 16
 LANE = 14                       # leaves test and rejoins
 MASKED = 15                     # under test and masked
 TEST_FROM = 18
-FRAMES_BACK = 40                # first link crossing with good frames again
+FRAMES_BACK = 46                # first link crossing with good frames again, clear of the widest skew
 RESET_AT = 84
 
 
