@@ -1455,6 +1455,116 @@ from the tap select through the 32-bit CRC compare and the class priority to
 ``used`` and the state registers. The di-tau framer reads ``result_o`` in
 the same cycle, so any logic it adds after the status word must stay short.
 
+Lanes under test
+~~~~~~~~~~~~~~~~
+
+Both kinds of lane read their test bit straight from its register and act
+on it in two ways. The events stop at once. Every event pulse a lane sends
+to the register block is gated with the test bit of the cycle in which the
+lane finds it, so no counter and no sticky bit moves from the first cycle
+of the bit to the cycle of the write that clears it. The state waits for a
+crossing boundary instead and follows X(n). ``dtau_lane_state`` takes a
+``hold_i`` for that, which skips the alignment step and puts the state
+after step 1 at DOWN with both counts at zero and no down event. The
+update that follows then counts nothing, and the crossing's towers, or the
+exchange lane's taus, are not used.
+
+.. list-table::
+   :header-rows: 1
+
+   * -
+     - Input lanes
+     - Exchange lanes
+   * - X(n)
+     - the bit registered once, read at the release start R(n)
+     - the bit registered once, taken at ``xing_start_i`` (R + 45) and
+       moved to ``hold_q`` at the header (R + 49)
+   * - ``hold_i``
+     - release start of a crossing with X(n) = 1
+     - trailer of a crossing with X(n) = 1 (R + 58)
+   * - events gated by the bit of
+     - the release start (window check) and phase 9 (frame class, down)
+     - R + 58
+   * - held as well
+     - the out-of-window flag, since the window check is skipped
+     - the last class, written only when the events are on and X(n) is 0
+
+The exchange lane needs two registers for X(n), because the next
+crossing's bit is sampled at R + 55, before the trailer at R + 58 has read
+the current one. A crossing with X(n) = 0 runs the normal steps even when
+the bit has risen inside it, so a BX frame can still take an UP lane DOWN
+there, only without its events. The gates put one AND with the test bit in
+front of each status flop, and the hold adds one flop-driven term to the
+load select of the elastic buffer read.
+
+The checker takes the test bit and the status window clear and nothing
+else. Relock and the lane state never reach it.
+
+PRBS checker
+------------
+
+``dtau_prbs_check`` is one checker of the link test. Each input lane and
+each exchange lane has one, which reads the word held in the lane's input
+register, so the checker adds no load at the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``test_i``
+     - test bit of the lane, as held in its register
+   * - ``word_i``
+     - the lane's input register (``sof`` is not read)
+   * - ``clear_i``
+     - handshake cycle of a write to the checker's status window
+   * - ``status_o``
+     - state, lock losses N, bit errors E and words W (``dtau_prbs_status_t``)
+
+A word is examined in cycle u when ``test_i`` and ``valid`` are both 1.
+Everything that decides its fate happens in that cycle: the XOR with the
+expected word, the OR-reduce to an errored flag, the state, run and
+expected word updates, and the count enable, which is 1 for a word
+examined in LOCKED. The enable then travels with the word, so a word once
+examined in LOCKED is counted whatever the test bit does later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge that ends
+     - Step
+   * - u
+     - state, run and expected word; lock loss added to N; difference word
+       and enable registered
+   * - u + 1
+     - popcount of the difference registered, with its enable
+   * - u + 2
+     - popcount added to E and one to W, both saturating
+
+One 32-bit register holds the expected word. In SEARCH it is the word
+predicted from the loaded state and in LOCKED the checker's own next
+pattern word. We form both successors beside the compare, one from the
+register and one from the received word, and the compare only picks one,
+so the generator step stays off the path through the OR-reduce. A loaded
+flag marks SEARCH with a state. A word whose bits 31 to 1 are zero leaves
+the flag clear, so the lock-up state never predicts anything. One 4-bit
+run counter counts the matches in SEARCH and the errored words in LOCKED.
+
+A clear drops the enables of both later stages on its edge, which removes
+the words examined in the clear cycle and the one before. On the same edge
+E and W load the add of that edge alone (all its error bits), and N loads
+the lock loss of the clear cycle, so an add that was already due is kept.
+The error add is 32 bits wide with a 6-bit operand, and the word count is
+a 48-bit incrementer, so each fits one cycle without a carry split.
+
+State, loaded flag, run, both enables and the three counts are reset. The
+expected word, the difference and the popcount are data and have no reset,
+because they are read only under an enable, in LOCKED or with the flag set.
+Assertions check the legal states, OFF without a run or a state, LOCKED
+entered only from the eighth match, a lock loss back to SEARCH with no
+state, enables only for words examined in LOCKED, counts that never fall
+except on a clear, at most one add after a clear, and saturation.
+
 Di-tau pair finder
 ------------------
 
@@ -1923,6 +2033,89 @@ the design (``make elab``). Before these fixes it named every read in the
 table except the pile-up window read, and it names none in any build now.
 The warning does not see a clamp of the index in a separate signal, so each
 read is written with its guard around the array read itself.
+
+Output stage
+------------
+
+Every output link leaves through its own ``dtau_out_stage``. The framers
+form the next word of their links and keep no output register, and the
+units hand those words out on ``tx_next_o``. The stage holds the output
+register of the link, a PRBS-31 generator, the select in front of the
+register and a second register, the tap. The trigger path is still framer
+logic, select, output register, so no link gains a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``frame_i``
+     - in
+     - next word of the framer
+   * - ``test_i``
+     - in
+     - OUT_TEST bit of the link, as held in the register
+   * - ``inject_i``
+     - in
+     - high in the cycle after an OUT_TEST_INJECT write that selects the
+       link
+   * - ``link_o``
+     - out
+     - output register, to ``link_tx_o``
+   * - ``tap_o``
+     - out
+     - tap register, loaded from ``frame_i`` in every cycle
+   * - ``replaced_o``
+     - out
+     - ``link_o`` holds a pattern word, or valid low in place of a valid
+       framer word
+
+In normal operation ``test_i`` is low and the output register takes the
+framer word, so ``link_o`` equals ``tap_o``. Under test the register takes
+the generator's word with valid high and sof low. The generator flop holds
+the next pattern word, so the select reads a flop and the XOR of the next
+state stays off the output path. It is reset to 0x7FFFFFFF and advances
+only in a cycle that loads a pattern word. An inject flips bit 0 of the
+loaded word and leaves the generator alone.
+
+A clear does not return to the frames at once. A waiting flag is set in
+every cycle under test and stays set while the framer word is not word 0,
+and while it is set the output register loads valid low. The first word 0
+clears it and passes, so a receiver never sees the tail of a frame. A set
+during the wait simply takes over. Reset loads valid low, puts the
+generator at its seed and clears the flag, and the register block clears
+OUT_TEST at the same time.
+
+The readout takes ``tap_o`` and ``replaced_o`` of every link, never
+``link_o``. The tap is a second register rather than the input of the
+output register because the latency buffer must see each framer word in
+the cycle in which it would be on the pins. It finds its write slots from
+the words of link 7, and its five writes and five reads fill the ten phases
+of a crossing with none spare, so words seen one cycle early would move
+every write onto a read phase of the one-port RAM. A tap behind the select
+would instead put pattern words into fragments and let a link under test
+stop the writes. The tap costs 34 flops a link.
+
+The latency buffer delays the replaced flags with the same skew as the
+words. From the link 7 frame start it ORs each link's flags over words 0
+to 7, and word 8 joins them in the cycle that writes row 4, so the eight
+bits pass one OR gate before the encoder of link 0. They are stored in
+[39:32] of the pair of word 8 of link 0. The fragment sender takes them
+from that pair as it is decoded and sends them in trailer bits [31:24],
+which stay zero in a fragment without data.
+
+The di-tau framer ran its CRC on the word in its output register. It now
+keeps a copy of that data (32 flops) for the CRC, so the lead word still
+reaches the output register without the CRC tree behind it, through the
+select only.
+
+Assertions in the stage check that a pattern word never has sof, that
+``link_o`` equals ``tap_o`` when the link is neither under test nor
+waiting, that the frames resume only on a word 0, that the waiting link
+is quiet, that ``replaced_o`` is low only on a framer word, and that the
+generator never reaches the all-zero state. The latency buffer checks the
+stored bits against the flags of the last nine cycles of the row 4 write.
 
 Readout
 -------

@@ -7,6 +7,7 @@ rtl/dtau_link_rx.sv
 rtl/dtau_deskew.sv
 rtl/dtau_lane_state.sv
 rtl/dtau_link_fsm.sv
+rtl/dtau_prbs_check.sv
 rtl/dtau_link_lane.sv
 rtl/dtau_exch_lane.sv
 rtl/dtau_ram_1p.sv
@@ -34,6 +35,7 @@ rtl/dtau_pair_lookup.sv
 rtl/dtau_iso_decision.sv
 rtl/dtau_eg_decision.sv
 rtl/dtau_frame_words.sv
+rtl/dtau_out_stage.sv
 rtl/dtau_out_framer.sv
 rtl/dtau_out_frames.sv
 rtl/dtau_tower_sums.sv
@@ -57,5 +59,6 @@ rtl/dtau_csr_counters.sv
 rtl/dtau_csr_regs.sv
 rtl/dtau_csr_window.sv
 rtl/dtau_csr_readout.sv
+rtl/dtau_csr_test.sv
 rtl/dtau_csr.sv
 rtl/dtau_top.sv

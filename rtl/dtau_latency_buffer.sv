@@ -14,6 +14,7 @@ module dtau_latency_buffer
     input  dtau_rel_t                              rel_i,
     input  dtau_link_t          [ReadoutLinks-1:0] link_tx_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                [ReadoutLinks-1:0] replaced_i,   // link_tx_i did not leave the pins
     input  logic                                   read_i,
     input  logic                [    SlotBits-1:0] read_slot_i,
     output logic                                   row_valid_o,
@@ -55,14 +56,17 @@ module dtau_latency_buffer
 
   logic [ReadoutLinks-1:0][WordBits-1:0] word;  // word w of every link in R + 54 + w
   logic [ReadoutLinks-1:0][WordBits-1:0] last_word_q;
+  logic [ReadoutLinks-1:0]               replaced;  // beside word
 
   for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_skew
     localparam int unsigned Delay = skew(link);
 
     if (Delay == 0) begin : gen_pins
-      assign word[link] = link_tx_i[link].data;
+      assign word[link]     = link_tx_i[link].data;
+      assign replaced[link] = replaced_i[link];
     end else begin : gen_delay
       logic [Delay-1:0][WordBits-1:0] delay_q;
+      logic [Delay-1:0]               replaced_q;
 
       always_ff @(posedge clk_i) begin
         delay_q[0] <= link_tx_i[link].data;
@@ -71,7 +75,16 @@ module dtau_latency_buffer
         end
       end
 
-      assign word[link] = delay_q[Delay-1];
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          replaced_q <= '0;
+        end else begin
+          replaced_q <= {replaced_q[Delay-2:0], replaced_i[link]};
+        end
+      end
+
+      assign word[link]     = delay_q[Delay-1];
+      assign replaced[link] = replaced_q[Delay-1];
     end
   end
 
@@ -126,56 +139,101 @@ module dtau_latency_buffer
   end
 
   // ---------------------------------------------------------------------------
+  // OUTPUT TEST BITS
+  // ---------------------------------------------------------------------------
+
+  // Each link's replaced flags are gathered from word 0 to word 7, and word
+  // 8 joins them in the cycle that writes row 4, so the stored bits pass one
+  // OR gate before the encoder.
+  logic [ReadoutLinks-1:0] tested_q;  // words from word 0 to the one before
+  logic [ReadoutLinks-1:0] test_bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tested_q <= '0;
+    end else begin
+      tested_q <= frame_start ? replaced : tested_q | replaced;
+    end
+  end
+
+  assign test_bits = tested_q | replaced;
+
+  // ---------------------------------------------------------------------------
   // WRITE SLOTS
   // ---------------------------------------------------------------------------
 
   // Row p is written when link 7 sends word 2p + 1, and row 4 with word 8.
   // The write is decided one cycle ahead, so the RAM control leaves flops.
+  // The decode of the next word is kept in flops as well, and a frame start
+  // only forces row 0, so the pins pass one gate before the RAM controls.
   logic [WordIndexBits-1:0] word_q;  // index of the link 7 word on the pins, unless a frame starts
   logic [WordIndexBits-1:0] word_index;
+  logic [WordIndexBits-1:0] word_after;
+  logic                     write_word_q;  // word_q is a write word
+  logic [      RowBits-1:0] write_word_row_q;
   logic                     write_next;
   logic [      RowBits-1:0] write_row_next;
 
+  function automatic logic write_word(logic [WordIndexBits-1:0] index);
+    return index == LastPairWord || (index < LastPairWord && !index[0]);
+  endfunction
+
+  function automatic logic [RowBits-1:0] write_word_row(logic [WordIndexBits-1:0] index);
+    return index == LastPairWord ? LastRow : RowBits'(index >> 1);
+  endfunction
+
   assign word_index = frame_start ? '0 : word_q;
+  assign word_after = word_index >= WordIndexBits'(FrameWords - 1) ? NoFrame : word_index + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q <= NoFrame;
+      write_word_q <= 1'b0;
+      write_word_row_q <= '0;
     end else begin
-      word_q <= word_index >= WordIndexBits'(FrameWords - 1) ? NoFrame : word_index + 1'b1;
+      word_q <= word_after;
+      write_word_q <= write_word(word_after);
+      write_word_row_q <= write_word_row(word_after);
     end
   end
 
-  always_comb begin
-    write_next = 1'b0;
-    write_row_next = '0;
-    if (word_index == LastPairWord) begin
-      write_next = 1'b1;
-      write_row_next = LastRow;
-    end else if (word_index < LastPairWord && !word_index[0]) begin
-      write_next = 1'b1;
-      write_row_next = RowBits'(word_index >> 1);
-    end
-  end
+  assign write_next = frame_start || write_word_q;
+  assign write_row_next = frame_start ? '0 : write_word_row_q;
 
   // ---------------------------------------------------------------------------
   // READ GROUPS
   // ---------------------------------------------------------------------------
 
   // The phase counter follows the release start and keeps counting when the
-  // timeline stops, so the frames still in flight keep their phase.
+  // timeline stops, so the frames still in flight keep their phase. The lead
+  // of the next phase is kept in flops, and a release start only selects the
+  // lead of phase 0, so the start passes one gate before the group start.
   logic [PhaseBits-1:0] phase_q;  // phase of this cycle, unless a release starts
   logic [PhaseBits-1:0] phase;
+  logic [PhaseBits-1:0] phase_after;
+  logic [PhaseBits-1:0] lead_q;  // lead of phase_q
+  logic                 lead_zero_q;
   logic [PhaseBits-1:0] read_lead;  // cycles from the request to the one before the group
+  logic                 read_lead_zero;
+
+  function automatic logic [PhaseBits-1:0] lead(logic [PhaseBits-1:0] at);
+    return at < ReadPhase ? ReadPhase - 1'b1 - at : ReadPhase + LastPhase - at;
+  endfunction
 
   assign phase = rel_i.start ? '0 : phase_q;
-  assign read_lead = phase < ReadPhase ? ReadPhase - 1'b1 - phase : ReadPhase + LastPhase - phase;
+  assign phase_after = phase >= LastPhase ? '0 : phase + 1'b1;
+  assign read_lead = rel_i.start ? lead('0) : lead_q;
+  assign read_lead_zero = rel_i.start ? lead('0) == '0 : lead_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
+      lead_q <= lead('0);
+      lead_zero_q <= lead('0) == '0;
     end else begin
-      phase_q <= phase >= LastPhase ? '0 : phase + 1'b1;
+      phase_q <= phase_after;
+      lead_q <= lead(phase_after);
+      lead_zero_q <= lead(phase_after) == '0;
     end
   end
 
@@ -189,7 +247,7 @@ module dtau_latency_buffer
   logic [GroupSteps-1:0] step_q;  // bit s: cycle g + s
   logic [  SlotBits-1:0] group_slot_q;
 
-  assign group_ahead = wait_q ? wait_count_q == '0 : read_i && read_lead == '0;
+  assign group_ahead = wait_q ? wait_count_q == '0 : read_i && read_lead_zero;
   assign group_ahead_slot = wait_q ? wait_slot_q : read_slot_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,7 +258,7 @@ module dtau_latency_buffer
       step_q <= '0;
       group_slot_q <= '0;
     end else begin
-      if (read_i && read_lead != '0) begin
+      if (read_i && !read_lead_zero) begin
         wait_q <= 1'b1;
         wait_count_q <= read_lead - 1'b1;
         wait_slot_q <= read_slot_i;
@@ -291,11 +349,15 @@ module dtau_latency_buffer
         .code_o(low_code)
     );
 
+    logic [WordBits-1:0] last_high;  // zero, or the test bits on link 0
+
+    assign last_high = link == 0 ? WordBits'(test_bits) : '0;
+
     dtau_secded_enc #(
         .Cfg     (Cfg),
         .DataBits(PairDataBits)
     ) u_last (
-        .data_i({WordBits'(0), word[link]}),
+        .data_i({last_high, word[link]}),
         .code_o(last_code)
     );
 
@@ -373,6 +435,18 @@ module dtau_latency_buffer
   a_one_request_per_crossing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |=> !read_i [* CyclesPerBx - 1]);
 
+  a_lead_follows_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_lead == lead(
+      phase
+  ) && read_lead_zero == (read_lead == '0));
+
+  a_write_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_next == write_word(
+      word_index
+  ) && (!write_next || write_row_next == write_word_row(
+      word_index
+  )));
+
   a_group_in_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> read_lead <= LastPhase);
 
@@ -403,6 +477,26 @@ module dtau_latency_buffer
 
   a_slot_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_i.start |-> !pending_full);
+
+  // The row 4 write meets word 8, so words 0 to 8 are its last nine cycles.
+  a_test_bit_set_word_8 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    last_pair_q |-> (test_bits & replaced) == replaced);
+
+  for (genvar back = 1; back < ReadoutWords; back++) begin : gen_test_bits_set
+    a_test_bit_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) last_pair_q |-> (test_bits & $past(
+        replaced, back
+    )) == $past(
+        replaced, back
+    ));
+  end
+
+  for (genvar link = 0; link < ReadoutLinks; link++) begin : gen_test_bits_clear
+    a_test_bit_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !replaced[link] [* ReadoutWords] ##0 last_pair_q |-> !test_bits[link]);
+  end
 
   for (genvar link = 0; link < DitauLink; link++) begin : gen_aligned
     a_frames_aligned :

@@ -15,6 +15,7 @@ module dtau_readout
     input  dtau_readout_ctrl_t                        ctrl_i,
     input  logic                 [  RegionIdBits-1:0] region_id_i,
     input  dtau_link_t           [  ReadoutLinks-1:0] link_tx_i,
+    input  logic                 [  ReadoutLinks-1:0] replaced_i,
     input  logic                                      marks_clear_i,
     output dtau_daq_t                                 daq_tx_o,
     input  logic                                      daq_ready_i,
@@ -91,7 +92,8 @@ module dtau_readout
       .timing_i   (timing_i),
       .rel_i      (rel_i),
       .link_tx_i  (link_tx_i),
-      .read_i     (frag_queue && frag_data),
+      .replaced_i (replaced_i),
+      .read_i     (frag_data),
       .read_slot_i(read_slot),
       .row_valid_o(row_valid),
       .row_index_o(row_index),
@@ -158,5 +160,18 @@ module dtau_readout
           ev_ded: ev_ded,
           ev_strobe: ev_strobe
       };
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+
+  // The reset only disables the checks here, it is not sampled by logic.
+  // verilator lint_off SYNCASYNCNET
+
+  // The read request is the data pulse alone, so the wrapper holds no gate.
+  a_data_is_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frag_data |-> frag_queue);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

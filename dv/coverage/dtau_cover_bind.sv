@@ -9,7 +9,9 @@ bind dtau_link_fsm dtau_cover_link_fsm u_cover (
     .drop_i       (drop_i),
     .state_i      (state_q),
     .state_next_i (state_d),
-    .frame_class_i(frame_class)
+    .frame_class_i(frame_class),
+    .test_i       (test_i),
+    .hold_i       (hold)
 );
 
 bind dtau_csr dtau_cover_csr u_cover (
@@ -127,7 +129,7 @@ bind dtau_eg_cluster dtau_cover_eg_cluster #(
 bind dtau_top dtau_cover_eg_links u_cover (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .link_tx_i(link_tx_o)
+    .link_tx_i(link_tap)
 );
 
 bind dtau_jet_finder dtau_cover_jet_finder #(
@@ -204,8 +206,12 @@ bind dtau_exch_lane dtau_cover_exchange u_cover (
     .trailer_i    (trailer),
     .frame_class_i(frame_class),
     .state_i      (state_aligned),
-    .state_next_i (state_next),
-    .used_i       (result_o.used)
+    .state_next_i  (state_next),
+    .used_i        (result_o.used),
+    .test_i        (test_i),
+    .hold_i        (trailer && hold_q),
+    .load_i        (load),
+    .state_before_i(state)
 );
 
 bind dtau_ditau dtau_cover_ditau #(
@@ -239,4 +245,28 @@ bind dtau_readout dtau_cover_readout #(
     .daq_tx_i     (daq_tx_o),
     .daq_ready_i  (daq_ready_i),
     .busy_i       (busy_o)
+);
+
+bind dtau_prbs_check dtau_cover_prbs u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .test_i      (test_i),
+    .examine_i   (examine),
+    .state_i     (state_q),
+    .state_next_i(state_d),
+    .loaded_i    (loaded_q),
+    .loss_i      (loss),
+    .clear_i     (clear_i),
+    .add_i       (count2_q),
+    .in_flight_i (count || count1_q),
+    .status_i    (status_o)
+);
+
+bind dtau_out_stage dtau_cover_out_stage u_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .test_i   (test_i),
+    .inject_i (inject_i),
+    .waiting_i(waiting_q),
+    .frame_i  (frame_i)
 );
