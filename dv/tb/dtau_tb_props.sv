@@ -29,6 +29,14 @@ module dtau_tb_props
   logic [3:0] tx_word[NumTxLinks];  // index of the word at the previous edge, NoWord when idle
 
   localparam logic [3:0] NoWord = 4'hF;
+  localparam logic [17:0] OutTestAddr = 18'h000CC;
+  localparam int TestSettle = 2 * FrameWords + 8;  // cycles after a pattern word before link 7 checks
+
+  // OUT_TEST as written, and the links that carry pattern words (from the second cycle after
+  // the write), for which the frame rules do not hold
+  logic [NumTxLinks-1:0] out_test;
+  logic [NumTxLinks-1:0] pattern;
+  int unsigned           since_test[NumTxLinks];
   localparam logic [3:0] LastWord = 4'(FrameWords - 1);
 
   initial failures_o = 0;
@@ -61,9 +69,27 @@ module dtau_tb_props
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_test <= '0;
+      pattern  <= '0;
+    end else begin
+      if (aw_taken && axil_req_i.awaddr[17:0] == OutTestAddr && axil_req_i.wvalid &&
+          axil_req_i.wstrb == 4'hF) begin
+        out_test <= axil_req_i.wdata[NumTxLinks-1:0];
+      end
+      pattern <= out_test;
+    end
+  end
+
   for (genvar j = 0; j < NumTxLinks; j++) begin : g_word
     always_ff @(posedge clk_i) begin
-      if (link_tx_i[j].valid !== 1'b1) tx_word[j] <= NoWord;
+      if (rst_ni !== 1'b1 || pattern[j]) since_test[j] <= 0;
+      else if (since_test[j] < TestSettle) since_test[j] <= since_test[j] + 1;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (link_tx_i[j].valid !== 1'b1 || pattern[j]) tx_word[j] <= NoWord;
       else if (link_tx_i[j].sof) tx_word[j] <= '0;
       else if (tx_word[j] != NoWord) tx_word[j] <= tx_word[j] + 4'd1;
     end
@@ -168,29 +194,29 @@ module dtau_tb_props
 
   for (genvar j = 0; j < NumTxLinks; j++) begin : g_tx
     a_sof_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
         link_tx_i[j].sof |-> link_tx_i[j].valid)
     else fail($sformatf("tx%0d_sof_valid", j));
 
     a_start_sof :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
         link_tx_i[j].valid && !tx_word_valid(tx_word[j]) |-> link_tx_i[j].sof)
     else fail($sformatf("tx%0d_start_sof", j));
 
     a_frame_length :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
         link_tx_i[j].valid && tx_word_valid(tx_word[j]) |->
         (link_tx_i[j].sof == (tx_word[j] == LastWord)))
     else fail($sformatf("tx%0d_frame_length", j));
 
     a_frame_complete :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
         !link_tx_i[j].valid && tx_word_valid(tx_word[j]) |-> tx_word[j] == LastWord)
     else fail($sformatf("tx%0d_frame_complete", j));
 
     // Frames may only stop after a relock request, since the block stays locked otherwise.
     a_continuous :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
         !link_tx_i[j].valid && tx_word_valid(tx_word[j]) |-> relock_seen)
     else fail($sformatf("tx%0d_continuous", j));
   end
@@ -202,16 +228,19 @@ module dtau_tb_props
   logic tau_start;
   logic ditau_start;
 
+  logic ditau_settled;
+
   assign tau_start   = link_tx_i[0].valid && link_tx_i[0].sof;
   assign ditau_start = link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof;
+  assign ditau_settled = since_test[0] >= TestSettle && since_test[DitauLink] >= TestSettle;
 
   a_ditau_after_tau :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || !ditau_settled)
       tau_start |-> ##DitauDelay ditau_start)
   else fail("ditau_after_tau");
 
   a_ditau_from_tau :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || !ditau_settled)
       ditau_start |-> $past(tau_start, DitauDelay))
   else fail("ditau_from_tau");
 

@@ -647,6 +647,9 @@ class Block:
         def counted():
             if testing is None:
                 self.fail(f"{source}: a LINK_TEST write falls where the lane's counters move")
+            elif not testing:
+                # a write taken after this release is only known later
+                self.prbs.lane_events.append((lane.index, release, source))
             return not testing
 
         # alignment

@@ -157,6 +157,7 @@ class LinkTest:
         self.clears = {}          # handshake -> set of (kind, lane)
         self.injects = {}         # handshake -> links
         self.resets = []
+        self.lane_events = []     # (lane, release, source) counted as not under test
         self.out_state = [dict(cycle=0, generator=Generator(), blank=False, modes={})
                           for _ in range(OUTPUT_LINKS)]
 
@@ -319,6 +320,10 @@ class LinkTest:
         return results
 
     def finish(self, end):
+        for lane, release, source in self.lane_events:
+            if self.input_events_test(lane, release) is not False:
+                self.block.fail(f"{source}: a LINK_TEST write falls where the lane's counters "
+                                f"move")
         groups = {}
         for op, addr, lo, hi in self.reads:
             kind, lane, _ = self.lane_key(addr)

@@ -40,9 +40,17 @@ def build(sc):
         sc.at(u + 12)
         steps.append(("clear", offset, sc.read(prbs.status_addr(LANE, prbs.WORD_ERRORS))))
 
-    # LINK_TEST cleared around a flip, then set again and relocked
+    def near_bx0(cycle):
+        number = (cycle - sc.link_origin) // 10
+        return any(n % ORBIT == 0 and cycle - 30 <= sc.release(n) <= cycle + 60
+                   for n in range(number - 8, number + 9))
+
+    # LINK_TEST cleared around a flip, then set again and relocked. Away from BX 0, where
+    # the lane, DOWN but no longer under test, would fail the window check.
     for offset in TEST_OFFSETS:
         word += SPACING
+        while near_bx0(examined(word)):
+            word += 10
         flips[word] = FLIP
         u = examined(word)
         before = sc.read(prbs.status_addr(LANE, prbs.WORD_ERRORS))

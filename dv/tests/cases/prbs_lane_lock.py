@@ -21,7 +21,9 @@ def build(sc):
 
     # late lane
     late_start = sc.release(ORBIT + 2)
-    sc.run_to(ORBIT + 5)
+    # set once the lane has gone DOWN on three framing errors, away from a BX 0, so
+    # no counter of the lane can move around the write
+    sc.run_to(ORBIT + 12)
     prbs.test_write(sc, prbs.REG_LINK_TEST0, 1 << EARLY | 1 << LATE)
     set_late = sc.now
     sc.wait(3)
