@@ -97,12 +97,14 @@ module dtau_tb_daq
       taken && daq_i.sof |-> daq_i.data[31:22] == {FragmentMarker, 2'b00})
   else fail("daq_marker");
 
-  // The trailer gives the word count, and the fragment must end right after it.
+  // The trailer gives the word count, and the fragment must end right after it. Bits
+  // [31:24] hold the output test bits, which a fragment without data leaves at zero.
   a_daq_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i)
       taken && daq_i.eof |->
       (words + 1 == FragmentWords || words + 1 == HeaderOnlyWords) &&
-      previous[15:0] == words + 1 && previous[31:18] == '0)
+      previous[15:0] == words + 1 && previous[23:18] == '0 &&
+      (words + 1 == FragmentWords || previous[31:24] == '0))
   else fail("daq_length");
 
   a_daq_crc :

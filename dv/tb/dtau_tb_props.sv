@@ -36,6 +36,8 @@ module dtau_tb_props
   // the write), for which the frame rules do not hold
   logic [NumTxLinks-1:0] out_test;
   logic [NumTxLinks-1:0] pattern;
+  logic [NumTxLinks-1:0] pattern_before;
+  logic [NumTxLinks-1:0] framing_off;  // disable iff sees the values after the edge
   int unsigned           since_test[NumTxLinks];
   localparam logic [3:0] LastWord = 4'(FrameWords - 1);
 
@@ -81,6 +83,10 @@ module dtau_tb_props
       pattern <= out_test;
     end
   end
+
+  always_ff @(posedge clk_i) pattern_before <= pattern;
+
+  assign framing_off = pattern | pattern_before;
 
   for (genvar j = 0; j < NumTxLinks; j++) begin : g_word
     always_ff @(posedge clk_i) begin
@@ -194,29 +200,29 @@ module dtau_tb_props
 
   for (genvar j = 0; j < NumTxLinks; j++) begin : g_tx
     a_sof_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || framing_off[j])
         link_tx_i[j].sof |-> link_tx_i[j].valid)
     else fail($sformatf("tx%0d_sof_valid", j));
 
     a_start_sof :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || framing_off[j])
         link_tx_i[j].valid && !tx_word_valid(tx_word[j]) |-> link_tx_i[j].sof)
     else fail($sformatf("tx%0d_start_sof", j));
 
     a_frame_length :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || framing_off[j])
         link_tx_i[j].valid && tx_word_valid(tx_word[j]) |->
         (link_tx_i[j].sof == (tx_word[j] == LastWord)))
     else fail($sformatf("tx%0d_frame_length", j));
 
     a_frame_complete :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || framing_off[j])
         !link_tx_i[j].valid && tx_word_valid(tx_word[j]) |-> tx_word[j] == LastWord)
     else fail($sformatf("tx%0d_frame_complete", j));
 
     // Frames may only stop after a relock request, since the block stays locked otherwise.
     a_continuous :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || pattern[j])
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || framing_off[j])
         !link_tx_i[j].valid && tx_word_valid(tx_word[j]) |-> relock_seen)
     else fail($sformatf("tx%0d_continuous", j));
   end
