@@ -278,6 +278,7 @@ class LinkTest:
             moved = bit != bool(history.at(cycle - 1) >> lane & 1)
 
             # reads see the cycle before its edge
+            load = None
             for op in by_cycle.get(cycle, []):
                 word = (op.addr & 0xF) // 4
                 value = checker.status(word)
@@ -287,6 +288,8 @@ class LinkTest:
                 results[(id(op), cycle)] = (value & mask, mask)
                 if word == WORD_WORDS_LO:
                     holds.setdefault(id(op), set()).add(checker.words >> 32)
+                    if op.handshake[0] == cycle:
+                        load = checker.words >> 32
 
             # examine the word of the pins in cycle - 1
             lost = False
@@ -310,9 +313,8 @@ class LinkTest:
             checker.pending = [p for p in checker.pending if p[0] > cycle]
             if lost:
                 checker.losses = min(checker.losses + 1, LOSSES_MAX)
-            for op in by_cycle.get(cycle, []):
-                if (op.addr & 0xF) // 4 == WORD_WORDS_LO and op.handshake[0] == cycle:
-                    checker.hold = checker.words >> 32
+            if load is not None:
+                checker.hold = load
         for op, addr, lo, hi in reads:
             if len(holds.get(id(op), ())) > 1:
                 self.block.fail(f"read of {addr:#x} at {op.cycle} may load the holding "
