@@ -37,7 +37,7 @@ module dtau_tb_props
   logic [NumTxLinks-1:0] out_test;
   logic [NumTxLinks-1:0] pattern;
   logic [NumTxLinks-1:0] pattern_before;
-  logic [NumTxLinks-1:0] framing_off;  // disable iff sees the values after the edge
+  logic [NumTxLinks-1:0] framing_off;  // either side of the edge, for disable iff
   int unsigned           since_test[NumTxLinks];
   localparam logic [3:0] LastWord = 4'(FrameWords - 1);
 
@@ -238,7 +238,10 @@ module dtau_tb_props
 
   assign tau_start   = link_tx_i[0].valid && link_tx_i[0].sof;
   assign ditau_start = link_tx_i[DitauLink].valid && link_tx_i[DitauLink].sof;
-  assign ditau_settled = since_test[0] >= TestSettle && since_test[DitauLink] >= TestSettle;
+  // The simulators differ in whether disable iff sees the values before or after the edge,
+  // so the written register, a cycle ahead of the pattern, counts too.
+  assign ditau_settled = since_test[0] >= TestSettle && since_test[DitauLink] >= TestSettle &&
+      !out_test[0] && !out_test[DitauLink] && !pattern[0] && !pattern[DitauLink];
 
   a_ditau_after_tau :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_i || !ditau_settled)
