@@ -47,6 +47,8 @@ class Scenario:
         self.content = {}
         self.neighbours = {}
         self.exch_pins = {}
+        self.pin_words = {"L": {}, "E": {}}   # words in place of the rendered ones
+        self.far_end = []         # drive lines of the testbench's output link receivers
 
         # readout
         self.timing = TimingSystem(self.cfg, seed)
@@ -312,6 +314,19 @@ class Scenario:
             raise ScenarioError(f"unknown fault {kind}")
         self.faults.setdefault((link, number), []).append((kind, params))
 
+    def link_words(self, link, pins, kind="L"):
+        """Pin words {cycle: (data, valid, sof)} of an input link (kind L) or an exchange lane
+        (kind E) in place of what the lane would carry in those cycles."""
+        self.pin_words[kind].setdefault(link, {}).update(pins)
+
+    def far_end_clear(self, link, cycle):
+        """Clears the testbench's receiver of an output link, dropping the word of cycle."""
+        self.far_end.append((cycle, 0, f"{cycle} PZ {link}"))
+
+    def far_end_check(self, link, cycle, locked, errors, losses=0):
+        """Lock and counts of that receiver with every word up to that of cycle seen."""
+        self.far_end.append((cycle, 1, f"{cycle} PX {link} {int(locked)} {errors} {losses}"))
+
     def header_cycle(self, link, number):
         shift = sum(c for n, c in self.slips[link] if n <= number)
         return self.link_origin + CYCLES_PER_BX * number - self.skew[link] + shift
@@ -516,6 +531,12 @@ class Scenario:
                     exch[0][cycle, lane] = word
                     exch[1][cycle, lane] = word_valid
                     exch[2][cycle, lane] = word_sof
+        for kind, arrays in (("L", (data, valid, sof)), ("E", exch)):
+            for lane, pins in self.pin_words[kind].items():
+                for cycle, words in pins.items():
+                    if 0 <= cycle < size:
+                        for array, value in zip(arrays, words):
+                            array[cycle, lane] = value
         for start, length in self.resets:
             for array in (data, valid, sof) + exch:
                 array[start:start + length] = 0
@@ -665,6 +686,7 @@ class Scenario:
             events.append((op.cycle, 2 + order, text))
         events += lut_errors.drive_events(self)
         events += self._readout_drive_events()
+        events += self.far_end
         if self.quiet_cycle is not None:
             events.append((self.quiet_cycle, 0, f"{self.quiet_cycle} QUIET"))
         events.sort(key=lambda e: (e[0], e[1]))
