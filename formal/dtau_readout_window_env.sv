@@ -20,6 +20,7 @@ module dtau_readout_window_env
     input logic ecr_i,
     input logic [ReadoutLinks-1:0][WordBits-1:0] link_data_i,
     input logic [ReadoutLinks-1:0] link_valid_i,
+    input logic [ReadoutLinks-1:0] replaced_i,  // output test flags, free
     input logic marks_clear_i,
     input logic daq_ready_i,
     input logic track_i,  // oracle pick of the tracked crossing
@@ -95,7 +96,7 @@ module dtau_readout_window_env
       .ctrl_i       (ctrl_i),
       .region_id_i  (region_id_i),
       .link_tx_i    (link_tx),
-      .replaced_i   ('0),
+      .replaced_i   (replaced_i),
       .marks_clear_i(marks_clear_i),
       .daq_tx_o     (daq_tx_o),
       .daq_ready_i  (daq_ready_i),

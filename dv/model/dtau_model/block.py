@@ -571,16 +571,15 @@ class Block:
             masked = bool(xing.exch_mask >> lane.index & 1)
             status_before, count_before = lane.status_word(), lane.count_word()
             if self.prbs.exch_under_test(lane.index, release + prbs.EXCH_TEST_SAMPLE):
-                # out of the trigger as a dropped lane, its frame class still recorded
+                # out of the trigger as a dropped lane, its last class kept
                 lane.drop()
-                lane.last_cls = cls
                 state, used, counted, down = exchange.DOWN, False, False, False
             else:
-                saved = dict(lane.counts)
+                saved, last_cls = dict(lane.counts), lane.last_cls
                 state, used, counted, down = exchange.lane_step(lane, cls, xing.bx, masked,
                                                                 xing.playback)
                 if self.prbs.exch_under_test(lane.index, release + prbs.EXCH_EVENT):
-                    lane.counts = saved
+                    lane.counts, lane.last_cls = saved, last_cls
                     counted = down = False
             results.append(exchange.LaneResult(cls, state, used, words, start))
 
