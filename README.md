@@ -313,20 +313,22 @@ Main differs from that revision in this README only.
 | Di-tau pair | leg words, count, DR2 and the status byte of every lane on link 7 equal to the model in every crossing of every case, with flights of 0 to 2 cycles, every exchange frame class, masked lanes, playback, a relocked neighbour, pair-rule commits under traffic and a ring of three regions; the unit testbenches check 708 exchange lane crossings and 430 pair finder crossings (count up to 354) | | `make test` |
 | Readout latency, L1A to fragment word 0, nothing queued and DAQ ready | 24 cycles for every fragment of `readout_sustained` (48 fragments); every DAQ word of every top-level case checked against the model at its cycle | fixed, as the Interface specification states | `make test TESTS=readout_sustained` |
 | Sustained L1A rate with the DAQ always ready | one L1A every eight crossings: 48 L1As, `busy_o` low, 3,696 words in 3,837 cycles, both high-water marks 2, nothing truncated or lost | one every eight crossings | `make test TESTS=readout_sustained` |
-| Truncated and lost L1As | none with a timing system inside the reaction rule, from the payload (`readout_busy_rule`, ready low until busy, then 8 more L1As) and from the descriptor count (`readout_busy_descriptors`); with the rule broken, 33 L1As in a row give 16 fragments with data, 16 truncated and 1 lost, the gap flag on the next fragment queued only (`readout_rule_broken`), in the full and min builds | none inside the rule | `make test TESTS="readout_busy_rule readout_busy_descriptors readout_rule_broken"` |
+| Truncated and lost L1As | none with a timing system inside the reaction rule, from the payload (`readout_busy_rule`, ready low until busy, then 8 more L1As), from the descriptor count (`readout_busy_descriptors`) and with ENABLE cleared and set again while the derandomizer is full and `busy_o` high (`readout_enable_busy`); with the rule broken, 33 L1As in a row give 16 fragments with data, 16 truncated and 1 lost, the gap flag on the next fragment queued only (`readout_rule_broken`), in the full and min builds | none inside the rule | `make test TESTS="readout_busy_rule readout_busy_descriptors readout_enable_busy readout_rule_broken"` |
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
+| Readout upsets | single- and double-bit upsets planted at the derandomizer's RAM write port in each of rows 0 to 4: 13 pairs corrected and 7 uncorrectable, each checked at the trailer flags, the sent pair, READOUT_ECC_COUNT, sticky bit 18 and `irq_o` | every one corrected or flagged | `make test TESTS="readout_derand_write_upsets readout_buffer_upsets"` |
+| PRBS link test at the top | every status word, count and state of the eight `prbs_*` cases equal to the model at its read cycle: lock before and after the timing lock, single, burst and random flips on input and exchange lanes (exactly one error per flipped bit), lock loss and relock, constant and empty-frame inputs never locking, clears and LINK_TEST writes around a flip, OUT_TEST and OUT_TEST_INJECT on every output link with the testbench's far-end checkers locked and counting exactly the injected errors, frames back at a frame start, fragments with the output test bits of exactly the crossings replaced, an exchange link measured across two regions of the ring, and a lane leaving test valid again within OL + 8 crossings; the latency of every link not under test unchanged | | `make test TESTS="prbs_lane_lock prbs_flips prbs_constant prbs_clear_timing prbs_out_test prbs_readout_links prbs_exchange_ring prbs_lane_recovery"` |
 | Unit tests and top-level cases, team simulator | 126 passed, 0 failed in the full build and 126 passed, 0 failed in the min build (17 readout cases among them, and every older case with random L1As and a random-ready DAQ sink, all with the concurrent copies of the proofs), 22 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator | full build 126 passed, 0 failed | | `make coverage` |
 | Line and branch coverage of `rtl/` | lines 99.7% (3,387 of 3,398), branches 98.8% (1,035 of 1,048), exclusions with reasons in `dv/coverage/exclusions.txt`, 238 of 238 cover points hit, among them 102 on the readout (every fragment flag, both occupancies at depth and thresholds, busy from each, the L1A_LAT edges, and ready low at each of the 82 word positions) | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 66 rows: 57 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36) | 30 caught, at most 2 waived | `make mutants` |
-| Proofs | 37 proof tasks pass on the reduced build, among them the readout proofs `readout_order` (every L1A once, in order, consecutive event numbers, gap flag; 38 cycles), `readout_busy` (no truncation or loss inside the reaction rule; unbounded with the sender cut, 56 cycles with it), `readout_hold` (port held under backpressure, unbounded; no gap inside a fragment, 46 cycles) and `readout_window` (no read of an unrecorded crossing, no read meeting a write, the row read is the accepted crossing's own; 80 cycles), `top_latency` on all eight links with `l1a_i`, `ecr_i` and `daq_ready_i` free, the pair finder in parts (`ditau_best`), the unused lane (`exch_unused`), the ownership rule across a boundary (`ditau_boundary`), the exchange lane use (`exch_lanes`) and the bank commit over the pair rule registers to depth 80; depths in the Verification notes | | `make formal` |
+| Mutants | 82 rows: 73 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36); the 16 rows drawn on the link test units (M67 to M82) all killed | 30 caught, at most 2 waived | `make mutants` |
+| Proofs | 43 proof tasks pass on the reduced build. The link test: `prbs_count` (a locked checker behind a channel that flips any bits counts exactly the flips, test bit and clear free; unbounded by induction), `prbs_constant` (a constant input never locks; unbounded), `lane_test_hold` (an input lane and an exchange lane under test stay DOWN, unused and quiet; unbounded), `out_frames` (an output stage not under test sends exactly its framer words, and the pattern and injection are right; unbounded) and `top_pins` (on the reduced top with the register port free, a link not under test carries its tap word; unbounded). The readout: `readout_order` (38 cycles), `readout_busy` (no truncation or loss with ENABLE, BUSY_ON and BUSY_OFF written at any time; unbounded with the sender cut, 56 cycles with it), `readout_hold` (unbounded; no gap, 46 cycles) and `readout_window` (both edges of the recorded window at a formal-only latency buffer of two crossings, 95 cycles). `top_latency` checks word 0 of the framer words of all eight links with every input free, the test bits included (150 cycles), and the older proofs are unchanged; depths in the Verification notes | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros, revision 1971d2a | full build +49 ps by the layout estimate of synthesis and +80 ps with ideal clocks (685,072 cells, 158,685 flops, 67 RAM macros); min build +6 ps and +76 ps (595,622 cells, 136,591 flops, 57 macros); reduced build +5 ps and +110 ps (210,447 cells, 54,836 flops, 16 macros) | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +65 ps by the layout estimate of synthesis and +39 ps with ideal clocks (726,029 cells, 166,620 flops, 67 RAM macros; revision 5dd5b77); min build +75 ps and +79 ps (639,010 cells, 145,000 flops, 57 macros) and reduced build +7 ps and +122 ps (219,801 cells, 56,964 flops, 16 macros), both on revision 4e18259 | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
-| Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Revision 98319fd: exchange, jet path, pile-up stage, jet finder, candidate path, energy sums, timing unit, spy unit, grid, row pipeline and link lane meet, setup at WC from +30 ps (candidate path) to +882 ps (link lane), hold from +1.8 ps to +55 ps. Readout units: L1A unit +340 ps setup and +19 ps hold (eab0191), latency buffer +16 ps and +1.9 ps (eab0191, second layout), derandomizer with the sender +207 ps and +6.7 ps (1971d2a), register block +422 ps and +12 ps (ea506ab). The readout wrapper (-96 ps, 1971d2a) and the fragment sender alone (-197 ps, eab0191) fail setup at WC, see Known issues | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision 1971d2a, readout included | 252,938 cells and 16 macros, every net routed, no router DRC violation, setup +173 ps (WC), hold +6.3 ps (BC), routed netlist equal to its RTL from any state in 125 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
+| Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Link test units (revision 4e18259), setup at WC and hold at BC: PRBS checker +883 ps and +16 ps, output stage +93 ps and +6.2 ps, link lane +853 ps and +9.4 ps, exchange lane +342 ps and +8.6 ps, register block +144 ps and +9.2 ps; the exchange, jet path, energy sums, candidate path, latency buffer and derandomizer were laid out again with the budgets of the framers' next words and met. Readout, signed off by its three parts (revision 687c545): L1A unit +209 ps and +19 ps, latency buffer +463 ps and +7.7 ps with the default repair settings, derandomizer with the sender +618 ps and +8.8 ps; timing unit +773 ps and +18 ps. Revision 98319fd: pile-up stage, jet finder, spy unit, grid and row pipeline, setup at WC from +30 ps to +882 ps | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision 4e18259, readout and link test included | 264,999 cells and 16 macros, every net routed, no router DRC violation, setup +118 ps (WC) and +701 ps (BC), hold +31 ps (WC) and +6.8 ps (BC), routed netlist equal to its RTL from any state in 91 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
 | Gate level, synthesized netlists of revision 1971d2a | full build: `good_crossing` (every output link word and the 84 DAQ words of its 4 L1As checked at their cycles, `busy_o` every cycle), `readout_back_to_back` (16 fragments, 1,232 DAQ words and 12,595 link words checked), `ditau_lane_errors` (638 DAQ words) and `ditau_finding_p` (1,171 DAQ words, a pair on link 7) pass; min build: `good_crossing` passes; reduced build: the reset test passes; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate`, `make gate GATE_CASE=<case>`, `make gate BUILD=min`, `make gate BUILD=reduced` |
 | CI, `.ci/run` on a clean clone with an empty HOME | passed in 30 min 6 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 130 s, coverage done at 1,005 s, both test builds side by side in 799 s (6,227 s of processor time), proofs (37 tasks, about 1,140 s) and mutants (66 rows) done beside them. An earlier run on revision d96d6ef, which differs only in the documents and the testbench's CRC function, passed in 27 min 43 s | about 30 minutes | `.ci/run` |
 
