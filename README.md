@@ -329,7 +329,7 @@ Main differs from that revision in this README only.
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
 | Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Link test units (revision 4e18259), setup at WC and hold at BC: PRBS checker +883 ps and +16 ps, output stage +93 ps and +6.2 ps, link lane +853 ps and +9.4 ps, exchange lane +342 ps and +8.6 ps, register block +144 ps and +9.2 ps; the exchange, jet path, energy sums, candidate path, latency buffer and derandomizer were laid out again with the budgets of the framers' next words and met. Readout, signed off by its three parts (revision 687c545): L1A unit +209 ps and +19 ps, latency buffer +463 ps and +7.7 ps with the default repair settings, derandomizer with the sender +618 ps and +8.8 ps; timing unit +773 ps and +18 ps. The pile-up stage, jet finder, spy unit, grid and row pipeline met on earlier revisions, whose figures the Synthesis and layout notes give | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision 4e18259, readout and link test included | 264,999 cells and 16 macros, every net routed, no router DRC violation, setup +118 ps (WC) and +701 ps (BC), hold +31 ps (WC) and +6.8 ps (BC), routed netlist equal to its RTL from any state in 91 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists of revision 1971d2a | full build: `good_crossing` (every output link word and the 84 DAQ words of its 4 L1As checked at their cycles, `busy_o` every cycle), `readout_back_to_back` (16 fragments, 1,232 DAQ words and 12,595 link words checked), `ditau_lane_errors` (638 DAQ words) and `ditau_finding_p` (1,171 DAQ words, a pair on link 7) pass; min build: `good_crossing` passes; reduced build: the reset test passes; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate`, `make gate GATE_CASE=<case>`, `make gate BUILD=min`, `make gate BUILD=reduced` |
+| Gate level, synthesized netlists | full build, revision 5dd5b77: `prbs_out_test` passes (OUT_TEST and OUT_TEST_INJECT on every output link, 21,276 expected words checked at their cycles, among them 2,518 DAQ words, latency 40, 45 and 48 cycles on the links not under test); full build, revision 4e18259: `good_crossing` passes (4,491 link words and 84 DAQ words); reduced build, revision 4e18259: the reset test passes; min build: `good_crossing` last ran on revision 1971d2a; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate GATE_CASE=prbs_out_test`, `make gate`, `make gate BUILD=reduced`, `make gate BUILD=min` |
 | CI, `.ci/run` on a clean clone with an empty HOME | passed in 30 min 6 s on an otherwise quiet 8-core machine: lint, elab and the reduced unit tests 130 s, coverage done at 1,005 s, both test builds side by side in 799 s (6,227 s of processor time), proofs (37 tasks, about 1,140 s) and mutants (66 rows) done beside them. An earlier run on revision d96d6ef, which differs only in the documents and the testbench's CRC function, passed in 27 min 43 s | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
