@@ -336,10 +336,10 @@ Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
 and layout notes (`syn/README.rst`).
 
-## Design review of the readout
+## Design review of the readout and the link test
 
-The readout plan was reviewed before its RTL was written, and the
-proofs found one more case. The Design review in `doc/` gives each
+The readout and link test plans were reviewed before their RTL was
+written, and the proofs found one more case in the readout. The Design review in `doc/` gives each
 failing case, its severity and the fix. Every finding is covered as below.
 
 | Finding | Fault in the plan | Covered by |
@@ -354,7 +354,12 @@ failing case, its severity and the fix. Every finding is covered as below.
 | Y | event numbers short after a relock, or after reset | `readout_relock`, `readout_reset_ecr` |
 | Z | skipped L1As leave no gap flag | `readout_enable`, `make formal` (`readout_order`) |
 | AA | last stored word placed at R(n) + 57 | `readout_l1a_lat_edges` |
-| AB | ENABLE set with fragments queued raises busy twice | `make formal` (`readout_busy`, which fails without the rule) |
+| AB | ENABLE set with fragments queued raises busy twice | `readout_enable_busy`, derandomizer unit testbench, `make formal` (`readout_busy`, with ENABLE, BUSY_ON and BUSY_OFF free) |
+| AC | a lane whose far end sends no frames never enters test | `prbs_lane_lock`, link lane and exchange lane unit testbenches, `make formal` (`lane_test_hold`) |
+| AD | a checker locks on an all-zero stream | `prbs_constant`, checker unit testbench, `make formal` (`prbs_constant`) |
+| AE | the readout tap moves the latency buffer's write slots | `prbs_readout_links`, output stage unit testbench, the latency buffer assertion that no read meets a write |
+| AF | fragments do not show that a link sent the pattern | `prbs_readout_links`, `prbs_out_test`, latency buffer and derandomizer unit testbenches |
+| AG | a clear or a test bit write drops part of a multi-bit error count | `prbs_clear_timing`, checker unit testbench, `make formal` (`prbs_count`, test bit and clear free) |
 
 ## Known issues
 
