@@ -344,7 +344,7 @@ failing case, its severity and the fix. Every finding is covered as below.
 
 | Finding | Fault in the plan | Covered by |
 |---|---|---|
-| R | payload error flags in the header, before the pairs are decoded | `readout_buffer_upsets`, `readout_derand_upsets`, derandomizer unit testbench |
+| R | payload error flags in the header, before the pairs are decoded | `readout_buffer_upsets`, `readout_derand_upsets`, `readout_derand_write_upsets` (every row), derandomizer unit testbench |
 | S | rows of three phases written in one cycle of a one-port RAM | `readout_back_to_back`, latency buffer unit testbench, the latency buffer assertion, `make formal` (`readout_window`) |
 | T | truncation while the timing system obeys busy | `readout_busy_rule`, `make formal` (`readout_busy`) |
 | U | no-data fragments fill the descriptors with busy low | `readout_busy_descriptors`, `make formal` (`readout_busy`) |
