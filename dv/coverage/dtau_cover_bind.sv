@@ -270,3 +270,15 @@ bind dtau_out_stage dtau_cover_out_stage u_cover (
     .waiting_i(waiting_q),
     .frame_i  (frame_i)
 );
+
+bind dtau_csr_test dtau_cover_csr_test #(
+    .Checkers(NumCheckers)
+) u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .read_i     (read_i),
+    .read_word_i(read_word_i),
+    .picked_i   (picked),
+    .hold_i     (hold_q),
+    .status_i   (status)
+);

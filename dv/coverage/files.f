@@ -19,4 +19,5 @@ dv/coverage/dtau_cover_ditau.sv
 dv/coverage/dtau_cover_readout.sv
 dv/coverage/dtau_cover_prbs.sv
 dv/coverage/dtau_cover_out_stage.sv
+dv/coverage/dtau_cover_csr_test.sv
 dv/coverage/dtau_cover_bind.sv
