@@ -387,6 +387,24 @@ failing case, its severity and the fix. Every finding is covered as below.
   At the real depths it neither closed by induction nor reached the oldest
   edge in 15 minutes. The rest is checked by the concurrent copies in every
   top-level test.
+- The carry of a PRBS word count into its high word needs 2^32 words, so no
+  top-level case reaches it. `prbs_clear_timing` reads WORDS_LO and then
+  WORDS_HI of a running count, and the `csr` unit testbench drives counts
+  past the carry into the register block.
+- `prbs_readout_links` reruns the stimulus of `readout_back_to_back` with
+  OUT_TEST on links 0, 6 and 7 in turn, and `prbs_out_test` adds random
+  L1As with every output link under test in turn. The other readout cases
+  are not rerun with OUT_TEST set.
+- `prbs_lane_recovery` puts leaving test, the link mask, a relock and a reset
+  in mid-test (with an access in the first cycle after it) in one run
+  rather than one case each.
+- The model masks the state bits of a PRBS status read in the one cycle
+  after a test bit changes, and refuses a LINK_TEST write that may land
+  while a crossing's counters move (R to R + 24), so the cases place those
+  writes elsewhere. The Interface specification gives both exactly, so
+  these are limits of the checks, not of the design.
+- The PRBS clears of the register block are decoded from its write state,
+  so they keep half the cycle at each end in the unit layouts.
 - The readout error counts and sticky bit 18 are checked as settled by the
   trailer handshake, and sticky bits 16 and 17 within a few cycles, not
   cycle by cycle.
