@@ -65,7 +65,8 @@ $(ELAB_TARGETS): elab-%: $(RTL_LIST)
 
 # FORMAL
 
-PROOFS = bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid jet_seeds jet_count jet_conserved sums_et exch_lanes exch_unused ditau_best ditau_boundary readout_order readout_busy readout_hold readout_window prbs_count prbs_constant lane_test_hold out_frames top_pins
+# The longest proofs come first, so they start before the job slots fill.
+PROOFS = readout_window ditau_best bank_commit lane_recovery seed_count cand_count top_latency timing secded seed_grid jet_seeds jet_count jet_conserved sums_et exch_lanes exch_unused ditau_boundary readout_order readout_busy readout_hold prbs_count prbs_constant lane_test_hold out_frames top_pins
 PROOF_TARGETS = $(addprefix formal-,$(PROOFS))
 FORMAL_JOBS ?= 4
 
