@@ -2,6 +2,7 @@
 module dtau_ram_1p #(
     parameter int unsigned Words = 1024,
     parameter int unsigned Width = 16,
+    parameter bit Retained = 1'b0,  // contents must outlive a reset
     localparam int unsigned AddrBits = (Words > 1) ? $clog2(Words) : 1
 ) (
     input  logic                clk_i,
@@ -155,5 +156,25 @@ module dtau_ram_1p #(
 
   assert property (@(posedge clk_i) after_first_edge_q && req_i |-> 32'(addr_i) < Words)
   else $error("dtau_ram_1p: address out of range");
+
+  // A RAM whose contents outlive a reset may see its controls move only with
+  // a rising clock edge, also while a reset asserts, or a macro can write a
+  // wrong row. Changes before the first edge are the start state.
+`ifndef SYNTHESIS
+  if (Retained) begin : gen_retained_check
+    realtime edge_time;
+
+    initial edge_time = -1.0;
+
+    always @(posedge clk_i) edge_time <= $realtime;
+
+    always @(req_i or we_i or addr_i) begin
+      if (edge_time >= 0.0 && $realtime != edge_time) begin
+        $error("dtau_ram_1p: retained RAM controls changed at %0t, away from a clock edge",
+               $realtime);
+      end
+    end
+  end
+`endif
 
 endmodule

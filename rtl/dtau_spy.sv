@@ -244,8 +244,9 @@ module dtau_spy #(
   assign payload_wdata = capture_write ? word_i : play_word_q;
 
   dtau_ram_1p #(
-      .Words(Rows),
-      .Width(RowWidth)
+      .Words   (Rows),
+      .Width   (RowWidth),
+      .Retained(1'b1)
   ) u_payload_ram (
       .clk_i  (clk_i),
       .req_i  (payload_req),
@@ -306,8 +307,9 @@ module dtau_spy #(
   end
 
   dtau_ram_1p #(
-      .Words(Crossings),
-      .Width(Links)
+      .Words   (Crossings),
+      .Width   (Links),
+      .Retained(1'b1)
   ) u_valid_ram (
       .clk_i  (clk_i),
       .req_i  (valid_req),
