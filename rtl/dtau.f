@@ -1,6 +1,7 @@
 rtl/dtau_pkg.sv
 rtl/dtau_cand_pkg.sv
 rtl/dtau_rst_sync.sv
+rtl/dtau_rst_edge.sv
 rtl/dtau_timing.sv
 rtl/dtau_crc32.sv
 rtl/dtau_link_rx.sv
