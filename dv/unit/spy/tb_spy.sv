@@ -7,6 +7,10 @@ module tb_spy;
   localparam int MaxXings = 1024;
   localparam int ResponseBound = 8;  // cycles a served window access may take
   localparam int RegisterLatency = 1;  // SPY_CTRL and refused accesses, from the response flop
+  localparam int RamLatency = 3;  // served RAM reads and writes
+  // The register block leaves reset with the spy's reset input, and its first
+  // window request comes two cycles after its first AXI handshake.
+  localparam int ResetToRequest = 3;
   localparam longint WatchdogCycles = 400_000;
   localparam int MaxErrors = 20;
   localparam logic [15:0] CtrlWord = 16'h8000;
@@ -416,6 +420,8 @@ module tb_spy;
     end
     if (refuse_now && latency != RegisterLatency)
       fail($sformatf("refused access to %h answered after %0d cycles", addr, latency));
+    if (addr != CtrlWord && !refuse_now && latency != RamLatency)
+      fail($sformatf("RAM access to %h answered after %0d cycles", addr, latency));
     error = seen_error;
     if (!(addr == CtrlWord && !write)) rdata = seen_rdata;
     else if (seen_rdata !== rdata) begin
@@ -533,9 +539,31 @@ module tb_spy;
     fail($sformatf("%s: BUSY still set", where));
   endtask
 
+  // The crossing being captured may be left partly written by a reset
+  task automatic forget_captured_in_flight();
+    int n, age, slot;
+    for (int back = 0; back < 2; back++) begin
+      if (xing_count - 1 - back < first_live) continue;
+      n = (xing_count - 1 - back) % MaxXings;
+      age = int'(cycle - xing_release[n]);
+      if (xing_mode[n] != Capture || age < 0 || age > CyclesPerBx) continue;
+      slot = xing_slot[n];
+      for (int k = 0; k < Links; k++) begin
+        for (int w = 0; w < PayloadWords; w++) ram_word_known[slot][k][w] = 1'b0;
+        ram_valid_known[slot][k] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic release_reset();
+    rst_n = 1'b1;
+    idle(ResetToRequest);
+  endtask
+
   task automatic do_reset(int cycles);
     rst_n = 1'b0;
     win_req = '0;
+    forget_captured_in_flight();
     timeline_on = 0;
     first_live = xing_count;
     ctrl_write_now = 0;
@@ -544,7 +572,7 @@ module tb_spy;
     ref_done = 0;
     ref_busy_until = -1;
     idle(cycles);
-    rst_n = 1'b1;
+    release_reset();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -557,9 +585,9 @@ module tb_spy;
     win_req = '0;
     rel     = '0;
     idle(4);
-    rst_n = 1'b1;
+    release_reset();
 
-    // Access in the first cycle after reset
+    // Access in the first cycle the register block can make one
     expect_ctrl(32'h0, "after reset");
 
     // RAM words while idle, one word of a row at a time
@@ -678,7 +706,7 @@ module tb_spy;
     ctrl_write(32'h3, 1);
     idle(100);
 
-    // Reset in mid-playback, access in the first cycle after it
+    // Reset in mid-playback, then the earliest access
     do_reset(3);
     expect_ctrl(32'h0, "reset in playback");
     ram_read(7, 7, 0);
