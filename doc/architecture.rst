@@ -38,18 +38,20 @@ crossing leave the elastic buffers (``rel_i.start``). The constants live in
    * - R + p
      - entry p of the frame is read from every elastic buffer (combinational
        read at the pointer)
-   * - R + i
-     - playback reads spy RAM row i of the crossing (i = 0 to 7), and row
-       data is registered at R + 1 + i
+   * - R + 1 + i
+     - playback reads spy RAM row i of the crossing (i = 0 to 7), and the
+       RAM holds the row until its next read
    * - R + 2 + i
      - payload word i reaches the grid and is written into the buffer of the
-       crossing's parity. The spy selects the replayed word in the same cycle
-       or writes the released word into its RAM
+       crossing's parity. The spy passes the replayed row from its RAM in the
+       same cycle or writes the released word into its RAM
    * - R + 8
      - playback reads the stored link validity of the crossing
    * - R + 10
-     - frame class, tower validity and link state update. The spy stores or
-       replaces the validity
+     - frame class, tower validity and link state update. The spy replaces
+       the validity or, in a capture, registers it
+   * - R + 11
+     - the spy writes the captured validity into its RAM
    * - R + 11 to R + 13
      - nTT column groups, total and compressed value
    * - R + 12
@@ -283,7 +285,8 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   validity with their strobes, and the spy window request from the register
   block. Outputs the words and validity for the grid, ``playback_o`` and the
   window response. ``playback_o`` is high in the release cycle of a crossing
-  that is played back. Without the spy the top connects the lanes to the
+  that is played back. The control flops take the reset retimed by
+  ``dtau_rst_edge``. Without the spy the top connects the lanes to the
   grid directly, ties the playback input of the grid to 0 and answers the
   window with an error.
 
@@ -1942,7 +1945,10 @@ the read data. When the number of tile rows is not a power of two (ten in
 the latency buffer of the full build), a code of that register beyond the
 last row reads row 0, so the select is defined in every state.
 ``dtau_rst_sync`` asserts reset asynchronously and releases it on the second
-clock edge.
+clock edge. ``dtau_rst_edge`` retimes a reset to the clock for the spy
+(see Spy RAM). Two flops with no reset sample it, the second stage is a
+reset that asserts and releases on clock edges, and an open output, high
+while both stages are high, falls one edge before it and rises with it.
 
 Spy RAM
 -------
@@ -1950,11 +1956,14 @@ Spy RAM
 The spy sits on the released words, so it sees one payload word of every
 link per cycle from R + 2 to R + 9 and the link validity at R + 10. A RAM
 row is therefore one payload word index of one crossing across all links,
-and one access per cycle serves capture and playback alike. Capture writes
-the row of word i at R + 2 + i. Playback reads it at R + i and registers it,
-so the replayed word leaves a flop in the cycle the released word would
-pass, and the grid sees the same timing in every build. The validity of a
-crossing is a second, narrow RAM with its own port.
+and one access per cycle serves capture and playback alike. The spy counts
+the steps of every crossing from its release start and drives both RAMs from
+that count, not from the lanes' strobes, which assertions check against the
+count in both directions. Capture writes the row of word i at R + 2 + i.
+Playback reads it at R + 1 + i and passes the RAM's read data to the grid,
+which takes it at R + 2 + i as it takes a released word, so the grid sees
+the same timing in every build. The validity of a crossing is a second,
+narrow RAM with its own port.
 
 .. list-table::
    :header-rows: 1
@@ -1972,21 +1981,54 @@ crossing is a second, narrow RAM with its own port.
      - 64 x 4
      - flops
 
+A captured crossing's validity is registered at R + 10 with the crossing
+number and written at R + 11. That cycle is step 1 of the next crossing, in
+which playback reads no validity.
+
 Only one of capture, playback and the window uses the RAM in any crossing,
 because window accesses are refused while SPY_CTRL.BUSY is set and a
-crossing is either captured or played. The window reaches one 32-bit word of
-a 1,152-bit row, and the macros have no write mask, so a window write reads
-the row, merges the word into the playback register and writes the row back
-two cycles later. The choice of mode is made at the release start of each
-crossing and kept until R + 10, so a crossing is never split between modes.
+crossing is either captured or played. The choice of mode is made at the
+release start of each crossing and kept until R + 10, so a crossing is never
+split between modes.
 
 The window response leaves a flop of the spy unit. The register block
 passes it through its target select and handshake logic, so a response
-formed in the request cycle had only half a cycle. A SPY_CTRL access or a
-refused access is answered in the cycle after the request arrives, and a
-read one cycle after the RAM gives its row. A write is answered in the cycle
-it writes the row back, as before. SPY_CTRL still acts and is sampled in the
-cycle the request arrives, so only its response moves, by one cycle.
+formed in the request cycle had only half a cycle. SPY_CTRL and the refusal
+are decided in the cycle the request arrives, and a SPY_CTRL access or a
+refused access is answered in the next cycle. A RAM access copies the
+address, the write flag and the data into registers in its arrival cycle and
+reads the RAM from that copy in a fetch cycle after it. A read is answered
+one cycle after the fetch. The window reaches one 32-bit word of a 1,152-bit
+row, and the macros have no write mask, so a write merges its word into the
+fetched row, is answered in that merge cycle and writes the row back in the
+next. A RAM read or write is therefore answered three cycles after its
+request arrives, and the write lands on the edge that ends that cycle. The
+fetch cycle also keeps a window access that arrives at R + 11 off the
+validity write of a capture.
+
+The RAMs keep their contents across a reset (the Interface specification,
+Spy and playback). Their request, write enable, address and write data
+therefore come from flops of the spy alone, and the captured word from the
+lane's word register, none of which has an asynchronous reset. The control
+flops of the spy take the synchronous reset of ``dtau_rst_edge`` instead of
+the block reset, and the open output gates the request and write enable of
+both RAMs. A reset that falls just before an edge E can be sampled in flight
+by the spy at E, from the release flags, the lanes and the register block
+clearing through the reset tree. Nothing sampled at E can cause a write
+before E + 2, because a false crossing start reaches its first word step two
+edges later and a window write first needs its fetch and merge cycles. The
+first stage is low after E + 1 at the latest, so the gate is closed by then,
+and the synchronous reset lands at E + 2 or E + 3. A write at E + 1 comes
+from an operation that was under way before E, and it is either written as
+intended or dropped by the gate. Only the crossing being captured can be
+left partly written. Its rows after the reset keep their old contents, and
+the row or validity written at E + 1 can hold data sampled at E.
+
+The spy leaves reset two edges after the rest of the block and serves a
+window request from the third edge after the block reset releases. The
+register block's earliest request after reset, two cycles after its first
+AXI handshake, arrives one cycle later, so the first access is served
+with its usual timing.
 
 In the full build the fifth column of tiles uses 128 of its 256 bits. Tiling
 from 256 x 128 macros would save that half column, but one tile shape keeps
