@@ -7,7 +7,8 @@ reported faults they could show. A second reading of the plan added the cases
 marked with a letter, the review of the jets and energy sums added I to
 M, the review of the di-tau exchange added N to Q, and the review of the
 readout on level-1 accept added R to AA, and the review of the PRBS link
-test added AC to AG. The table
+test added AC to AG. AH and AI were found after the link test had been
+laid out, by reading the constraints and the reset paths, not by a review. The table
 keeps each case, the fix now in the design, and the test or run that covers
 it. "Planned" means the test is in the test plan but the part it covers is
 not yet in RTL.
@@ -439,3 +440,37 @@ not yet in RTL.
        and an add on the edge of a clear stays whole.
      - top case ``prbs_clear_timing`` (clears and LINK_TEST writes at each
        cycle around a flip), checker testbench
+   * - AH
+     - The unit constraints read the top constraints, whose false path from
+       ``rst_ni`` then covers every unit's reset port. The full build is
+       signed off by unit layouts only, so no layout checks recovery or
+       removal on any of its clear pins. A release that misses recovery at
+       400 MHz lets the bits of one register leave reset in different
+       cycles.
+     - medium (reset values not guaranteed)
+     - The unit constraints no longer read the false path. A unit's
+       ``rst_ni`` is budgeted from the clock at a unit flop, with the
+       synchronizer flop's clock to output and an allowance for the top's
+       reset tree, and every unit layout reports and checks recovery and
+       removal at both corners.
+     - ``make pnr-unit-<unit>`` for every unit of the full build, the
+       report check failing on a missing or negative recovery or removal
+       figure
+   * - AI
+     - ``rst_ni`` falls a few hundred picoseconds before a clock edge while
+       the spy captures crossing 9. The spy's mode, crossing and step flops
+       and the lanes' word strobes clear through the reset tree, each at its
+       own time, and the payload RAM sees its write enable still high while
+       the address has moved to crossing 0. Row 0 of crossing 0, kept from
+       an earlier capture, is overwritten.
+     - high (spy contents lost on a reset, which the specification keeps)
+     - Every request, write enable, address and write data pin of both spy
+       RAMs comes from flops of the spy that change on clock edges only. The
+       spy's control flops take a reset retimed to the clock by
+       ``dtau_rst_edge``, capture and playback follow the spy's own step
+       count, a window access runs from a copy of its request, and a gate
+       that closes one edge ahead of the retimed reset keeps any value
+       sampled while the reset asserts from reaching a RAM.
+     - simulation check in the RAM wrapper that the controls of a retained
+       RAM move only with a rising clock edge (``spy_reset`` fails it on
+       the old spy), top case ``spy_reset_slots``, spy unit testbench
