@@ -832,6 +832,22 @@ def test_spy_cancel_and_reset_go_idle():
     assert kept.mask == 0xFFFFFFFF and lost.mask == 0 and kept_again.mask == 0xFFFFFFFF
 
 
+def test_spy_reset_leaves_the_slots_of_eleven_cycles_unknown():
+    # capture from crossing 12, so crossing n goes to RAM crossing n - 12
+    cuts = {}
+    for number, offset in ((16, 1), (17, 0), (75, 10), (75, 11)):
+        sc = small_scenario()
+        sc.lock()
+        sc.spy_arm(12)
+        sc.run_to(number, offset)
+        sc.reset(4)
+        sc.end(40)
+        model = sc.finish()
+        assert [cycle for cycle, _ in model.spy_cuts] == [sc.release(number) + offset]
+        cuts[number, offset] = model.spy_cuts[0][1]
+    assert cuts == {(16, 1): [4], (17, 0): [4, 5], (75, 10): [63], (75, 11): []}
+
+
 # JET SCENARIO HELPERS
 
 def test_jet_factor_word_and_window():

@@ -151,6 +151,7 @@ class Block:
         self.cycle = 0
         self.spy = {}                 # RAM contents survive reset
         self.spy_stored = {}          # RAM crossing -> release that filled it
+        self.spy_cuts = []            # (reset cycle, RAM crossings left unknown)
         self.outputs = {}             # cycle -> {link: (data, sof)}
         self.x_lines = []
         self.crossings = []
@@ -872,13 +873,24 @@ class Block:
             slots_by_link.append(payload_slots([0] + words))
         return slots_by_link
 
+    def _release_due(self, cycle):
+        if not self.locked or (self.drop_at is not None and cycle >= self.drop_at):
+            return False
+        return cycle == self.t0 + self.latency + CYCLES_PER_BX * self.next_number
+
     def _spy_drop_partial(self, cycle):
-        """A reset ends a capture at once, so the crossing being stored is left unknown."""
-        for slot, release in list(self.spy_stored.items()):
-            if release + SPY_LAST_CYCLE >= cycle - 1:
-                for index in range(SPY_WORDS * slot, SPY_WORDS * (slot + 1)):
-                    self.spy.pop(index, None)
-                del self.spy_stored[slot]
+        """A reset may leave the slots of the crossings released from cycle - 10 to cycle
+        partly written, so their words become unknown."""
+        slots = [slot for slot, release in self.spy_stored.items()
+                 if release >= cycle - SPY_LAST_CYCLE]
+        # The crossing due in the reset cycle is never released here, but its slot counts.
+        if self.spy_arm and self._release_due(cycle):
+            slots.append(self.spy_next if self.spy_started else 0)
+        for slot in slots:
+            for index in range(SPY_WORDS * slot, SPY_WORDS * (slot + 1)):
+                self.spy.pop(index, None)
+            self.spy_stored.pop(slot, None)
+        self.spy_cuts.append((cycle, sorted(slots)))
 
     # AXI4-LITE SLAVE
 
