@@ -255,11 +255,14 @@ The timing unit runs a flywheel on ``bc0_i``.
   ``bc0_i`` in any other cycle after the lock (misplaced), or a BX 0 phase 0
   without it from the second orbit on (missing), sets the BC0 sticky error. It is
   otherwise ignored, so the schedule never moves.
-- Relock. Writing 1 to CTRL.RELOCK drops the lock. If the release timeline
-  is running, this happens at its next crossing boundary: the crossing being
-  released completes and travels through the block as usual, and the next one
-  is not released. Otherwise it happens at once. In the same cycle every lane
-  goes DOWN. The next ``bc0_i`` locks again, with fresh OL and L.
+- Relock. A write of 1 to CTRL.RELOCK acts on the clock edge after the one
+  that ends its handshake. The lock drops on that edge or, while the release
+  timeline is running, at the first crossing boundary from that edge on, so
+  a write handshaken in R(n) - 2 or earlier stops crossing n and one
+  handshaken in R(n) - 1 lets crossing n be released. The crossing being
+  released completes and travels through the block as usual. In the same
+  cycle every lane goes DOWN. The next ``bc0_i`` locks again, with fresh OL
+  and L.
 
 The release timeline runs L cycles behind local time. Crossing n after lock
 (n = 0, 1, ...) is released at cycle R(n) = t0 + L + 10n, where t0 is the lock
@@ -270,6 +273,9 @@ through every stage, and every stage selects its configuration by the tag.
 The region ID and the exchange mask of crossing n are the values of
 REGION_ID and EXCH_MASK held in cycle R(n) - 1, so a write whose handshake
 is in cycle R(n) - 2 or earlier applies to crossing n and every later one.
+The LUT ready bit of crossing n is LUT_STATUS.INIT_DONE as held in cycle
+R(n) - 1, so a crossing released in the first cycle of INIT_DONE still has
+it at 0.
 The playback bit is set when the crossing is played back from the spy RAM
 (see Spy and playback), and is 0 in builds without the spy. All eight output
 frames of a crossing and its di-tau result use these one values.
@@ -430,8 +436,8 @@ Every entry is its own SECDED word (see Protected LUTs), so one uncorrectable
 entry gives P = 0 for the towers of its \|ieta\| bin only, and the other
 entries are used as stored. An uncorrectable entry also sets the LUT quality
 bit of every candidate of that crossing. We do not track which towers a
-window used, so the flag is conservative. A crossing released before the
-LUT init pass has finished uses P = 0 everywhere and reads no entry, so it
+window used, so the flag is conservative. A crossing whose LUT ready bit is
+0 (see Local timing) uses P = 0 everywhere and reads no entry, so it
 counts no pile-up event and leaves the pile-up SEC and DED bits of its
 summary words at 0.
 
@@ -554,8 +560,8 @@ The isolation LUT word at address {\|ieta\| bin, compressed calibrated ET,
 compressed nTT} (bin in the high bits) holds a tight threshold in [17:9] and a
 loose threshold in [8:0]. A candidate is tight when its isolation sum is at
 most the tight threshold, and loose when it is at most the loose threshold.
-Both bits are 0 when the lookup was uncorrectable or the crossing was released
-before the LUT init pass had finished, whatever the sum.
+Both bits are 0 when the lookup was uncorrectable or the LUT ready bit of the
+crossing is 0, whatever the sum.
 
 E/gamma cluster
 ~~~~~~~~~~~~~~~
@@ -632,9 +638,9 @@ ET).
 
 A LUT bit of 1 passes. Both pass bits are 0, and the candidate's LUT quality
 bit is set, when either lookup of the candidate was uncorrectable or the
-crossing was released before the LUT init pass had finished. An uncorrectable
-pile-up entry in the crossing also sets the LUT quality bit of every e/gamma
-candidate of that crossing, and leaves the pass bits as looked up. Errors in
+LUT ready bit of the crossing is 0. An uncorrectable pile-up entry in the
+crossing also sets the LUT quality bit of every e/gamma candidate of that
+crossing, and leaves the pass bits as looked up. Errors in
 the calibration and isolation lookups do not touch the e/gamma candidates,
 and errors in the e/gamma lookups do not touch the tau candidates.
 
@@ -682,9 +688,9 @@ A jet has two quality flags:
 
 - window: a tower of the window is invalid, that is one of its columns (a
   pair of columns in the reduced build) was invalid in the crossing,
-- LUT: the jet's calibration lookup was uncorrectable, or the crossing was
-  released before the LUT init pass had finished, or a pile-up entry of the
-  crossing was uncorrectable.
+- LUT: the jet's calibration lookup was uncorrectable, or the LUT ready bit
+  of the crossing is 0, or a pile-up entry of the crossing was
+  uncorrectable.
 
 Jet sort
 ~~~~~~~~
@@ -711,10 +717,10 @@ be the \|ieta\| bin of the seed column and k the compressed jet ET. The jet
 LUT word at address {b, k[4:1]} (b in the high bits) holds two 10-bit
 factors with 8 fraction bits, the factor of k[0] = 0 in [9:0] and that of
 k[0] = 1 in [19:10]. The calibrated ET is min((raw ET x f) >> 8, 8191),
-13 bits. An uncorrectable word, or a crossing released before the LUT init
-pass had finished, gives f = 256 and sets the LUT flag. An uncorrectable
-pile-up entry sets the LUT flag of every jet of the crossing and leaves f as
-looked up. Calibration never reorders the list, which stays in raw-ET order.
+13 bits. An uncorrectable word, or a crossing whose LUT ready bit is 0,
+gives f = 256 and sets the LUT flag. An uncorrectable pile-up entry sets the
+LUT flag of every jet of the crossing and leaves f as looked up. Calibration
+never reorders the list, which stays in raw-ET order.
 
 Energy sums
 ~~~~~~~~~~~
@@ -826,7 +832,7 @@ Header:
    * - [19]
      - configuration bank of the crossing
    * - [20]
-     - LUT ready: the init pass had finished when the crossing was released
+     - LUT ready bit of the crossing (see Local timing)
    * - [21]
      - at least one link invalid in this crossing
    * - [24:22]
@@ -862,8 +868,8 @@ Tau candidate word, all zero for an empty slot:
    * - [9]
      - loose isolation
    * - [8]
-     - quality: a LUT lookup for this candidate was uncorrectable or made
-       before init finished
+     - quality: a LUT lookup for this candidate was uncorrectable, or the LUT
+       ready bit of the crossing is 0
    * - [7]
      - quality: merged secondary
    * - [6]
@@ -902,9 +908,9 @@ E/gamma candidate word, all zero for an empty slot:
    * - [9]
      - H/E pass
    * - [8]
-     - quality: an e/gamma lookup for this candidate was uncorrectable or
-       made before init finished, or a pile-up entry of the crossing was
-       uncorrectable
+     - quality: an e/gamma lookup for this candidate was uncorrectable, the
+       LUT ready bit of the crossing is 0, or a pile-up entry of the crossing
+       was uncorrectable
    * - [7]
      - quality: merged secondary
    * - [6]
@@ -1280,8 +1286,8 @@ jet.
 - Init. After reset a hardware pass writes the default to every address of
   every replica of both banks and then sets LUT_STATUS.INIT_DONE. The pass
   ends between 2,048 and 4,200 cycles after reset in the full and min
-  builds, and 512 cycles after reset in the reduced build. A crossing
-  released before then uses the defaults, with the LUT quality bit set.
+  builds, and 512 cycles after reset in the reduced build. A crossing whose
+  LUT ready bit is 0 uses the defaults, with the LUT quality bit set.
   Window accesses wait until the pass is done.
 - Code. Codeword bit 0 is the overall even parity. Bit p >= 1 is Hamming
   position p, check bit k sits at position 2^k and covers every position with
@@ -1304,8 +1310,11 @@ jet.
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
   NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF, DITAU_THR, DITAU_WP,
   DITAU_DR2 and LINK_MASK) swaps banks at the release of the first BX 0
-  whose orbit number is that number or later (modulo 2^32, within half the
-  range). Orbit numbers are local counts since the last lock, so two
+  that comes at least three cycles after the LUT_COMMIT handshake and whose
+  orbit number is that number or later (modulo 2^32, within half the range).
+  A LUT_COMMIT handshaken in R(m) - 2 or R(m) - 1 therefore cannot swap at
+  the release of crossing m, although LUT_STATUS already shows it pending in
+  R(m) - 1. Orbit numbers are local counts since the last lock, so two
   regions whose locks differ swap at different times for one number.
   The swap is a bit of the crossing tag, so every lookup and threshold of one
   crossing uses one bank. The commit stays pending for 64 cycles after the
@@ -1373,8 +1382,8 @@ A bank starts a pair in cycle t when all of these hold:
 Lookups take fixed slots. Calibration, isolation, shower shape, H/E and jet
 look up with every port in every slot of every released crossing, from the bank
 of the crossing's tag, whether or not the slot holds a candidate and also for
-crossings released before INIT_DONE. Pile-up looks up once per crossing, and
-only for crossings released with LUT ready. Port p reads replica p.
+crossings whose LUT ready bit is 0. Pile-up looks up once per crossing, and
+only for crossings whose LUT ready bit is 1. Port p reads replica p.
 
 .. list-table::
    :header-rows: 1
@@ -1431,20 +1440,24 @@ R(n) + 34) and starts pairs at R(n) + 39, 41, 43 and so on (reduced R(n) +
 pair at R(n) + 42 or later until its first looked-up crossing pairs at
 R(n) + 49 (reduced R(n) + 45).
 
-A window access reaches its LUT two cycles after its AXI handshake, or two
-cycles after the response of the window access ahead of it, whichever is
-later. A write goes to the shadow bank. A read goes to the shadow bank, or to
-the bank that LUT_STATUS shows active for the active-bank windows. The LUT
-issues the access in the first cycle from its arrival in which the bank has
-no lookup (every LUT but pile-up) and no write-back. A pair that would
-have started in the issue cycle waits. In a bank without lookups it starts
-one cycle later. In the looked-up bank it takes the next cycle that meets
-the four conditions, so a calibration window read issued at R(n) + 37 drops
-that crossing's pair, and an isolation, shower-shape, H/E or jet read issued at
-R(n) + 49 or 51 leaves one pair, at R(n) + 50 or 49. The response comes one
-cycle after the issue for a write and two cycles after it for a read. A
-refused access is answered without being issued and has no effect on the
-scrubber.
+A window access reaches its LUT two cycles after its AXI handshake, or one
+cycle after BVALID or RVALID of the window access ahead of it rises,
+whichever is later. A write goes to the shadow bank. A read goes to the
+shadow bank, or to the bank that LUT_STATUS shows active for the active-bank
+windows. The LUT issues the access in the first cycle from its arrival in
+which the bank has no lookup (every LUT but pile-up) and is not in the
+second cycle of a scrub pair, whether or not that pair writes back. A pair
+that would have started in the issue cycle waits. In a bank without lookups
+it starts one cycle later. In the looked-up bank it takes the next cycle
+that meets the four conditions, so a calibration window read issued at
+R(n) + 37 drops that crossing's pair, and an isolation, shower-shape, H/E or
+jet read issued at R(n) + 49 or 51 leaves one pair, at R(n) + 50 or 49.
+BVALID rises two cycles after the issue of a write and RVALID three cycles
+after the issue of a read. For example, a PU_SHADOW write handshaken in
+cycle h with no other window access in flight is issued in h + 2, or in
+h + 3 when h + 2 is the second cycle of a pair, and BVALID rises in h + 4 or
+h + 5. A refused access is answered without being issued and has no effect
+on the scrubber.
 
 Error counting
 ~~~~~~~~~~~~~~
@@ -1454,7 +1467,7 @@ Every read that finds an error counts one event per word read:
 - a calibration, isolation, shower-shape, H/E or jet lookup of a port whose
   slot holds a candidate (an e/gamma candidate for shower shape and H/E, a
   jet for the jet LUT), once its LUT's
-  init pass is over (for a crossing released before INIT_DONE too),
+  init pass is over (also for a crossing whose LUT ready bit is 0),
 - a pile-up lookup, once for each of its entries with an error,
 - a scrub read, once for each replica of the bank with an error.
 
@@ -1944,9 +1957,12 @@ Access rules
   ignore writes.
 - Sum coefficients. SUM_COEF[i] is mapped for i below the number of core
   rows. Every bit is used, so a read returns the last value written.
-- Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
-  for ``bc0_i``. While locked but before the first release it drops the lock
-  at once.
+- Relock. A write of 1 to CTRL.RELOCK while unlocked restarts the wait for
+  ``bc0_i`` and puts every lane and exchange lane DOWN with its good-frame
+  and bad-frame counts at zero. While locked it acts as given in Local
+  timing. For example, with the lock in cycle t0 and the write handshaken in
+  t0 + 2, STATUS.locked still reads 1 in t0 + 3 and ``busy_o`` rises in
+  t0 + 5.
 - Link status. A write to LINK_STATUS[k] clears its counts. The state and
   the out-of-window flag are not changed.
 - Exchange status. A write to EXCH_STATUS[l] or EXCH_COUNT[l] clears the
