@@ -260,9 +260,10 @@ The timing unit runs a flywheel on ``bc0_i``.
   timeline is running, at the first crossing boundary from that edge on, so
   a write handshaken in R(n) - 2 or earlier stops crossing n and one
   handshaken in R(n) - 1 lets crossing n be released. The crossing being
-  released completes and travels through the block as usual. In the same
-  cycle every lane goes DOWN. The next ``bc0_i`` locks again, with fresh OL
-  and L.
+  released completes and travels through the block as usual. LINK_STATUS
+  and EXCH_STATUS show every lane and exchange lane DOWN from the cycle
+  after the first cycle in which STATUS.locked reads 0. The next ``bc0_i``
+  locks again, with fresh OL and L.
 
 The release timeline runs L cycles behind local time. Crossing n after lock
 (n = 0, 1, ...) is released at cycle R(n) = t0 + L + 10n, where t0 is the lock
@@ -389,13 +390,32 @@ A lane that aligns on the BC0 frame of BX 0 is therefore UP for BX 9. The
 recovery bound follows: once a link's frames are good from crossing g on, its
 towers are valid no later than crossing g + OL + 8 (72 crossings with a
 64-crossing orbit, worst case when the last bad frame is the BC0 frame).
-Relock and reset put every lane DOWN with its counts at zero.
+Reset and relock put every lane DOWN with its good-frame and bad-frame
+counts at zero. A relock keeps the error counts of LINK_STATUS, EXCH_STATUS
+and EXCH_COUNT.
 
 Counters and errors of a lane count released frames by class while the lane is
 ALIGNING or UP at step 3. Frames released to a DOWN lane are not counted. The
 window check runs at every BX 0 in every state. Any word with ``valid``,
 ``sof`` and data bit 12 high is an anchor, even if its frame later fails the
 CRC.
+
+A LINK_STATUS or ERR_STICKY read sees these results of crossing n when its
+AR handshake is in the cycle given or later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result of crossing n
+     - AR handshake
+   * - state and out-of-window flag after the alignment step
+     - R(n) + 1
+   * - sticky bits 5 and 6 set by the window check
+     - R(n) + 2
+   * - state after the update
+     - R(n) + 10
+   * - class counts, and sticky bits 1 to 4 and 6 set by the frame
+     - R(n) + 11
 
 Tower validity and the grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1110,11 +1130,12 @@ lanes. For every crossing, in order:
 
 So one window, framing, CRC or ID error drops only that crossing's taus, and
 a lane that aligns on the BC0 frame of BX 0 is UP for BX 9. Reset and
-relock put every exchange lane DOWN with its counts at zero, in the cycle in
-which the input lanes go DOWN. Crossings already released are still judged,
-on the DOWN lanes. The lane counters count frames by class while the lane is
-ALIGNING or UP after step 1, and their sticky bits follow those counts (see
-Register map). The exchange mask does not change the state machine.
+relock put every exchange lane DOWN with its good-frame and bad-frame counts
+at zero, in the cycle in which the input lanes go DOWN. Crossings already
+released are still judged, on the DOWN lanes. The lane counters count frames
+by class while the lane is ALIGNING or UP after step 1, and their sticky
+bits follow those counts (see Register map). The exchange mask does not
+change the state machine.
 
 Positions and keys
 ~~~~~~~~~~~~~~~~~~
@@ -1288,7 +1309,8 @@ jet.
   ends between 2,048 and 4,200 cycles after reset in the full and min
   builds, and 512 cycles after reset in the reduced build. A crossing whose
   LUT ready bit is 0 uses the defaults, with the LUT quality bit set.
-  Window accesses wait until the pass is done.
+  A window access to a LUT waits until that LUT's own init pass is over
+  (cycle W of the Scrub schedule table).
 - Code. Codeword bit 0 is the overall even parity. Bit p >= 1 is Hamming
   position p, check bit k sits at position 2^k and covers every position with
   bit k set, and the data bits fill the other positions in ascending order.
@@ -1317,15 +1339,16 @@ jet.
   R(m) - 1. Orbit numbers are local counts since the last lock, so two
   regions whose locks differ swap at different times for one number.
   The swap is a bit of the crossing tag, so every lookup and threshold of one
-  crossing uses one bank. The commit stays pending for 64 cycles after the
-  swapping release, until every crossing of the retiring bank has made its
-  last configuration read. After that the shadow bank holds the retired
-  contents. The last configuration read of crossing n is that of the pair
-  rule (DITAU_THR, DITAU_WP and DITAU_DR2) for its last neighbour tau, in
-  cycle R(n) + 57 (R(n) + 53 in the reduced build), after the isolation and
-  e/gamma decisions, the jet factors and HT_THR. So when crossing m is the
-  first of the new bank, the retiring bank is read for the last time at
-  R(m) + 47, and the commit is still pending until R(m) + 64.
+  crossing uses one bank. When crossing m is the first of the new bank,
+  LUT_STATUS shows the new active bank from R(m) on. The commit is pending
+  up to R(m) + 63 and no longer in R(m) + 64, so a shadow or LUT_COMMIT write
+  handshaken in R(m) + 64 is taken. By then every crossing of the retiring
+  bank has made its last configuration read, and the shadow bank holds the
+  retired contents. The last configuration read of crossing n is that of the
+  pair rule (DITAU_THR, DITAU_WP and DITAU_DR2) for its last neighbour tau,
+  in cycle R(n) + 57 (R(n) + 53 in the reduced build), after the isolation
+  and e/gamma decisions, the jet factors and HT_THR, so the retiring bank is
+  read for the last time at R(m) + 47.
 
 Scrub schedule
 ~~~~~~~~~~~~~~
@@ -1553,8 +1576,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - ORBIT_LEN
      - RW
      - 3564
-     - [11:0] crossings per orbit, used from the next lock (a write of a
-       value outside 16 to 4095 is refused)
+     - [11:0] crossings per orbit, used from the next lock (a write whose
+       32-bit value is outside 16 to 4095 is refused)
    * - 0x00014
      - RELEASE_LAT
      - RW
@@ -1574,12 +1597,14 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - LINK_MASK0
      - RW, shadowed
      - 0
-     - [31:0] mask of links 31 to 0
+     - [31:0] mask of links 31 to 0, bits of links not built kept as
+       written and without effect
    * - 0x00024
      - LINK_MASK1
      - RW, shadowed
      - 0
-     - [3:0] mask of links 35 to 32
+     - [3:0] mask of links 35 to 32, kept as written and without effect in
+       the reduced build
    * - 0x00028
      - ORBIT_COUNT
      - RO
@@ -1899,7 +1924,13 @@ Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
    * - 18
      - an uncorrectable pair in a readout fragment
 
-``irq_o`` is high while any sticky bit is set together with its enable.
+Crossing n's overflow is added to DROP_COUNT, EG_DROP_COUNT and
+JET_DROP_COUNT, and sets bit 8, on the edge that ends R(n) + 42, so a read
+with its AR handshake in R(n) + 43 or later sees it. Bit 0 is set on the
+edge that ends the cycle after a misplaced ``bc0_i``, or after a BX 0 phase
+0 cycle without one, and bit 17 on the edge that ends cycle c + 1 of a
+strobe in cycle c, as the readout counts. ``irq_o`` is high in cycle t + 1
+when a sticky bit and its enable are both set in cycle t.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1921,11 +1952,11 @@ Access rules
   the write channel, nor the write ready on the read channel.
 - Responses. SLVERR is returned, and nothing changes, for: an unmapped
   address, a write to a read-only register (RO, except the write-clears
-  registers), a write with WSTRB other than 0xF, a value of ORBIT_LEN outside
-  16 to 4095, a window or register of an option that is not built, a write to
+  registers), a write with WSTRB other than 0xF, an ORBIT_LEN value outside
+  its range, a window or register of an option that is not built, a write to
   a shadowed register or window while a commit is pending, a write to
   LUT_COMMIT while a commit is pending, a READOUT_CTRL value outside its
-  range, a spy window access while
+  range, a spy window access that arrives while
   SPY_CTRL.BUSY is 1, a write to SPY_CTRL that has ARM or PLAYBACK 1 while
   the other is 1 or written as 1, and a window read that meets an
   uncorrectable word (the data is then 0). A link beyond NumLinks, a LUT
@@ -1933,10 +1964,12 @@ Access rules
   zero are unmapped. So is a PRBS status window of a lane beyond NumLinks.
 - Waits. Window accesses may hold their response for a bounded number of
   cycles while the RAM port is busy (at most 64 cycles once init is done).
-- Timing. A write takes effect on the clock edge that ends its AW/W
-  handshake. A read returns the value held in the cycle of its AR handshake.
-  So a read and a write taken in the same cycle on one register return the
-  old value.
+- Timing. A register write takes effect on the clock edge that ends its
+  AW/W handshake, and a read returns the value held in the cycle of its AR
+  handshake (CTRL.RELOCK and SPY_CTRL differ, see Local timing and Spy and
+  playback). So a read and a write taken in the same cycle on one register
+  return the old value. A register access, not a window, has its B or R
+  response in the cycle after its handshake.
 - Shadowed registers. A write goes to the shadow bank and a read returns the
   shadow bank. Crossings use the bank named by their tag.
 - Sticky bits. A write of 1 clears a bit. A hardware set in the same cycle
@@ -1967,10 +2000,12 @@ Access rules
   the out-of-window flag are not changed.
 - Exchange status. A write to EXCH_STATUS[l] or EXCH_COUNT[l] clears the
   counts of that register. The state and the last class are not changed.
-  The counts and the last class move in the cycle in which crossing n is
-  judged, R(n) + 59, so a read with its AR handshake in cycle R(n) + 60 or
-  later sees them. An exchange frame is counted, and masked for the sticky
-  bits, by the exchange mask in the tag of its crossing.
+  The lane state after crossing n is seen by a read with its AR handshake in
+  R(n) + 59 or later. The counts and the last class move on the edge that
+  ends R(n) + 59, so a read with its AR handshake in R(n) + 60 or later sees
+  them. The counts do not depend on the exchange mask. The mask in the tag
+  of a frame's crossing keeps that frame from sticky bits 9 to 15, besides
+  leaving the lane unused (see Exchange lane state).
 - Region and exchange registers. REGION_ID, EXCH_ID and EXCH_MASK are not
   shadowed. REGION_ID and EXCH_MASK are sampled into the crossing tag (see
   Local timing) and EXCH_ID is read by the header check (see Exchange
@@ -1989,9 +2024,9 @@ Access rules
   not shadowed and act as Link test states. A write to a PRBS status word
   clears the counts of its checker, not its state, by the counter rule of
   Link test, Counts.
-- Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
-  access waits for a capture or a playback to end. SPY_CTRL itself is always
-  served.
+- Spy. A spy window access is refused when SPY_CTRL.BUSY is 1 in its
+  arrival cycle (see Spy and playback), so no access waits for a capture or
+  a playback to end. SPY_CTRL itself is always served.
 
 Spy and playback
 ----------------
@@ -2027,12 +2062,13 @@ SPY_CTRL has four fields:
        or played back
 
 SPY_CTRL is reached through the window path of the register block, so its
-timing differs from the other registers. A write takes effect on the second
-clock edge after the edge that ends its AW/W handshake, and a read returns
-the value held two cycles after its AR handshake. A window access taken
-earlier and still being served delays both until it completes, and a read
-taken in the same cycle as a write goes first. Bits [31:4] read as zero, and
-writes to them and to CAPTURE_DONE and BUSY are ignored.
+timing differs from the other registers. A SPY_CTRL access or a spy window
+access arrives at the spy in the cycle in which a LUT window access would
+reach its LUT (see Protected LUTs, Scrub schedule), and a read taken in the
+same cycle as a write goes first. A SPY_CTRL write takes effect on the edge
+that ends its arrival cycle and a read returns the value held in that cycle.
+Bits [31:4] read as zero, and writes to them and to CAPTURE_DONE and BUSY
+are ignored.
 
 We decide per crossing, in its release cycle R, whether it is captured,
 played back or passed as it is. The choice holds for the whole crossing, so a
@@ -2048,7 +2084,10 @@ crossing is never split between modes:
   for the first release.
 - Cancel. A write of ARM = 0 while ARM is 1 cancels the capture. Crossings
   already started are stored whole, CAPTURE_DONE stays 0 and the rest of the
-  RAM keeps its old contents.
+  RAM keeps its old contents. A write that takes effect on the edge that
+  ends R + 10 of crossing 63 is judged against ARM and PLAYBACK as held
+  before that edge, so a cancel there leaves the capture complete with
+  CAPTURE_DONE set, and PLAYBACK = 1 is refused.
 - Playback. A write of PLAYBACK = 1 while PLAYBACK is 0 starts playback. The
   first crossing whose release cycle comes after the write is crossing x = 0,
   and crossing x takes the payload and validity of RAM crossing x mod 64.
@@ -2061,11 +2100,14 @@ crossing is never split between modes:
   that is already 1 changes nothing, so it neither restarts a capture nor
   resets the playback count.
 - BUSY. BUSY is 1 while ARM or PLAYBACK is 1, and after both are 0 until
-  cycle R + 10 of the last crossing captured or played back. Every spy window
-  access gets SLVERR at once while BUSY is 1.
+  cycle R + 10 of the last crossing captured or played back. A spy window
+  access is refused when BUSY is 1 in its arrival cycle.
 - Reset. A reset clears ARM, PLAYBACK, CAPTURE_DONE and BUSY and ends any
-  capture or playback at once. The RAM keeps its contents, which are unknown
-  after power-up. The first access after reset is served normally.
+  capture or playback. The RAM contents are unknown after power-up. The slot
+  (RAM crossing) of a crossing released in the ten cycles before the reset
+  asserts, or in the cycle it asserts, may be left partly written, and every
+  other slot keeps its contents. The first access after reset is served
+  normally.
 
 A replayed crossing enters the grid with the stored payload, and its tower
 validity is the stored validity bit of each link, with no link mask applied
@@ -2477,7 +2519,10 @@ and adds one to its lock-loss count. A shorter burst is counted in full.
 Clearing the test bit from LOCKED is not a lock loss.
 
 The state of a word examined in cycle u is seen by a STATUS read with its AR
-handshake in cycle u + 1 or later.
+handshake in cycle u + 1 or later. After a LINK_TEST or EXCH_TEST write
+handshaken in cycle w, a STATUS read with its AR handshake in w + 1 still
+shows the state from before the write. From w + 2 on it shows OFF for a bit
+that the write cleared, or SEARCH for a bit that it set.
 
 Counts
 ~~~~~~
