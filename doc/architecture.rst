@@ -370,7 +370,7 @@ Every module takes ``parameter dtau_cfg_t Cfg = dtau_pkg::CfgBuild``.
   Both decisions are built on ``dtau_pair_lookup``, which holds what they
   share: the pair counter that picks ranks k and k + NumOut/2, the lookup
   stage, the two cycles of wait for the LUT read, the rule for an
-  uncorrectable word or a crossing released before init, the position fields
+  uncorrectable word or a crossing without LUT ready, the position fields
   of the candidate word, the SEC and DED flags of each LUT over the crossing
   and the output stage. Its candidate, address and LUT word types are
   parameters. Each decision keeps only its addresses and its decision bits.
@@ -857,12 +857,12 @@ selected after:
   five and the high five factor bits are registered, 21 bits each, with the
   raw ET itself.
 - R + 46 + k. The two halves are added, the high one shifted by five.
-  Bits [25:8] of the sum, or the raw ET for a crossing released before
-  init (factor 256), are saturated at 8191 and placed in [30:18] of the word
+  Bits [25:8] of the sum, or the raw ET for a crossing without LUT ready
+  (factor 256), are saturated at 8191 and placed in [30:18] of the word
   from the pair schedule, and the framer registers the word.
 
 The LUT flag (word bit 9) is set by the pair schedule for an uncorrectable
-word, a crossing released before init or ``pu_ded``, and only the first two
+word, a crossing without LUT ready or ``pu_ded``, and only the first two
 replace the factor. Jet LUT SEC and DED over the crossing take the
 calibration places of the summary on link 5, and ``pu_sec`` and ``pu_ded``
 their own places.
@@ -1901,8 +1901,9 @@ parent keeps the storage. It applies an issued write and returns the
 corrected word and uncorrectable flag of each bank in the cycle after a read
 is issued, and it starts no scrub pair in a bank in the cycle of an issue to
 that bank. The calibration and isolation LUTs report a bank busy during a
-lookup or a scrub write-back, and the pile-up LUT only during a write-back,
-because its lookups have their own multiplexer. The window address is a
+lookup or the second cycle of a scrub pair, whether or not the pair writes
+back, and the pile-up LUT only in the second cycle of a pair, because its
+lookups have their own multiplexer. The window address is a
 group number above an index field, and an index at or beyond the words of a
 group is refused like an address beyond the last group.
 

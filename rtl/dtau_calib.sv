@@ -100,8 +100,8 @@ module dtau_calib #(
   end
 
   // MULTIPLY AND SATURATE
-  // A crossing released before init was done, or an uncorrectable word,
-  // takes factor 1.0 and marks the candidate.
+  // A crossing without LUT ready, or an uncorrectable word, takes factor 1.0
+  // and marks the candidate.
   dtau_cand_t [Keep-1:0] cand_d;
   logic       [Keep-1:0] slot_sec;
   logic       [Keep-1:0] slot_ded;

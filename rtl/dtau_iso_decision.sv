@@ -89,7 +89,7 @@ module dtau_iso_decision #(
 
   // COMPARE
   // The pair schedule clears both bits on an uncorrectable word or a
-  // crossing released before init, because the default thresholds of 0
+  // crossing without LUT ready, because the default thresholds of 0
   // would pass an isolation sum of 0.
   always_comb begin
     for (int link = 0; link < 2; link++) begin

@@ -226,7 +226,7 @@ module dtau_jet_path #(
   // FACTOR AND PRODUCT
   // The product is formed in two halves of five factor bits, added in the
   // next cycle, because a whole 16 x 10 multiply behind the LUT word did not
-  // fit the cycle. A crossing released before init takes factor 1.0 there,
+  // fit the cycle. A crossing without LUT ready takes factor 1.0 there,
   // and an uncorrectable word already reads as the default.
   localparam int unsigned HalfBits = CalFactorBits / 2;
   localparam int unsigned PartBits = JetEtBits + HalfBits;

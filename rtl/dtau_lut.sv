@@ -82,7 +82,7 @@ module dtau_lut #(
   end
 
   // WINDOW ACCESS
-  // The window waits for a bank with no lookup and no scrub write-back.
+  // The window waits for a bank with no lookup and no open scrub pair.
   logic                              win_issue;
   logic                              win_bank;
   logic [   Banks-1:0]               scrub_check_q;

@@ -16,7 +16,7 @@ module dtau_lut_window #(
     input logic rst_ni,
     input logic init_done_i,
     input logic active_bank_i,
-    input logic [Banks-1:0] bank_busy_i,  // lookup or scrub write-back this cycle
+    input logic [Banks-1:0] bank_busy_i,  // lookup or second cycle of a scrub pair
     input win_req_t win_req_i,
     output win_rsp_t win_rsp_o,
     output logic issue_o,  // access reaches the bank this cycle

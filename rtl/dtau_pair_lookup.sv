@@ -130,7 +130,7 @@ module dtau_pair_lookup #(
   end
 
   // WORDS AND CROSSING FLAGS
-  // An uncorrectable word or a crossing released before init clears the
+  // An uncorrectable word or a crossing without LUT ready clears the
   // decision bits, and with an uncorrectable pile-up entry it marks the
   // candidate. The decision adds its bits to the position fields.
   logic [     1:0]       pair_valid;

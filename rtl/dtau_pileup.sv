@@ -107,7 +107,7 @@ module dtau_pileup #(
     end
   end
 
-  // A crossing released before init makes no lookup and subtracts nothing.
+  // A crossing without LUT ready makes no lookup and subtracts nothing.
   always_comb begin
     xing_looked        = xing_q[0];
     xing_looked.pu_sec = lookup_valid && (|lookup_sec);

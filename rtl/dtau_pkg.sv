@@ -438,7 +438,7 @@ package dtau_pkg;
     logic                    bc0;
     logic [OrbitBits-1:0]    orbit;
     logic                    bank;
-    logic                    lut_ready;  // LUT init done at release
+    logic                    lut_ready;  // LUT init done in cycle R - 1
     logic                    playback;   // payload played back from the spy RAM
     logic [RegionIdBits-1:0] region_id;
     logic [NumExchLanes-1:0] exch_mask;

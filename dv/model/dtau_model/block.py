@@ -17,7 +17,7 @@ RX_GOOD, RX_CRC, RX_ID = 0, 2, 3
 AXI_READY = 1                 # READY follows the cycle in which an idle channel sees VALID
 AXI_REG_DONE = 12
 AXI_WIN_DONE = 80
-AXI_REFUSED_DONE = AXI_REG_DONE  # spy window access while BUSY, answered at once
+AXI_REFUSED_DONE = AXI_REG_DONE  # spy window access refused on arrival while BUSY
 
 # Visibility of hardware effects in registers, in cycles after the release
 LANE_EVENT = (0, 24)
@@ -27,7 +27,7 @@ DROP_EVENT = (16, 72)
 RESET_INSIDE = 2
 
 # SPY
-SPY_CTRL_DELAY = 2            # SPY_CTRL acts and samples two cycles after its handshake
+SPY_CTRL_DELAY = 2            # SPY_CTRL acts and samples on arrival, two cycles after its handshake
 AXI_SPY_CTRL_DONE = AXI_REG_DONE + SPY_CTRL_DELAY
 SPY_GUARD = 2                 # cycles kept between a SPY_CTRL effect and a release
 SPY_LAST_CYCLE = 10           # a captured or replayed crossing uses the RAM until R + 10
