@@ -255,11 +255,15 @@ The timing unit runs a flywheel on ``bc0_i``.
   ``bc0_i`` in any other cycle after the lock (misplaced), or a BX 0 phase 0
   without it from the second orbit on (missing), sets the BC0 sticky error. It is
   otherwise ignored, so the schedule never moves.
-- Relock. Writing 1 to CTRL.RELOCK drops the lock. If the release timeline
-  is running, this happens at its next crossing boundary: the crossing being
-  released completes and travels through the block as usual, and the next one
-  is not released. Otherwise it happens at once. In the same cycle every lane
-  goes DOWN. The next ``bc0_i`` locks again, with fresh OL and L.
+- Relock. A write of 1 to CTRL.RELOCK acts on the clock edge after the one
+  that ends its handshake. The lock drops on that edge or, while the release
+  timeline is running, at the first crossing boundary from that edge on, so
+  a write handshaken in R(n) - 2 or earlier stops crossing n and one
+  handshaken in R(n) - 1 lets crossing n be released. The crossing being
+  released completes and travels through the block as usual. LINK_STATUS
+  and EXCH_STATUS show every lane and exchange lane DOWN from the cycle
+  after the first cycle in which STATUS.locked reads 0. The next ``bc0_i``
+  locks again, with fresh OL and L.
 
 The release timeline runs L cycles behind local time. Crossing n after lock
 (n = 0, 1, ...) is released at cycle R(n) = t0 + L + 10n, where t0 is the lock
@@ -270,6 +274,9 @@ through every stage, and every stage selects its configuration by the tag.
 The region ID and the exchange mask of crossing n are the values of
 REGION_ID and EXCH_MASK held in cycle R(n) - 1, so a write whose handshake
 is in cycle R(n) - 2 or earlier applies to crossing n and every later one.
+The LUT ready bit of crossing n is LUT_STATUS.INIT_DONE as held in cycle
+R(n) - 1, so a crossing released in the first cycle of INIT_DONE still has
+it at 0.
 The playback bit is set when the crossing is played back from the spy RAM
 (see Spy and playback), and is 0 in builds without the spy. All eight output
 frames of a crossing and its di-tau result use these one values.
@@ -383,13 +390,32 @@ A lane that aligns on the BC0 frame of BX 0 is therefore UP for BX 9. The
 recovery bound follows: once a link's frames are good from crossing g on, its
 towers are valid no later than crossing g + OL + 8 (72 crossings with a
 64-crossing orbit, worst case when the last bad frame is the BC0 frame).
-Relock and reset put every lane DOWN with its counts at zero.
+Reset and relock put every lane DOWN with its good-frame and bad-frame
+counts at zero. A relock keeps the error counts of LINK_STATUS, EXCH_STATUS
+and EXCH_COUNT.
 
 Counters and errors of a lane count released frames by class while the lane is
 ALIGNING or UP at step 3. Frames released to a DOWN lane are not counted. The
 window check runs at every BX 0 in every state. Any word with ``valid``,
 ``sof`` and data bit 12 high is an anchor, even if its frame later fails the
 CRC.
+
+A LINK_STATUS or ERR_STICKY read sees these results of crossing n when its
+AR handshake is in the cycle given or later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result of crossing n
+     - AR handshake
+   * - state and out-of-window flag after the alignment step
+     - R(n) + 1
+   * - sticky bits 5 and 6 set by the window check
+     - R(n) + 2
+   * - state after the update
+     - R(n) + 10
+   * - class counts, and sticky bits 1 to 4 and 6 set by the frame
+     - R(n) + 11
 
 Tower validity and the grid
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -430,8 +456,8 @@ Every entry is its own SECDED word (see Protected LUTs), so one uncorrectable
 entry gives P = 0 for the towers of its \|ieta\| bin only, and the other
 entries are used as stored. An uncorrectable entry also sets the LUT quality
 bit of every candidate of that crossing. We do not track which towers a
-window used, so the flag is conservative. A crossing released before the
-LUT init pass has finished uses P = 0 everywhere and reads no entry, so it
+window used, so the flag is conservative. A crossing whose LUT ready bit is
+0 (see Local timing) uses P = 0 everywhere and reads no entry, so it
 counts no pile-up event and leaves the pile-up SEC and DED bits of its
 summary words at 0.
 
@@ -554,8 +580,8 @@ The isolation LUT word at address {\|ieta\| bin, compressed calibrated ET,
 compressed nTT} (bin in the high bits) holds a tight threshold in [17:9] and a
 loose threshold in [8:0]. A candidate is tight when its isolation sum is at
 most the tight threshold, and loose when it is at most the loose threshold.
-Both bits are 0 when the lookup was uncorrectable or the crossing was released
-before the LUT init pass had finished, whatever the sum.
+Both bits are 0 when the lookup was uncorrectable or the LUT ready bit of the
+crossing is 0, whatever the sum.
 
 E/gamma cluster
 ~~~~~~~~~~~~~~~
@@ -632,9 +658,9 @@ ET).
 
 A LUT bit of 1 passes. Both pass bits are 0, and the candidate's LUT quality
 bit is set, when either lookup of the candidate was uncorrectable or the
-crossing was released before the LUT init pass had finished. An uncorrectable
-pile-up entry in the crossing also sets the LUT quality bit of every e/gamma
-candidate of that crossing, and leaves the pass bits as looked up. Errors in
+LUT ready bit of the crossing is 0. An uncorrectable pile-up entry in the
+crossing also sets the LUT quality bit of every e/gamma candidate of that
+crossing, and leaves the pass bits as looked up. Errors in
 the calibration and isolation lookups do not touch the e/gamma candidates,
 and errors in the e/gamma lookups do not touch the tau candidates.
 
@@ -682,9 +708,9 @@ A jet has two quality flags:
 
 - window: a tower of the window is invalid, that is one of its columns (a
   pair of columns in the reduced build) was invalid in the crossing,
-- LUT: the jet's calibration lookup was uncorrectable, or the crossing was
-  released before the LUT init pass had finished, or a pile-up entry of the
-  crossing was uncorrectable.
+- LUT: the jet's calibration lookup was uncorrectable, or the LUT ready bit
+  of the crossing is 0, or a pile-up entry of the crossing was
+  uncorrectable.
 
 Jet sort
 ~~~~~~~~
@@ -711,10 +737,10 @@ be the \|ieta\| bin of the seed column and k the compressed jet ET. The jet
 LUT word at address {b, k[4:1]} (b in the high bits) holds two 10-bit
 factors with 8 fraction bits, the factor of k[0] = 0 in [9:0] and that of
 k[0] = 1 in [19:10]. The calibrated ET is min((raw ET x f) >> 8, 8191),
-13 bits. An uncorrectable word, or a crossing released before the LUT init
-pass had finished, gives f = 256 and sets the LUT flag. An uncorrectable
-pile-up entry sets the LUT flag of every jet of the crossing and leaves f as
-looked up. Calibration never reorders the list, which stays in raw-ET order.
+13 bits. An uncorrectable word, or a crossing whose LUT ready bit is 0,
+gives f = 256 and sets the LUT flag. An uncorrectable pile-up entry sets the
+LUT flag of every jet of the crossing and leaves f as looked up. Calibration
+never reorders the list, which stays in raw-ET order.
 
 Energy sums
 ~~~~~~~~~~~
@@ -826,7 +852,7 @@ Header:
    * - [19]
      - configuration bank of the crossing
    * - [20]
-     - LUT ready: the init pass had finished when the crossing was released
+     - LUT ready bit of the crossing (see Local timing)
    * - [21]
      - at least one link invalid in this crossing
    * - [24:22]
@@ -862,8 +888,8 @@ Tau candidate word, all zero for an empty slot:
    * - [9]
      - loose isolation
    * - [8]
-     - quality: a LUT lookup for this candidate was uncorrectable or made
-       before init finished
+     - quality: a LUT lookup for this candidate was uncorrectable, or the LUT
+       ready bit of the crossing is 0
    * - [7]
      - quality: merged secondary
    * - [6]
@@ -902,9 +928,9 @@ E/gamma candidate word, all zero for an empty slot:
    * - [9]
      - H/E pass
    * - [8]
-     - quality: an e/gamma lookup for this candidate was uncorrectable or
-       made before init finished, or a pile-up entry of the crossing was
-       uncorrectable
+     - quality: an e/gamma lookup for this candidate was uncorrectable, the
+       LUT ready bit of the crossing is 0, or a pile-up entry of the crossing
+       was uncorrectable
    * - [7]
      - quality: merged secondary
    * - [6]
@@ -1104,11 +1130,12 @@ lanes. For every crossing, in order:
 
 So one window, framing, CRC or ID error drops only that crossing's taus, and
 a lane that aligns on the BC0 frame of BX 0 is UP for BX 9. Reset and
-relock put every exchange lane DOWN with its counts at zero, in the cycle in
-which the input lanes go DOWN. Crossings already released are still judged,
-on the DOWN lanes. The lane counters count frames by class while the lane is
-ALIGNING or UP after step 1, and their sticky bits follow those counts (see
-Register map). The exchange mask does not change the state machine.
+relock put every exchange lane DOWN with its good-frame and bad-frame counts
+at zero, in the cycle in which the input lanes go DOWN. Crossings already
+released are still judged, on the DOWN lanes. The lane counters count frames
+by class while the lane is ALIGNING or UP after step 1, and their sticky
+bits follow those counts (see Register map). The exchange mask does not
+change the state machine.
 
 Positions and keys
 ~~~~~~~~~~~~~~~~~~
@@ -1280,9 +1307,10 @@ jet.
 - Init. After reset a hardware pass writes the default to every address of
   every replica of both banks and then sets LUT_STATUS.INIT_DONE. The pass
   ends between 2,048 and 4,200 cycles after reset in the full and min
-  builds, and 512 cycles after reset in the reduced build. A crossing
-  released before then uses the defaults, with the LUT quality bit set.
-  Window accesses wait until the pass is done.
+  builds, and 512 cycles after reset in the reduced build. A crossing whose
+  LUT ready bit is 0 uses the defaults, with the LUT quality bit set.
+  A window access to a LUT waits until that LUT's own init pass is over
+  (cycle W of the Scrub schedule table).
 - Code. Codeword bit 0 is the overall even parity. Bit p >= 1 is Hamming
   position p, check bit k sits at position 2^k and covers every position with
   bit k set, and the data bits fill the other positions in ascending order.
@@ -1304,19 +1332,23 @@ jet.
   an orbit number to LUT_COMMIT. The configuration group (all LUTs, SEED_THR,
   NTT_THR, EG_THR, JET_THR, SUM_THR, HT_THR, SUM_COEF, DITAU_THR, DITAU_WP,
   DITAU_DR2 and LINK_MASK) swaps banks at the release of the first BX 0
-  whose orbit number is that number or later (modulo 2^32, within half the
-  range). Orbit numbers are local counts since the last lock, so two
+  that comes at least three cycles after the LUT_COMMIT handshake and whose
+  orbit number is that number or later (modulo 2^32, within half the range).
+  A LUT_COMMIT handshaken in R(m) - 2 or R(m) - 1 therefore cannot swap at
+  the release of crossing m, although LUT_STATUS already shows it pending in
+  R(m) - 1. Orbit numbers are local counts since the last lock, so two
   regions whose locks differ swap at different times for one number.
   The swap is a bit of the crossing tag, so every lookup and threshold of one
-  crossing uses one bank. The commit stays pending for 64 cycles after the
-  swapping release, until every crossing of the retiring bank has made its
-  last configuration read. After that the shadow bank holds the retired
-  contents. The last configuration read of crossing n is that of the pair
-  rule (DITAU_THR, DITAU_WP and DITAU_DR2) for its last neighbour tau, in
-  cycle R(n) + 57 (R(n) + 53 in the reduced build), after the isolation and
-  e/gamma decisions, the jet factors and HT_THR. So when crossing m is the
-  first of the new bank, the retiring bank is read for the last time at
-  R(m) + 47, and the commit is still pending until R(m) + 64.
+  crossing uses one bank. When crossing m is the first of the new bank,
+  LUT_STATUS shows the new active bank from R(m) on. The commit is pending
+  up to R(m) + 63 and no longer in R(m) + 64, so a shadow or LUT_COMMIT write
+  handshaken in R(m) + 64 is taken. By then every crossing of the retiring
+  bank has made its last configuration read, and the shadow bank holds the
+  retired contents. The last configuration read of crossing n is that of the
+  pair rule (DITAU_THR, DITAU_WP and DITAU_DR2) for its last neighbour tau,
+  in cycle R(n) + 57 (R(n) + 53 in the reduced build), after the isolation
+  and e/gamma decisions, the jet factors and HT_THR, so the retiring bank is
+  read for the last time at R(m) + 47.
 
 Scrub schedule
 ~~~~~~~~~~~~~~
@@ -1373,8 +1405,8 @@ A bank starts a pair in cycle t when all of these hold:
 Lookups take fixed slots. Calibration, isolation, shower shape, H/E and jet
 look up with every port in every slot of every released crossing, from the bank
 of the crossing's tag, whether or not the slot holds a candidate and also for
-crossings released before INIT_DONE. Pile-up looks up once per crossing, and
-only for crossings released with LUT ready. Port p reads replica p.
+crossings whose LUT ready bit is 0. Pile-up looks up once per crossing, and
+only for crossings whose LUT ready bit is 1. Port p reads replica p.
 
 .. list-table::
    :header-rows: 1
@@ -1431,20 +1463,24 @@ R(n) + 34) and starts pairs at R(n) + 39, 41, 43 and so on (reduced R(n) +
 pair at R(n) + 42 or later until its first looked-up crossing pairs at
 R(n) + 49 (reduced R(n) + 45).
 
-A window access reaches its LUT two cycles after its AXI handshake, or two
-cycles after the response of the window access ahead of it, whichever is
-later. A write goes to the shadow bank. A read goes to the shadow bank, or to
-the bank that LUT_STATUS shows active for the active-bank windows. The LUT
-issues the access in the first cycle from its arrival in which the bank has
-no lookup (every LUT but pile-up) and no write-back. A pair that would
-have started in the issue cycle waits. In a bank without lookups it starts
-one cycle later. In the looked-up bank it takes the next cycle that meets
-the four conditions, so a calibration window read issued at R(n) + 37 drops
-that crossing's pair, and an isolation, shower-shape, H/E or jet read issued at
-R(n) + 49 or 51 leaves one pair, at R(n) + 50 or 49. The response comes one
-cycle after the issue for a write and two cycles after it for a read. A
-refused access is answered without being issued and has no effect on the
-scrubber.
+A window access reaches its LUT two cycles after its AXI handshake, or one
+cycle after BVALID or RVALID of the window access ahead of it rises,
+whichever is later. A write goes to the shadow bank. A read goes to the
+shadow bank, or to the bank that LUT_STATUS shows active for the active-bank
+windows. The LUT issues the access in the first cycle from its arrival in
+which the bank has no lookup (every LUT but pile-up) and is not in the
+second cycle of a scrub pair, whether or not that pair writes back. A pair
+that would have started in the issue cycle waits. In a bank without lookups
+it starts one cycle later. In the looked-up bank it takes the next cycle
+that meets the four conditions, so a calibration window read issued at
+R(n) + 37 drops that crossing's pair, and an isolation, shower-shape, H/E or
+jet read issued at R(n) + 49 or 51 leaves one pair, at R(n) + 50 or 49.
+BVALID rises two cycles after the issue of a write and RVALID three cycles
+after the issue of a read. For example, a PU_SHADOW write handshaken in
+cycle h with no other window access in flight is issued in h + 2, or in
+h + 3 when h + 2 is the second cycle of a pair, and BVALID rises in h + 4 or
+h + 5. A refused access is answered without being issued and has no effect
+on the scrubber.
 
 Error counting
 ~~~~~~~~~~~~~~
@@ -1454,7 +1490,7 @@ Every read that finds an error counts one event per word read:
 - a calibration, isolation, shower-shape, H/E or jet lookup of a port whose
   slot holds a candidate (an e/gamma candidate for shower shape and H/E, a
   jet for the jet LUT), once its LUT's
-  init pass is over (for a crossing released before INIT_DONE too),
+  init pass is over (also for a crossing whose LUT ready bit is 0),
 - a pile-up lookup, once for each of its entries with an error,
 - a scrub read, once for each replica of the bank with an error.
 
@@ -1540,8 +1576,8 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - ORBIT_LEN
      - RW
      - 3564
-     - [11:0] crossings per orbit, used from the next lock (a write of a
-       value outside 16 to 4095 is refused)
+     - [11:0] crossings per orbit, used from the next lock (a write whose
+       32-bit value is outside 16 to 4095 is refused)
    * - 0x00014
      - RELEASE_LAT
      - RW
@@ -1561,12 +1597,14 @@ The slave decodes address bits [17:0] and ignores the rest. Every register is
      - LINK_MASK0
      - RW, shadowed
      - 0
-     - [31:0] mask of links 31 to 0
+     - [31:0] mask of links 31 to 0, bits of links not built kept as
+       written and without effect
    * - 0x00024
      - LINK_MASK1
      - RW, shadowed
      - 0
-     - [3:0] mask of links 35 to 32
+     - [3:0] mask of links 35 to 32, kept as written and without effect in
+       the reduced build
    * - 0x00028
      - ORBIT_COUNT
      - RO
@@ -1886,7 +1924,13 @@ Sticky error bits, in ERR_STICKY and IRQ_ENABLE:
    * - 18
      - an uncorrectable pair in a readout fragment
 
-``irq_o`` is high while any sticky bit is set together with its enable.
+Crossing n's overflow is added to DROP_COUNT, EG_DROP_COUNT and
+JET_DROP_COUNT, and sets bit 8, on the edge that ends R(n) + 42, so a read
+with its AR handshake in R(n) + 43 or later sees it. Bit 0 is set on the
+edge that ends the cycle after a misplaced ``bc0_i``, or after a BX 0 phase
+0 cycle without one, and bit 17 on the edge that ends cycle c + 1 of a
+strobe in cycle c, as the readout counts. ``irq_o`` is high in cycle t + 1
+when a sticky bit and its enable are both set in cycle t.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1908,11 +1952,11 @@ Access rules
   the write channel, nor the write ready on the read channel.
 - Responses. SLVERR is returned, and nothing changes, for: an unmapped
   address, a write to a read-only register (RO, except the write-clears
-  registers), a write with WSTRB other than 0xF, a value of ORBIT_LEN outside
-  16 to 4095, a window or register of an option that is not built, a write to
+  registers), a write with WSTRB other than 0xF, an ORBIT_LEN value outside
+  its range, a window or register of an option that is not built, a write to
   a shadowed register or window while a commit is pending, a write to
   LUT_COMMIT while a commit is pending, a READOUT_CTRL value outside its
-  range, a spy window access while
+  range, a spy window access that arrives while
   SPY_CTRL.BUSY is 1, a write to SPY_CTRL that has ARM or PLAYBACK 1 while
   the other is 1 or written as 1, and a window read that meets an
   uncorrectable word (the data is then 0). A link beyond NumLinks, a LUT
@@ -1920,10 +1964,12 @@ Access rules
   zero are unmapped. So is a PRBS status window of a lane beyond NumLinks.
 - Waits. Window accesses may hold their response for a bounded number of
   cycles while the RAM port is busy (at most 64 cycles once init is done).
-- Timing. A write takes effect on the clock edge that ends its AW/W
-  handshake. A read returns the value held in the cycle of its AR handshake.
-  So a read and a write taken in the same cycle on one register return the
-  old value.
+- Timing. A register write takes effect on the clock edge that ends its
+  AW/W handshake, and a read returns the value held in the cycle of its AR
+  handshake (CTRL.RELOCK and SPY_CTRL differ, see Local timing and Spy and
+  playback). So a read and a write taken in the same cycle on one register
+  return the old value. A register access, not a window, has its B or R
+  response in the cycle after its handshake.
 - Shadowed registers. A write goes to the shadow bank and a read returns the
   shadow bank. Crossings use the bank named by their tag.
 - Sticky bits. A write of 1 clears a bit. A hardware set in the same cycle
@@ -1944,17 +1990,22 @@ Access rules
   ignore writes.
 - Sum coefficients. SUM_COEF[i] is mapped for i below the number of core
   rows. Every bit is used, so a read returns the last value written.
-- Relock. A write of 1 to CTRL.RELOCK while unlocked only restarts the wait
-  for ``bc0_i``. While locked but before the first release it drops the lock
-  at once.
+- Relock. A write of 1 to CTRL.RELOCK while unlocked restarts the wait for
+  ``bc0_i`` and puts every lane and exchange lane DOWN with its good-frame
+  and bad-frame counts at zero. While locked it acts as given in Local
+  timing. For example, with the lock in cycle t0 and the write handshaken in
+  t0 + 2, STATUS.locked still reads 1 in t0 + 3 and ``busy_o`` rises in
+  t0 + 5.
 - Link status. A write to LINK_STATUS[k] clears its counts. The state and
   the out-of-window flag are not changed.
 - Exchange status. A write to EXCH_STATUS[l] or EXCH_COUNT[l] clears the
   counts of that register. The state and the last class are not changed.
-  The counts and the last class move in the cycle in which crossing n is
-  judged, R(n) + 59, so a read with its AR handshake in cycle R(n) + 60 or
-  later sees them. An exchange frame is counted, and masked for the sticky
-  bits, by the exchange mask in the tag of its crossing.
+  The lane state after crossing n is seen by a read with its AR handshake in
+  R(n) + 59 or later. The counts and the last class move on the edge that
+  ends R(n) + 59, so a read with its AR handshake in R(n) + 60 or later sees
+  them. The counts do not depend on the exchange mask. The mask in the tag
+  of a frame's crossing keeps that frame from sticky bits 9 to 15, besides
+  leaving the lane unused (see Exchange lane state).
 - Region and exchange registers. REGION_ID, EXCH_ID and EXCH_MASK are not
   shadowed. REGION_ID and EXCH_MASK are sampled into the crossing tag (see
   Local timing) and EXCH_ID is read by the header check (see Exchange
@@ -1973,9 +2024,9 @@ Access rules
   not shadowed and act as Link test states. A write to a PRBS status word
   clears the counts of its checker, not its state, by the counter rule of
   Link test, Counts.
-- Spy. Spy window accesses are refused while SPY_CTRL.BUSY is 1, so no
-  access waits for a capture or a playback to end. SPY_CTRL itself is always
-  served.
+- Spy. A spy window access is refused when SPY_CTRL.BUSY is 1 in its
+  arrival cycle (see Spy and playback), so no access waits for a capture or
+  a playback to end. SPY_CTRL itself is always served.
 
 Spy and playback
 ----------------
@@ -2011,12 +2062,13 @@ SPY_CTRL has four fields:
        or played back
 
 SPY_CTRL is reached through the window path of the register block, so its
-timing differs from the other registers. A write takes effect on the second
-clock edge after the edge that ends its AW/W handshake, and a read returns
-the value held two cycles after its AR handshake. A window access taken
-earlier and still being served delays both until it completes, and a read
-taken in the same cycle as a write goes first. Bits [31:4] read as zero, and
-writes to them and to CAPTURE_DONE and BUSY are ignored.
+timing differs from the other registers. A SPY_CTRL access or a spy window
+access arrives at the spy in the cycle in which a LUT window access would
+reach its LUT (see Protected LUTs, Scrub schedule), and a read taken in the
+same cycle as a write goes first. A SPY_CTRL write takes effect on the edge
+that ends its arrival cycle and a read returns the value held in that cycle.
+Bits [31:4] read as zero, and writes to them and to CAPTURE_DONE and BUSY
+are ignored.
 
 We decide per crossing, in its release cycle R, whether it is captured,
 played back or passed as it is. The choice holds for the whole crossing, so a
@@ -2032,7 +2084,10 @@ crossing is never split between modes:
   for the first release.
 - Cancel. A write of ARM = 0 while ARM is 1 cancels the capture. Crossings
   already started are stored whole, CAPTURE_DONE stays 0 and the rest of the
-  RAM keeps its old contents.
+  RAM keeps its old contents. A write that takes effect on the edge that
+  ends R + 10 of crossing 63 is judged against ARM and PLAYBACK as held
+  before that edge, so a cancel there leaves the capture complete with
+  CAPTURE_DONE set, and PLAYBACK = 1 is refused.
 - Playback. A write of PLAYBACK = 1 while PLAYBACK is 0 starts playback. The
   first crossing whose release cycle comes after the write is crossing x = 0,
   and crossing x takes the payload and validity of RAM crossing x mod 64.
@@ -2045,11 +2100,14 @@ crossing is never split between modes:
   that is already 1 changes nothing, so it neither restarts a capture nor
   resets the playback count.
 - BUSY. BUSY is 1 while ARM or PLAYBACK is 1, and after both are 0 until
-  cycle R + 10 of the last crossing captured or played back. Every spy window
-  access gets SLVERR at once while BUSY is 1.
+  cycle R + 10 of the last crossing captured or played back. A spy window
+  access is refused when BUSY is 1 in its arrival cycle.
 - Reset. A reset clears ARM, PLAYBACK, CAPTURE_DONE and BUSY and ends any
-  capture or playback at once. The RAM keeps its contents, which are unknown
-  after power-up. The first access after reset is served normally.
+  capture or playback. The RAM contents are unknown after power-up. The slot
+  (RAM crossing) of a crossing released in the ten cycles before the reset
+  asserts, or in the cycle it asserts, may be left partly written, and every
+  other slot keeps its contents. The first access after reset is served
+  normally.
 
 A replayed crossing enters the grid with the stored payload, and its tower
 validity is the stored validity bit of each link, with no link mask applied
@@ -2461,7 +2519,10 @@ and adds one to its lock-loss count. A shorter burst is counted in full.
 Clearing the test bit from LOCKED is not a lock loss.
 
 The state of a word examined in cycle u is seen by a STATUS read with its AR
-handshake in cycle u + 1 or later.
+handshake in cycle u + 1 or later. After a LINK_TEST or EXCH_TEST write
+handshaken in cycle w, a STATUS read with its AR handshake in w + 1 still
+shows the state from before the write. From w + 2 on it shows OFF for a bit
+that the write cleared, or SEARCH for a bit that it set.
 
 Counts
 ~~~~~~
