@@ -1823,7 +1823,7 @@ RAMs and wrappers
 -----------------
 
 Each calibration, isolation, shower-shape, H/E and jet LUT bank has one
-replica per read port (calibration 4, the others 2), each a ``dtau_ram_1p`` that
+replica per read port (calibration 4, 2 in the reduced build, the others 2), each a ``dtau_ram_1p`` that
 holds SECDED codewords. The port of a replica
 serves, in priority order, the init pass, lookups, a scrub write-back, window
 accesses and scrub reads. Calibration and isolation tell the LUT one cycle
@@ -1950,6 +1950,20 @@ clock edge. ``dtau_rst_edge`` retimes a reset to the clock for the spy
 (see Spy RAM). Two flops with no reset sample it, the second stage is a
 reset that asserts and releases on clock edges, and an open output, high
 while both stages are high, falls one edge before it and rises with it.
+
+Only the two spy RAMs keep their contents across a reset, because software
+may read or replay a capture after it, so only their controls are retimed.
+The init pass writes every address of every replica of both banks of each
+LUT again, the pile-up LUT included, and until it ends a lookup returns the
+default without a RAM read while the scrubber and the window wait. The
+latency buffer, the derandomizer payload RAM and the descriptor queue are
+reached only through slot pointers, occupancy counts and valid flags that
+reset, and an L1A after a reset reads only crossings released after it. The
+elastic buffers release entries written before the reset in the first 32
+cycles after it, but only as payload of a lane that has not aligned, which
+reaches the grid as invalid towers. A word that a reset corrupts in any of
+these arrays is never used, so their request, write enable and address may
+come from flops with an ordinary asynchronous reset.
 
 Spy RAM
 -------

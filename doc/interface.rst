@@ -353,7 +353,9 @@ DOWN lane that has aligned before releases the entries at the pointer it
 loaded then, and a lane that has not aligned since reset releases the entry
 written 32 cycles earlier. That entry holds what the pins carried 34 cycles
 before it is read, as for an anchor age of 34, and the data word is stored
-also in cycles with ``valid`` low. Its words reach the grid as invalid towers, and
+also in cycles with ``valid`` low. In the first 32 cycles after a reset the
+entry at the read pointer was written before the reset, so its words are
+unknown. Its words reach the grid as invalid towers, and
 the spy stores them as released.
 
 Link state machine
@@ -2106,8 +2108,10 @@ crossing is never split between modes:
   capture or playback. The RAM contents are unknown after power-up. The slot
   (RAM crossing) of a crossing released in the ten cycles before the reset
   asserts, or in the cycle it asserts, may be left partly written, and every
-  other slot keeps its contents. The first access after reset is served
-  normally.
+  other slot keeps its contents. A window write that has had no response
+  when the reset asserts either stores its word whole or leaves it as it
+  was, and the rest of its row is kept. The first access after reset is
+  served normally.
 
 A replayed crossing enters the grid with the stored payload, and its tower
 validity is the stored validity bit of each link, with no link mask applied
@@ -2417,7 +2421,7 @@ State, reset, relock and the enable
      - kept
      - kept
    * - RAM contents
-     - kept, unknown after power-up
+     - unknown, never read before they are written again
      - kept
      - kept
 
