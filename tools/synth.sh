@@ -60,10 +60,12 @@ for file in "${libs[@]}" "${lefs[@]}" "$file_list" "$sdc"; do
     exit 2
   fi
 done
-if ! command -v gatesyn >/dev/null; then
-  echo "gatesyn not found" >&2
-  exit 2
-fi
+for tool in gatesyn laypnr; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "$tool not found" >&2
+    exit 2
+  fi
+done
 
 mkdir -p "$out_dir"
 script=$out_dir/synth.tcl
@@ -172,8 +174,51 @@ gatesyn --run-record "$record" "$script" \
   >"$log" 2>&1 || status=$?
 seconds=$(($(date +%s) - start))
 
+# REMOVAL
+# gatesyn times no early paths, so laypnr times the removal at every clear
+# and set pin of the written netlist, with the same libraries and
+# constraints, ideal clocks and pin loads alone.
+removal_script=$out_dir/removal.tcl
+removal_log=$out_dir/removal.log
+{
+  printf 'set %s {%s}\n' top "$top" libs "${libs[*]}" netlist "$out_dir/$top.v" sdc "$sdc" \
+    path_count "$path_count" report_file "$out_dir/removal.txt"
+  cat <<'EOF'
+
+foreach lib $libs {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design $top
+read_sdc $sdc
+
+set clear_pins [all_registers -async_pins]
+set ends [find_timing_paths -path_delay min -to $clear_pins -group_path_count 1 -sort_by_slack]
+set report [open $report_file w]
+if {[llength $ends] == 0} {
+  puts $report "no removal check"
+} else {
+  set worst [lindex $ends 0]
+  puts $report "worst removal slack [get_property $worst slack] ps at [get_full_name [get_property $worst endpoint]]"
+}
+close $report
+report_checks -path_delay min -to $clear_pins -group_path_count $path_count \
+  -fields {fanout cap slew} -digits 1 >> $report_file
+EOF
+} >"$removal_script"
+if [ $status -eq 0 ]; then
+  removal_start=$(date +%s)
+  laypnr -no_init -exit "$removal_script" >"$removal_log" 2>&1 || status=$?
+  seconds=$((seconds + $(date +%s) - removal_start))
+fi
+
 # SUMMARY
 grep -E '^(ERROR|Warning)' "$log" | sort | uniq -c | sort -rn | head -20 || true
 grep -E '\[FLOW-04[0-2]\]' "$log" || true
+if [ $status -eq 0 ]; then
+  recovery=$(sed -n '1s/^Endpoint \(.*\), slack \(.*\)$/\2 ps at \1/p' "$out_dir/recovery.txt")
+  echo "worst recovery slack ${recovery:-none} (recovery.txt)"
+  head -1 "$out_dir/removal.txt"
+fi
 echo "synth $top ($build, RAMs $rams): exit $status after ${seconds} s, log $log"
 exit $status
