@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -31,6 +32,39 @@ def field(pattern, text, where):
     if not found:
         raise Missing(f"no '{pattern}' in {where}")
     return found[-1]
+
+
+def slack(text, name):
+    if text == "none":
+        raise Missing(f"no figure for {name}")
+    value = float(text)
+    if not math.isfinite(value):
+        raise ValueError(f"{name} is {text}")
+    return value
+
+
+def reset_release(signoff):
+    figures = {}
+    clear_pins = int(field(r"^clear_pins (\d+)$", signoff, "signoff.rpt"))
+    figures["clear and set pins"] = clear_pins
+
+    # Only the reset synchronizer may take an untimed clear, from rst_ni
+    untimed = int(field(r"^untimed_clear_pins (\d+)$", signoff, "signoff.rpt"))
+    names = re.findall(r"^untimed_clear_pin (\S+)$", signoff, re.M)
+    allowed = [name for name in names if re.match(r"u_rst_sync[./]", name)]
+    figures["untimed clear pins"] = untimed - len(allowed)
+
+    for corner in CORNERS:
+        for kind in ("recovery", "removal"):
+            value = field(rf"^{kind}_slack {corner} (\S+)$", signoff, "signoff.rpt")
+            key = f"{kind} slack {corner} (ps)"
+            if clear_pins == 0:
+                if value != "none":
+                    raise Missing(f"{kind} slack at {corner} given without a clear pin")
+                figures[key] = "none, no clear or set pin"
+            else:
+                figures[key] = slack(value, key)
+    return figures
 
 
 def collect(work, name):
@@ -69,7 +103,9 @@ def collect(work, name):
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             value = field(rf"^{kind}_slack {corner} (\S+)$", signoff, "signoff.rpt")
-            figures[f"{kind} slack {corner} (ps)"] = float(value)
+            key = f"{kind} slack {corner} (ps)"
+            figures[key] = slack(value, key)
+    figures.update(reset_release(signoff))
     figures["signal nets"] = int(field(r"^signal_nets (\d+)$", signoff, "signoff.rpt"))
     figures["open nets"] = int(field(r"^open_nets (\d+)$", signoff, "signoff.rpt"))
 
@@ -84,9 +120,11 @@ def collect(work, name):
 
 def failures(figures):
     zero = ("setup violations", "hold violations", "router DRC violations",
-            "router DRC errors, metrics", "DRC report entries", "open nets")
+            "router DRC errors, metrics", "DRC report entries", "open nets",
+            "untimed clear pins")
     failed = [name for name in zero if figures[name] != 0]
-    failed += [name for name in figures if "slack" in name and figures[name] < 0]
+    failed += [name for name in figures
+               if "slack" in name and isinstance(figures[name], float) and figures[name] < 0]
     if figures["signal nets"] == 0:
         failed.append("signal nets")
     return failed

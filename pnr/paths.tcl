@@ -17,6 +17,15 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -fields {fanout cap slew} -digits 1
 }
 
+# RESET RELEASE PER CORNER
+set clear_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  puts "=== recovery $corner"
+  report_checks -corner $corner -path_delay max -to $clear_pins -fields {fanout cap slew} -digits 1
+  puts "=== removal $corner"
+  report_checks -corner $corner -path_delay min -to $clear_pins -fields {fanout cap slew} -digits 1
+}
+
 # BETWEEN REGISTERS
 puts "=== setup WC, register to register"
 report_checks -corner WC -path_delay max -from [all_registers -clock_pins] \
