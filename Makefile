@@ -92,6 +92,9 @@ mutants:
 	  --equiv "$(EQUIV_RESET)" --seed $(SEED) --jobs $(JOBS) --out $(BUILD_DIR)/mutants
 
 # SYNTHESIS AND TIMING
+# The constraints of the top and of a unit share a file, which they find in
+# this folder also when the router reads a copy of them.
+export DTAU_SDC_DIR = $(CURDIR)/syn
 
 SYNTH_UNITS = timing link_lane prbs_check grid row_pipe jet_finder tower_sums energy_sums cand_path out_stage csr
 SYNTH_TARGETS = $(addprefix synth-,$(LINT_BUILDS))
@@ -153,7 +156,6 @@ pnr-top-%: $(RTL_LIST)
 # constraints, which read the name of the unit from the environment.
 pnr-unit-% paths-unit-%: PNR_SDC = $(CURDIR)/syn/dtau_unit.sdc
 pnr-unit-%: export SYNTH_SDC = $(CURDIR)/syn/dtau_unit.sdc
-pnr-unit-%: export DTAU_SDC_DIR = $(CURDIR)/syn
 pnr-unit-%: export DTAU_UNIT = dtau_$*
 
 # The spy unit is built for speed. Its window response once ran straight from

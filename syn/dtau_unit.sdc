@@ -1,7 +1,8 @@
-# TOP-LEVEL CONSTRAINTS
-# DTAU_SDC_DIR and DTAU_UNIT come from the layout target of the Makefile. The
-# router reads a copy of this file, so the path cannot be taken from it.
-source [file join $::env(DTAU_SDC_DIR) dtau.sdc]
+# CLOCK, PORTS, DRIVE AND LOAD
+# The top constraints are not read, because their false path from rst_ni
+# would hide the release of the reset in every unit. DTAU_SDC_DIR and
+# DTAU_UNIT come from the Makefile.
+source [file join $::env(DTAU_SDC_DIR) dtau_common.sdc]
 set unit $::env(DTAU_UNIT)
 
 # REGISTERED BOUNDARY
@@ -354,3 +355,25 @@ if {[llength $shared_outputs] > 0} {
   set_output_delay -clock clk -reference_pin $reference_pin \
     -min [expr {-$hold_time}] $outputs
 }
+
+# RESET RELEASE
+# In the full top the last flop of the reset synchronizer drives every
+# unit's rst_ni through the top's reset tree. The port therefore takes that
+# flop's clock-to-output and an allowance for the tree, counted from the
+# clock at a flop of the unit like a registered input, and the minimum
+# takes the fast clock-to-output alone. Each unit layout then checks
+# recovery and removal from this port to every clear and set pin of the
+# unit at both corners. The top's tree is laid out in no layout of the full
+# build, so only the allowance stands for it.
+#
+# In the layout of the reduced top (a die 433 um wide, 11,121 clear and set
+# pins) the latest pin is released 719 ps after the synchronizer's output at
+# WC. The full top is estimated 800 um wide from its area and has 52,412
+# such pins, so the tree is scaled by 1.85 to 1,330 ps and rounded up for
+# the larger fan-out. The allowance stands for the whole tree, so a unit's
+# own part of it is counted twice.
+set reset_tree_allowance 1400.0
+set_input_delay -clock clk -reference_pin $reference_pin \
+  -max [expr {$clock_to_output_max + $reset_tree_allowance}] [get_ports rst_ni]
+set_input_delay -clock clk -reference_pin $reference_pin \
+  -min $clock_to_output_min [get_ports rst_ni]
