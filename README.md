@@ -326,10 +326,10 @@ proofs in the Makefile, which now starts the longest first.
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +65 ps by the layout estimate of synthesis and +39 ps with ideal clocks (726,029 cells, 166,620 flops, 67 RAM macros; revision 5dd5b77); min build +75 ps and +79 ps (639,010 cells, 145,000 flops, 57 macros) and reduced build +7 ps and +122 ps (219,801 cells, 56,964 flops, 16 macros), both on revision 4e18259 | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +65 ps by the layout estimate of synthesis and +39 ps with ideal clocks (726,029 cells, 166,620 flops, 67 RAM macros; revision b9a2128), with recovery at +2,044 ps and removal at +163,806 ps, which are no check because synthesis leaves the reset net unbuffered; min build +75 ps and +79 ps (639,010 cells, 145,000 flops, 57 macros) and reduced build +7 ps and +122 ps (219,801 cells, 56,964 flops, 16 macros), both on revision 4e18259 | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
-| Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. Link test units (revision 4e18259), setup at WC and hold at BC: PRBS checker +883 ps and +16 ps, output stage +93 ps and +6.2 ps, link lane +853 ps and +9.4 ps, exchange lane +342 ps and +8.6 ps, register block +144 ps and +9.2 ps; the exchange, jet path, energy sums, candidate path, latency buffer and derandomizer were laid out again with the budgets of the framers' next words and met. Readout, signed off by its three parts (revision 687c545): L1A unit +209 ps and +19 ps, latency buffer +463 ps and +7.7 ps with the default repair settings, derandomizer with the sender +618 ps and +8.8 ps; timing unit +773 ps and +18 ps. The pile-up stage, jet finder, spy unit, grid and row pipeline met on earlier revisions, whose figures the Synthesis and layout notes give | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
-| Layout of the reduced top at WC and BC, revision 4e18259, readout and link test included | 264,999 cells and 16 macros, every net routed, no router DRC violation, setup +118 ps (WC) and +701 ps (BC), hold +31 ps (WC) and +6.8 ps (BC), routed netlist equal to its RTL from any state in 91 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
+| Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. The 17 sign-off units of revision b9a2128 meet setup, hold, recovery and removal at both corners, with `rst_ni` budgeted from the reset synchronizer (1,530 ps including a 1,400 ps reset tree allowance): worst setup +70 ps (grid, WC), worst hold +3.3 ps (latency buffer, WC), worst recovery +205 ps (pile-up stage, WC), worst removal +10 ps (exchange, BC). The readout is signed off by its three parts (L1A unit, latency buffer, derandomizer with the sender). The spy unit met setup and hold on revision 98319fd, and its recovery and removal have not been timed in a layout | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
+| Layout of the reduced top at WC and BC, revision eab1efd | 265,754 cells and 16 macros, every net routed, no router DRC violation, setup +35 ps (WC) and +652 ps (BC), hold +32 ps (WC) and +6.4 ps (BC), recovery +1,567 ps (WC) and +1,975 ps (BC), removal +131 ps (WC) and +52 ps (BC) at 11,121 clear and set pins, routed netlist equal to its RTL from any state in 84 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
 | Gate level, synthesized netlists | full build, revision 5dd5b77: `prbs_out_test` passes (OUT_TEST and OUT_TEST_INJECT on every output link, 21,276 expected words checked at their cycles, among them 2,518 DAQ words, latency 40, 45 and 48 cycles on the links not under test); full build, revision 4e18259: `good_crossing` passes (4,491 link words and 84 DAQ words); reduced build, revision 4e18259: the reset test passes; min build: `good_crossing` last ran on revision 1971d2a; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate GATE_CASE=prbs_out_test`, `make gate`, `make gate BUILD=reduced`, `make gate BUILD=min` |
 | CI, `.ci/run` on a clean clone with an empty HOME | passed in 39 min 47 s on an 8-core machine: lint, elab and the reduced unit tests 123 s, coverage done at 1,289 s, both test builds side by side in about 1,100 s (8,520 s of processor time), proofs (43 tasks, the last, `readout_window`, done at about 1,800 s) and mutants (82 rows) done beside them | about 30 minutes | `.ci/run` |
 
@@ -541,12 +541,16 @@ failing case, its severity and the fix. Every finding is covered as below.
   one, with the ports that a neighbour's flop drives or captures budgeted
   from that flop and the others at half a cycle (the Synthesis and layout
   notes, Constraints). The 300 ps wire allowance of those budgets has not
-  been checked against a layout of the whole top. A path straight from an
-  input port to an output port of a unit pays the clock insertion delay on
-  the input side only (the candidate path's `jet_lut_i` to `lut_status_o`
-  has +30 ps at WC).
+  been checked against a layout of the whole top, and neither has the
+  1,400 ps allowance for the top's reset tree in the budget of `rst_ni`,
+  which is scaled from the layout of the reduced top. A path straight from
+  an input port to an output port of a unit pays the clock insertion delay
+  on the input side only (the candidate path's `pu_init_done_i` to
+  `lut_status_o` has +106 ps at WC).
 - The pile-up stage laid out alone has a die sized for its 21,660 ports at
   4% utilization.
+- The spy unit has not been laid out since its `rst_ni` lost the false
+  path, so the release of the reset in the spy unit is timed in no layout.
 - The RAM macro Liberty files have a typical corner only, so the RAM paths
   are not derated at the slow corner. Routed netlists were not simulated,
   and there is no DRC beyond the router's own check and no LVS.
