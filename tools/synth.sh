@@ -192,18 +192,25 @@ read_verilog $netlist
 link_design $top
 read_sdc $sdc
 
+# A design without such pins says so, since find_timing_paths refuses an
+# empty list.
 set clear_pins [all_registers -async_pins]
-set ends [find_timing_paths -path_delay min -to $clear_pins -group_path_count 1 -sort_by_slack]
 set report [open $report_file w]
-if {[llength $ends] == 0} {
-  puts $report "no removal check"
+if {[llength $clear_pins] == 0} {
+  puts $report "no clear or set pin, so no recovery or removal check"
+  close $report
 } else {
-  set worst [lindex $ends 0]
-  puts $report "worst removal slack [get_property $worst slack] ps at [get_full_name [get_property $worst endpoint]]"
+  set ends [find_timing_paths -path_delay min -to $clear_pins -group_path_count 1 -sort_by_slack]
+  if {[llength $ends] == 0} {
+    puts $report "no removal check"
+  } else {
+    set worst [lindex $ends 0]
+    puts $report "worst removal slack [get_property $worst slack] ps at [get_full_name [get_property $worst endpoint]]"
+  }
+  close $report
+  report_checks -path_delay min -to $clear_pins -group_path_count $path_count \
+    -fields {fanout cap slew} -digits 1 >> $report_file
 }
-close $report
-report_checks -path_delay min -to $clear_pins -group_path_count $path_count \
-  -fields {fanout cap slew} -digits 1 >> $report_file
 EOF
 } >"$removal_script"
 if [ $status -eq 0 ]; then
@@ -215,7 +222,9 @@ fi
 # SUMMARY
 grep -E '^(ERROR|Warning)' "$log" | sort | uniq -c | sort -rn | head -20 || true
 grep -E '\[FLOW-04[0-2]\]' "$log" || true
-if [ $status -eq 0 ]; then
+if [ $status -eq 0 ] && grep -q '^no clear or set pin' "$out_dir/removal.txt"; then
+  head -1 "$out_dir/removal.txt"
+elif [ $status -eq 0 ]; then
   recovery=$(sed -n '1s/^Endpoint \(.*\), slack \(.*\)$/\2 ps at \1/p' "$out_dir/recovery.txt")
   echo "worst recovery slack ${recovery:-none} (recovery.txt)"
   head -1 "$out_dir/removal.txt"
