@@ -20,10 +20,15 @@ foreach corner $::env(CORNERS) {
 # RESET RELEASE PER CORNER
 set clear_pins [all_registers -async_pins]
 foreach corner $::env(CORNERS) {
-  puts "=== recovery $corner"
-  report_checks -corner $corner -path_delay max -to $clear_pins -fields {fanout cap slew} -digits 1
-  puts "=== removal $corner"
-  report_checks -corner $corner -path_delay min -to $clear_pins -fields {fanout cap slew} -digits 1
+  foreach {kind delay} {recovery max removal min} {
+    puts "=== $kind $corner"
+    if {[llength $clear_pins] == 0} {
+      puts "no clear or set pin"
+    } else {
+      report_checks -corner $corner -path_delay $delay -to $clear_pins -fields {fanout cap slew} \
+        -digits 1
+    }
+  }
 }
 
 # BETWEEN REGISTERS
