@@ -366,12 +366,14 @@ if {[llength $shared_outputs] > 0} {
 # unit at both corners. The top's tree is laid out in no layout of the full
 # build, so only the allowance stands for it.
 #
-# In the layout of the reduced top (a die 433 um wide, 11,121 clear and set
-# pins) the latest pin is released 719 ps after the synchronizer's output at
-# WC. The full top is estimated 800 um wide from its area and has 52,412
-# such pins, so the tree is scaled by 1.85 to 1,330 ps and rounded up for
-# the larger fan-out. The allowance stands for the whole tree, so a unit's
-# own part of it is counted twice.
+# The allowance is scaled from layouts of the reduced top, a die 433 um wide
+# with about 11,100 clear and set pins, where the latest pin is released 719
+# and 1,019 ps after the synchronizer's output at WC in two layouts. The
+# full top is estimated 800 um wide with 52,412 such pins, which puts its
+# whole tree at 1,330 to 1,880 ps. Each unit layout times the unit's own
+# part of the tree after the port, 500 to 650 ps in the largest units, so
+# the allowance is the upper figure less 500 ps, rounded up. A unit with a
+# shorter tree of its own must keep the difference as recovery slack.
 set reset_tree_allowance 1400.0
 set_input_delay -clock clk -reference_pin $reference_pin \
   -max [expr {$clock_to_output_max + $reset_tree_allowance}] [get_ports rst_ni]
