@@ -17,6 +17,20 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -fields {fanout cap slew} -digits 1
 }
 
+# RESET RELEASE PER CORNER
+set clear_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {recovery max removal min} {
+    puts "=== $kind $corner"
+    if {[llength $clear_pins] == 0} {
+      puts "no clear or set pin"
+    } else {
+      report_checks -corner $corner -path_delay $delay -to $clear_pins -fields {fanout cap slew} \
+        -digits 1
+    }
+  }
+}
+
 # BETWEEN REGISTERS
 puts "=== setup WC, register to register"
 report_checks -corner WC -path_delay max -from [all_registers -clock_pins] \
