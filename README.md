@@ -19,6 +19,14 @@ and output link can carry a PRBS-31 test pattern instead of frames, so a
 link can be commissioned and its bit error rate measured while the trigger
 runs on the others.
 
+Release 1.4.1 keeps the spy RAM contents across a reset that asserts at any
+point of a cycle, times the release of the reset in every unit layout, and
+brings the cycle rules of the Interface specification into line with the
+design. The spy's RAM controls now come only from its own flops, which a
+reset retimed to the clock clears, and every unit layout checks recovery
+and removal at both corners with `rst_ni` budgeted from the reset
+synchronizer.
+
 Release 1.4 adds the PRBS link test: a checker on every input and exchange
 lane, a generator in one output stage per output link, and the test
 registers. A lane under test is taken out of the trigger like a dropped
@@ -321,7 +329,7 @@ proofs in the Makefile, which now starts the longest first.
 | Unit tests and top-level cases, team simulator | 138 passed, 0 failed in the full build and 138 passed, 0 failed in the min build (19 readout cases and 8 link test cases among them, and every older case with random L1As and a random-ready DAQ sink, all with the concurrent copies of the proofs), 24 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
 | Unit tests and top-level cases, Verilator | full build 138 passed, 0 failed | | `make coverage` |
 | Line and branch coverage of `rtl/` | lines 99.7% (3,591 of 3,602), branches 98.9% (1,112 of 1,124), exclusions with reasons in `dv/coverage/exclusions.txt`, 274 of 274 cover points hit, among them 105 on the readout and 33 on the link test (every checker state and transition, the saturation of each count, a clear meeting an add, the holding register of the word count, each OUT_TEST edge, lanes entering and leaving test) | 90% of lines and of branches, every cover point | `make coverage` |
-| Mutants | 82 rows: 73 killed by their tests, 8 proved equivalent from reset at a unit's ports, 1 waived (M36); the 16 rows drawn on the link test units (M67 to M82) all killed | 30 caught, at most 2 waived | `make mutants` |
+| Mutants | 82 rows: 74 killed by their tests and 8 proved equivalent from reset at a unit's ports, none waived; the 16 rows drawn on the link test units (M67 to M82) all killed, and the three rows on the spy (M34 to M36) kept on their rewritten lines and killed | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 43 proof tasks pass on the reduced build. The link test: `prbs_count` (a locked checker behind a channel that flips any bits counts exactly the flips, test bit and clear free; unbounded by induction), `prbs_constant` (a constant input never locks; unbounded), `lane_test_hold` (an input lane and an exchange lane under test stay DOWN, unused and quiet; unbounded), `out_frames` (an output stage not under test sends exactly its framer words, and the pattern and injection are right; unbounded) and `top_pins` (on the reduced top with the register port free, a link not under test carries its tap word; unbounded). The readout: `readout_order` (38 cycles), `readout_busy` (no truncation or loss with ENABLE, BUSY_ON and BUSY_OFF written at any time; unbounded with the sender cut, 56 cycles with it), `readout_hold` (unbounded; no gap, 46 cycles) and `readout_window` (both edges of the recorded window at a formal-only latency buffer of two crossings, 95 cycles). `top_latency` checks word 0 of the framer words of all eight links with every input free, the test bits included (150 cycles), and the older proofs are unchanged; depths in the Verification notes | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
@@ -337,11 +345,13 @@ Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
 and layout notes (`syn/README.rst`).
 
-## Design review of the readout and the link test
+## Design review of the readout, the link test and the reset
 
 The readout and link test plans were reviewed before their RTL was
-written, and the proofs found one more case in the readout. The Design review in `doc/` gives each
-failing case, its severity and the fix. Every finding is covered as below.
+written, and the proofs found one more case in the readout. AH and AI were
+found later, by reading the constraints and the reset paths. The Design
+review in `doc/` gives each failing case, its severity and the fix. Every
+finding is covered as below.
 
 | Finding | Fault in the plan | Covered by |
 |---|---|---|
@@ -361,6 +371,8 @@ failing case, its severity and the fix. Every finding is covered as below.
 | AE | the readout tap moves the latency buffer's write slots | `prbs_readout_links`, output stage unit testbench, the latency buffer assertion that no read meets a write |
 | AF | fragments do not show that a link sent the pattern | `prbs_readout_links`, `prbs_out_test`, latency buffer and derandomizer unit testbenches |
 | AG | a clear or a test bit write drops part of a multi-bit error count | `prbs_clear_timing`, checker unit testbench, `make formal` (`prbs_count`, test bit and clear free) |
+| AH | the reset release is timed in no unit layout of the full build | `make pnr-unit-<unit>` for every unit, whose report check fails on a missing or negative recovery or removal figure |
+| AI | a reset that falls just before a clock edge writes a spy RAM row of another crossing | the RAM wrapper's check that a retained RAM's controls move only with the clock (`spy_reset` fails it on the old spy), `spy_reset_slots`, spy unit testbench |
 
 ## Known issues
 
@@ -530,11 +542,27 @@ failing case, its severity and the fix. Every finding is covered as below.
 - Veto and merge follow the specification's six-pass rule, so a chain of more
   than six maxima can keep an extra seed. A maximum two rows outside the core
   can be merged by two neighbouring regions, a limit of the four-tower halo.
-- One mutant is waived. M36 (spy step
-  counter) takes the value 15 for one cycle after the last step of a
-  crossing that no release follows, when nothing reads it; the equivalence
-  check cannot synthesize the spy RAM and gave no answer with it as a black
-  box.
+- The spy's RAM gate reads the first stage of its reset retimer, which can
+  be metastable after an edge close to the fall of the reset. It has most
+  of a cycle to settle before a RAM samples it. Zero-delay simulation
+  cannot show the gate at work, so the RAM wrapper's check proves only that
+  the controls move with the clock, and the argument that nothing sampled
+  while the reset asserts reaches a RAM (the Microarchitecture notes, Spy
+  RAM) is checked by reading, not by a test.
+- `spy_reset_slots` resets in a payload cycle, a release cycle and the
+  validity cycle of a capture, and reads back five of the 290 words of every
+  slot. It places no reset while a spy window write is in flight, because
+  the testbench cannot abandon a write that gets no response. The spy unit
+  testbench resets in mid-write.
+- No case cancels a capture and starts playback in the next crossing, where
+  the validity write of the last captured crossing and the playback's
+  validity read fall in one crossing at different steps.
+- No case writes LUT words, resets and then checks that lookups and window
+  reads return the defaults until the init pass ends. The LUT testbench
+  resets only at the start.
+- `make synth-units` reads the top constraints, so `rst_ni` is a false path
+  in those syntheses. The unit layouts read the unit constraints, which
+  time it.
 - The equivalence checks of the mutants in the grid and the row pipeline run
   in the reduced build only. The full grid gave no answer within 900 s.
 - The full top has not been laid out whole. Its units are laid out one by
