@@ -123,23 +123,21 @@ def build(sc):
     reads, relock = reset_and_read(sc)
     readbacks.append(reads)
 
+    def cut_capture(relock, cut, step, last=False):
+        starts.append(relock + SETTLE)
+        traffic(sc, relock, SETTLE + cut + 2)
+        arms.append(sc.spy_arm(starts[-1]))
+        sc.run_to(starts[-1] + cut, step)
+        resets.append(sc.now)
+        reads, relock = reset_and_read(sc, last=last)
+        readbacks.append(reads)
+        return relock
+
     # reset while a payload word is stored
-    starts.append(relock + SETTLE)
-    traffic(sc, relock, SETTLE + PAYLOAD_CUT + 2)
-    arms.append(sc.spy_arm(starts[-1]))
-    sc.run_to(starts[-1] + PAYLOAD_CUT, PAYLOAD_STEP)
-    resets.append(sc.now)
-    reads, relock = reset_and_read(sc)
-    readbacks.append(reads)
+    relock = cut_capture(relock, PAYLOAD_CUT, PAYLOAD_STEP)
 
     # reset in a release cycle, while the crossing before stores its validity
-    starts.append(relock + SETTLE)
-    traffic(sc, relock, SETTLE + RELEASE_CUT + 2)
-    arms.append(sc.spy_arm(starts[-1]))
-    sc.run_to(starts[-1] + RELEASE_CUT)
-    resets.append(sc.now)
-    reads, _ = reset_and_read(sc, last=True)
-    readbacks.append(reads)
+    cut_capture(relock, RELEASE_CUT, 0, last=True)
     sc.end()
 
     # slots of the crossings released from c - 10 to c, by the case's own timeline
