@@ -334,11 +334,11 @@ proofs in the Makefile, which now starts the longest first.
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
 | Latches, loops, undriven and multiply driven nets | none in any build | none | `make elab` |
 | Lint | clean in every build | clean | `make lint` |
-| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +65 ps by the layout estimate of synthesis and +39 ps with ideal clocks (726,029 cells, 166,620 flops, 67 RAM macros; revision b9a2128), with recovery at +2,044 ps and removal at +163,806 ps, which are no check because synthesis leaves the reset net unbuffered; min build +75 ps and +79 ps (639,010 cells, 145,000 flops, 57 macros) and reduced build +7 ps and +122 ps (219,801 cells, 56,964 flops, 16 macros), both on revision 4e18259 | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
+| Timing at the ASAP7 slow corner, 2.5 ns clock, RAMs as PDK macros | full build +13 ps by the layout estimate of synthesis and +89 ps with ideal clocks (724,864 cells, 166,686 flops, 67 RAM macros; revision 5ad5ab4), with recovery at +2,044 ps and removal at +163,806 ps, which are no check because synthesis leaves the reset net unbuffered; min build +75 ps and +79 ps (639,010 cells, 145,000 flops, 57 macros) and reduced build +7 ps and +122 ps (219,801 cells, 56,964 flops, 16 macros), both on revision 4e18259 | no negative slack | `make synth`, `make synth BUILD=min`, `make synth BUILD=reduced` |
 | Timing of units alone, full build | jet finder +715 ps by the estimate and +723 ps with ideal clocks (revision c853103), tower sums +400 ps and +416 ps, energy sums +360 ps and +356 ps | no negative slack | `make synth-unit-jet_finder`, `make synth-unit-tower_sums`, `make synth-unit-energy_sums` |
 | Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. The 17 sign-off units of revision b9a2128 meet setup, hold, recovery and removal at both corners, with `rst_ni` budgeted from the reset synchronizer (1,530 ps including a 1,400 ps reset tree allowance): worst setup +70 ps (grid, WC), worst hold +3.3 ps (latency buffer, WC), worst recovery +205 ps (pile-up stage, WC), worst removal +10 ps (exchange, BC). The readout is signed off by its three parts (L1A unit, latency buffer, derandomizer with the sender). The spy unit (revision 8e5bc10) meets setup (+55 ps at WC) and hold (+13 ps at BC) and has no clear or set pin left, its `rst_ni` reaching only the retimed reset as data | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision e047fe2 | 265,186 cells and 16 macros, every net routed, no router DRC violation, setup +84 ps (WC) and +673 ps (BC), hold +37 ps (WC) and +7.6 ps (BC), recovery +1,298 ps (WC) and +1,870 ps (BC), removal +192 ps (WC) and +80 ps (BC) at 11,057 clear and set pins, routed netlist equal to its RTL from any state in 91 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
-| Gate level, synthesized netlists | full build, revision 5dd5b77: `prbs_out_test` passes (OUT_TEST and OUT_TEST_INJECT on every output link, 21,276 expected words checked at their cycles, among them 2,518 DAQ words, latency 40, 45 and 48 cycles on the links not under test); full build, revision 4e18259: `good_crossing` passes (4,491 link words and 84 DAQ words); reduced build, revision 4e18259: the reset test passes; min build: `good_crossing` last ran on revision 1971d2a; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate GATE_CASE=prbs_out_test`, `make gate`, `make gate BUILD=reduced`, `make gate BUILD=min` |
+| Gate level, synthesized netlists | full build, revision 5ad5ab4 (the retimed spy): the reset test, `good_crossing` and `spy_reset` (resets in mid-capture and mid-playback, asserted at the falling clock edge) pass; full build, revision 5dd5b77: `prbs_out_test` passes (OUT_TEST and OUT_TEST_INJECT on every output link, 21,276 expected words checked at their cycles, among them 2,518 DAQ words, latency 40, 45 and 48 cycles on the links not under test); full build, revision 4e18259: `good_crossing` passes (4,491 link words and 84 DAQ words); reduced build, revision 4e18259: the reset test passes; min build: `good_crossing` last ran on revision 1971d2a; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate`, `make gate GATE_CASE=spy_reset`, `make gate GATE_CASE=prbs_out_test`, `make gate BUILD=reduced`, `make gate BUILD=min` |
 | CI, `.ci/run` on a clean clone with an empty HOME | passed in 39 min 47 s on an 8-core machine: lint, elab and the reduced unit tests 123 s, coverage done at 1,289 s, both test builds side by side in about 1,100 s (8,520 s of processor time), proofs (43 tasks, the last, `readout_window`, done at about 1,800 s) and mutants (82 rows) done beside them | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
