@@ -132,13 +132,13 @@ module dtau_spy #(
   // WINDOW DECODE
   // SPY_CTRL and the refusal are decided from the request as it arrives. A
   // RAM access runs from a copy of the request taken then.
-  logic                      win_ctrl;
-  logic                      win_payload;
-  logic                      win_valid_word;
-  logic                      ctrl_write;
-  logic                      ctrl_refused;
-  logic                      write_arm;
-  logic                      write_play;
+  logic win_ctrl;
+  logic win_payload;
+  logic win_valid_word;
+  logic ctrl_write;
+  logic ctrl_refused;
+  logic write_arm;
+  logic write_play;
 
   assign win_ctrl = win_req_i.addr == CtrlWord;
   assign win_payload = 32'(win_req_i.addr[WordInXingBits-1:0]) < LinkWords
@@ -268,8 +268,7 @@ module dtau_spy #(
   logic [   Links-1:0][31:0] merge_row_q;  // row of a window write
 
   assign play_read = mode_q == ModePlay && step_q >= FirstPlayStep && step_q <= LastPlayStep;
-  assign capture_write = mode_q == ModeCapture && step_q >= FirstWordStep
-      && step_q <= LastWordStep;
+  assign capture_write = mode_q == ModeCapture && step_q >= FirstWordStep && step_q <= LastWordStep;
   assign payload_req = ram_open
       && (play_read || capture_write || win_read_payload || win_write_payload);
   assign payload_we = ram_open && (capture_write || win_write_payload);
@@ -403,7 +402,7 @@ module dtau_spy #(
   assign col_valid_o = (mode_q == ModePlay) ? valid_word_q : col_valid_i;
 
   // Decided in the release cycle, so the grid takes it with the tag
-  assign playback_o = start_play;
+  assign playback_o  = start_play;
 
   // WINDOW RESPONSE
   logic [        63:0] valid_word_pair;  // validity words 288 and 289
