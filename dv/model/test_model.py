@@ -666,6 +666,62 @@ def test_eg_registers_windows_and_commit():
             assert cand.shape_pass and cand.hoe_pass
 
 
+# SCRUB SCHEDULE AND WINDOW ACCESSES
+
+def scrub_found(accesses, upset_entries, stop=20):
+    """Cycles in which the scrubber of pile-up bank 1 finds single-bit upsets made in
+    cycle 5 at the given entries of replica 0, with no lookup and pairs from cycle 8."""
+    from types import SimpleNamespace
+    from dtau_model import scrub
+    upsets = [SimpleNamespace(lut=scrub.PILEUP, bank=1, cycle=5, replica=0, addr=entry,
+                              single=True) for entry in upset_entries]
+    schedule = scrub.Schedule(FULL, 0, [], upsets, accesses, stop)
+    worlds = schedule.results[(scrub.PILEUP, 1)].worlds
+    assert len(worlds) == 1
+    return [f.cycle for f in worlds[0].found], worlds[0].issued
+
+
+def test_window_access_waits_out_a_pair_without_write_back():
+    from dtau_model import scrub
+    write = (scrub.PILEUP, 1, 32 * 7 + 5, True)
+    # no access: entry 1 is read by the pair at 10
+    assert scrub_found([], [1]) == ([10], ())
+    # arriving at 9, the second cycle of the clean pair at 8, the write is issued at 10
+    # and the pair of entry 1 moves to 11
+    assert scrub_found([(9, 9) + write], [1]) == ([11], (0,))
+    # arriving at 10 it is issued at once, with the same result
+    assert scrub_found([(10, 10) + write], [1]) == ([11], (0,))
+
+
+def test_window_access_queued_behind_a_write():
+    from dtau_model import scrub
+    first = (9, 9, scrub.PILEUP, 1, 32 * 7 + 5, True)
+    # BVALID of the first write rises at 12, so the second arrives at 13 however early its
+    # handshake, is issued there, and the pair of entry 2 moves to 14
+    second = (11, 11, scrub.PILEUP, 1, 32 * 7 + 6, True)
+    assert scrub_found([first, second], [1, 2]) == ([11, 14], (0, 1))
+    # behind a read RVALID rises at 13, so the second arrives at 14, the second cycle of
+    # the pair of entry 2, and is issued at 15, where it delays the pair of entry 3
+    read = (9, 9, scrub.PILEUP, 1, 32 * 7 + 5, False)
+    assert scrub_found([read, second], [1, 2, 3]) == ([11, 13, 16], (0, 1))
+
+
+def test_window_response_follows_the_issue():
+    sc = small_scenario()
+    sc.sync()
+    write = sc.write(WIN_PU_SHADOW + 4 * 3, 7)
+    read = sc.read(WIN_PU_SHADOW + 4 * 3)
+    register = sc.read(REG_ID)
+    sc.end(200)
+    sc.finish()
+    # issued at the arrival at the earliest, BVALID two cycles and RVALID three cycles on
+    handshake = write.handshake[0]
+    assert write.handshake == (handshake, handshake)
+    assert write.end[0] == handshake + 4
+    assert read.handshake[0] == handshake + 6 and read.end[0] == handshake + 11
+    assert register.handshake[0] == handshake + 13
+
+
 # SPY AND PLAYBACK
 
 def spy_ops(sc):

@@ -6,8 +6,9 @@ import numpy as np
 from . import algorithm, ditau, exchange, prbs, sums
 from .config import *  # noqa: F401,F403
 from .frames import crc32_words, jet_frames, output_frames, payload_slots, tower_position
-from .lut_errors import KIND_OF, LutErrors
+from .lut_errors import KIND_OF, WINDOW_ARRIVAL, LutErrors
 from .readout import Readout
+from .scrub import READ_RESPONSE, WRITE_RESPONSE
 
 DOWN, ALIGNING, UP = 0, 1, 2
 GOOD, FRAMING, CRC, LINK_ID, BX = "good", "framing", "crc", "id", "bx"
@@ -935,6 +936,9 @@ class Block:
                           f"model gives {resp}")
             op.resp = resp
             op.end = (start_lo + 2, start_hi + done)
+            if self.lut_errors.accesses and self.lut_errors.accesses[-1][0] is op:
+                response = WRITE_RESPONSE if op.kind == "W" else READ_RESPONSE
+                op.end = (op.handshake[0] + WINDOW_ARRIVAL + response, op.end[1])
             self.axi_prev_end = (op.end[0] + 1, op.end[1] + 1)
             self.axi_index += 1
 

@@ -232,10 +232,11 @@ class LutErrors:
         for op, lut, bank, index, write in self.accesses:
             if op.start is None or op.end is None or op.start[0] < cycle0:
                 continue
-            # An access reaches its LUT two cycles after its handshake, and the schedule
-            # lets it wait there for a free cycle of the bank.
-            arrival = min(op.end[1], op.handshake[1] + WINDOW_ARRIVAL)
-            accesses.append((op.start[0] + WINDOW_ARRIVAL, arrival, lut, bank, index, write))
+            # An access reaches its LUT two cycles after its handshake, or later behind the
+            # access ahead of it, and the schedule lets it wait there for a free cycle.
+            first = op.handshake[0] + WINDOW_ARRIVAL
+            last = min(op.end[1], op.handshake[1] + WINDOW_ARRIVAL)
+            accesses.append((first, last, lut, bank, index, write))
         releases = [r for r in self.releases if r[0] >= cycle0]
         upsets = [u for u in getattr(block.stim, "upsets", []) if u.code is not None]
         return scrub.Schedule(self.cfg, cycle0, releases, upsets, accesses, stop)

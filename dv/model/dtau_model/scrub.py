@@ -20,6 +20,10 @@ PASS_DELAY = 3      # events found in cycle t reach the backlog in t + 3
 READ_DELAY = 2      # an event passed in c is seen by a read taken in c + 2
 CAPTURE_DELAY = 4   # capture written on the edge that ends t + 4
 
+# Window accesses, in cycles after the issue
+WRITE_RESPONSE = 2  # BVALID rises
+READ_RESPONSE = 3   # RVALID rises
+
 MAX_WORLDS = 1024
 MAX_COMBINATIONS = 4096
 
@@ -42,7 +46,7 @@ class Found:
 class World:
     addr: int = 0
     last_pair: int = -10
-    writeback: int = -10
+    ready: int = -10          # earliest arrival of the next window access
     issued: tuple = ()        # indices of window accesses already issued
     found: list = field(default_factory=list)
     errors: dict = field(default_factory=dict)    # (replica, addr) -> "single" or "double"
@@ -50,12 +54,12 @@ class World:
     window_now: bool = False
 
     def key(self):
-        return (self.addr, self.last_pair, self.writeback, self.issued, self.window_now,
+        return (self.addr, self.last_pair, self.ready, self.issued, self.window_now,
                 tuple((f.cycle, f.uncorrectable, f.capture) for f in self.found),
                 tuple(sorted(self.errors.items())), tuple(sorted(self.clearing.items())))
 
     def copy(self):
-        return World(self.addr, self.last_pair, self.writeback, self.issued, list(self.found),
+        return World(self.addr, self.last_pair, self.ready, self.issued, list(self.found),
                      dict(self.errors), dict(self.clearing))
 
 
@@ -204,16 +208,20 @@ class Schedule:
             for w in worlds:
                 # accesses issue in order, so the issued ones are a prefix
                 done = len(w.issued)
-                if done >= len(accesses) or accesses[done][1][0] > t:
+                if done >= len(accesses):
                     branched.append(w)
                     continue
                 i, (lo, hi, _, _, index, write) = accesses[done]
-                if t in lookups or w.writeback == t:
+
+                # An access waits out the init pass, the lookups and the second cycle of
+                # every pair, whether or not that pair writes back.
+                if max(lo, w.ready, start) > t or t in lookups or w.last_pair == t - 1:
                     branched.append(w)
                     continue
                 issue = w.copy()
                 issue.issued = w.issued + (i,)
                 issue.window_now = True
+                issue.ready = t + (WRITE_RESPONSE if write else READ_RESPONSE) + 1
                 if write:
                     for r in range(replicas):
                         issue.errors.pop((r, index), None)
@@ -233,6 +241,9 @@ class Schedule:
             for w in worlds:
                 window_now = w.window_now
                 w.window_now = False
+                if w.ready <= t + 1:
+                    # spent, so worlds that differ only here can merge
+                    w.ready = -10
 
                 # candidate lookups ending in this cycle
                 for lo, hi, addr, replica in candidates.get(t, []):
@@ -246,7 +257,6 @@ class Schedule:
                 if (t >= start and t not in lookups and t + 1 not in lookups
                         and w.last_pair != t - 1 and not window_now):
                     addr = order[w.addr]
-                    rewrite = False
                     for r in range(replicas):
                         state = w.errors.get((r, addr))
                         if state is None or (r, addr) in w.clearing:
@@ -256,8 +266,6 @@ class Schedule:
                         if state == "single":
                             w.clearing[(r, addr)] = t + 2
                             changed[(r, addr)] = t + 1
-                            rewrite = True
-                    w.writeback = t + 1 if rewrite else -10
                     w.last_pair = t
                     w.addr = (w.addr + 1) % len(order)
         return BankResult(worlds, open_from)
