@@ -722,6 +722,60 @@ def test_window_response_follows_the_issue():
     assert register.handshake[0] == handshake + 13
 
 
+# RELOCK
+
+def test_relock_acts_one_edge_after_its_handshake():
+    sc = small_scenario()
+    sc.sync()
+    t0 = sc.lock()
+    sc.at(t0 + 1)
+    relock = sc.relock()
+    sc.end(100)
+    model = sc.finish()
+    assert relock.handshake == (t0 + 2, t0 + 2)
+    # locked reads 1 up to t0 + 3, so busy_o rises in t0 + 5
+    rises = [cycle for cycle, value in model.readout.busy_changes if value and cycle > t0]
+    assert rises[0] == t0 + 5
+
+
+def test_relock_before_a_release_stops_it_one_cycle_later():
+    last = {}
+    for offset in (2, 1):
+        sc = small_scenario()
+        sc.lock()
+        sc.run_to(20, -offset - 1)
+        sc.write(REG_CTRL, 1, note="relock", taken_at=sc.release(20) - offset)
+        sc.end_after(24)
+        model = sc.finish()
+        last[offset] = max(x.number for x in model.crossings if x.lock == 1)
+    assert last == {2: 19, 1: 20}
+
+
+def test_relock_while_unlocked_puts_an_aligning_lane_down():
+    from dtau_model import exchange as ex
+    sc = small_scenario()
+    sc.neighbour("below")
+    sc.lock()
+
+    # The lock drops at R(35), and crossing 32, a BX 0, is judged after it, so both lanes
+    # of the neighbour below are ALIGNING again while unlocked.
+    sc.run_to(34, 3)
+    sc.relock()
+    sc.hold_bc0(sc.release(60))
+    sc.run_to(40, 6)
+    before = [sc.read(ex.status_reg(lane), mask=3) for lane in (0, 1)]
+    sc.sync()
+    sc.relock()
+    sc.run_to(46)
+    after = [sc.read(ex.status_reg(lane), mask=3) for lane in (0, 1)]
+    sc.end(40)
+    model = sc.finish()
+    assert max(x.number for x in model.crossings if x.lock == 1) == 34
+    assert [op.seen & 3 for op in before] == [ex.ALIGNING] * 2
+    assert [op.seen & 3 for op in after] == [ex.DOWN] * 2
+    assert all((lane.good, lane.bad) == (0, 0) for lane in model.exch_lanes)
+
+
 # SPY AND PLAYBACK
 
 def spy_ops(sc):

@@ -27,6 +27,9 @@ DROP_EVENT = (16, 72)
 # Cycles from rst_ni rising to the release of the reset inside
 RESET_INSIDE = 2
 
+# CTRL.RELOCK acts on the edge that ends the cycle after its handshake
+RELOCK_ACTS = 2
+
 # SPY
 SPY_CTRL_DELAY = 2            # SPY_CTRL acts and samples on arrival, two cycles after its handshake
 AXI_SPY_CTRL_DONE = AXI_REG_DONE + SPY_CTRL_DELAY
@@ -188,6 +191,7 @@ class Block:
         self.next_number = 0
         self.orbit_count = 0
         self.drop_at = None
+        self.drop_from = None         # earliest cycle the pending relock may act in
         self.lanes = [Lane(k) for k in range(cfg.num_links)]
         self.regs = {
             REG_ORBIT_LEN: ORBIT_LEN_RESET, REG_RELEASE_LAT: RELEASE_LAT_RESET,
@@ -364,7 +368,7 @@ class Block:
 
     def _timing(self, cycle):
         bc0 = cycle in self.stim.bc0
-        if self.locked and self.drop_at == cycle:
+        if self.drop_at == cycle:
             self._drop(cycle)
         if not self.locked:
             if bc0:
@@ -421,21 +425,22 @@ class Block:
         self.touch(REG_ORBIT_COUNT, 0xFFFFFFFF, 0, cycle, cycle + 4, "lock")
 
     def _drop(self, cycle):
-        was = self.running
+        first = self.drop_from
+        if self.locked:
+            self.touch(REG_STATUS, 1 | int(self.running) << 1, 3, first - 2, cycle + 4, "relock")
         self.locked = False
         self.running = False
-        self.drop_at = None
-        self.touch(REG_STATUS, 1 | int(was) << 1, 3, cycle - 2, cycle + 4, "relock")
+        self.drop_at = self.drop_from = None
         for lane in self.lanes:
             if lane.state != DOWN:
-                self.touch(REG_LINK_STATUS + 4 * lane.index, 3, 3, cycle - 2, cycle + 4, "relock")
+                self.touch(REG_LINK_STATUS + 4 * lane.index, 3, 3, first - 2, cycle + 4, "relock")
             lane.state, lane.good, lane.bad = DOWN, 0, 0
         for lane in self.exch_lanes:
             if lane.state != exchange.DOWN:
-                self.touch(exchange.status_reg(lane.index), 3, 0, cycle - 2, cycle + 4, "relock")
+                self.touch(exchange.status_reg(lane.index), 3, 0, first - 2, cycle + 4, "relock")
             lane.drop()
         for bc0 in self.stim.bc0:
-            if cycle - 3 <= bc0 <= cycle + 2:
+            if first - 3 <= bc0 <= cycle + 2:
                 self.fail(f"bc0_i at {bc0} too close to the relock at {cycle}")
 
     def _commit_timer(self, cycle):
@@ -1287,19 +1292,49 @@ class Block:
         return OKAY
 
     def _relock(self, lo, hi):
+        if self.drop_at is not None:
+            self.fail(f"relock write in [{lo}, {hi}] while the relock at {self.drop_at} is pending")
+            return
+        acts = (lo + RELOCK_ACTS, hi + RELOCK_ACTS)
+
+        # While unlocked only the lanes go DOWN.
         if not self.locked:
             if any(lo - 2 <= c <= hi + 3 for c in self.stim.bc0):
                 self.fail(f"relock write in [{lo}, {hi}] meets bc0_i while unlocked")
+            judged = self._judged_beside(acts)
+            if judged is not None:
+                self.fail(f"relock write in [{lo}, {hi}] meets the exchange judgement at {judged}")
+            self.drop_from, self.drop_at = acts
             return
-        if not self.running and self.t0 + self.latency > hi + 2:
-            self.drop_at = hi + 1
-            return
+
+        # Before the first release the lock drops as the write acts, and busy_o shows
+        # the cycle, so the handshake must be known.
         first = self.t0 + self.latency
-        numbers = {(t - first) // CYCLES_PER_BX for t in (lo, hi + 1)}
-        if len(numbers) != 1 or lo < first:
+        if first >= acts[1]:
+            if lo != hi:
+                self.fail(f"relock write in [{lo}, {hi}] drops the lock in an open cycle")
+            self.drop_from, self.drop_at = acts
+            return
+        numbers = {(t - 1 - first) // CYCLES_PER_BX for t in acts}
+        if len(numbers) != 1 or acts[0] <= first:
             self.fail(f"relock write in [{lo}, {hi}] does not fall inside one crossing")
             return
-        self.drop_at = first + CYCLES_PER_BX * (numbers.pop() + 1)
+        self.drop_at = self.drop_from = first + CYCLES_PER_BX * (numbers.pop() + 1)
+
+    def _judged_beside(self, acts):
+        """Judgement cycle of a crossing whose lane results could depend on whether it comes
+        before or after an unlocked relock acting in acts. A lane that is DOWN and meets no
+        BX 0 frame until then stays DOWN either way."""
+        live = any(lane.state != exchange.DOWN for lane in self.exch_lanes)
+        for xing in self.exch_pending:
+            if xing.bx == 0:
+                live = live or any(
+                    exchange.frame_start(self.exch_valid, self.exch_sof, lane, xing.release)
+                    is not None for lane in range(NUM_EXCH_LANES))
+            judged = xing.release + EXCH_JUDGED
+            if live and acts[0] <= judged <= acts[1] + 1:
+                return judged
+        return None
 
     # RACES BETWEEN AXI AND HARDWARE
 
