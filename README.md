@@ -560,6 +560,11 @@ finding is covered as below.
 - No case writes LUT words, resets and then checks that lookups and window
   reads return the defaults until the init pass ends. The LUT testbench
   resets only at the start.
+- The testbench issues one AXI command at a time, so no top-level case
+  queues a LUT window access behind another. The model's queueing rule is
+  checked by its self-tests only, and the model applies it within one bank.
+  `lut_window_pair` and `relock_unlocked` are the only cases that tell the
+  corrected window and relock rules from the old ones.
 - `make synth-units` reads the top constraints, so `rst_ni` is a false path
   in those syntheses. The unit layouts read the unit constraints, which
   time it.
