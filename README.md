@@ -307,9 +307,8 @@ Verification notes and the Design review are in `doc/` too.
 ## Measured results
 
 Seed 1, on an 8-core machine, from one run of `.ci/run` on a clean clone of
-main at revision 1dd10d3 with an empty HOME, unless the row says otherwise.
-Main differs from that revision in this README and in the order of the
-proofs in the Makefile, which now starts the longest first.
+main at revision 5244400 with an empty HOME, unless the row says otherwise.
+Main differs from that revision in this README only.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
@@ -326,9 +325,9 @@ proofs in the Makefile, which now starts the longest first.
 | LUT error counts | every LUT_ERR_COUNT read of the top-level cases checked exactly, both fields, against the scrub schedule of the Interface specification, per AR handshake cycle where the value moves; `lut_count_delay` fails with the event delay one cycle off either way | | `make test` |
 | Readout upsets | single- and double-bit upsets planted at the derandomizer's RAM write port in each of rows 0 to 4: 13 pairs corrected and 7 uncorrectable, each checked at the trailer flags, the sent pair, READOUT_ECC_COUNT, sticky bit 18 and `irq_o` | every one corrected or flagged | `make test TESTS="readout_derand_write_upsets readout_buffer_upsets"` |
 | PRBS link test at the top | every status word, count and state of the eight `prbs_*` cases equal to the model at its read cycle: lock before and after the timing lock, single, burst and random flips on input and exchange lanes (exactly one error per flipped bit), lock loss and relock, constant and empty-frame inputs never locking, clears and LINK_TEST writes around a flip, OUT_TEST and OUT_TEST_INJECT on every output link with the testbench's far-end checkers locked and counting exactly the injected errors, frames back at a frame start, fragments with the output test bits of exactly the crossings replaced, an exchange link measured across two regions of the ring, and a lane leaving test valid again within OL + 8 crossings; the latency of every link not under test unchanged | | `make test TESTS="prbs_lane_lock prbs_flips prbs_constant prbs_clear_timing prbs_out_test prbs_readout_links prbs_exchange_ring prbs_lane_recovery"` |
-| Unit tests and top-level cases, team simulator | 138 passed, 0 failed in the full build and 138 passed, 0 failed in the min build (19 readout cases and 8 link test cases among them, and every older case with random L1As and a random-ready DAQ sink, all with the concurrent copies of the proofs), 24 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
-| Unit tests and top-level cases, Verilator | full build 138 passed, 0 failed | | `make coverage` |
-| Line and branch coverage of `rtl/` | lines 99.7% (3,591 of 3,602), branches 98.9% (1,112 of 1,124), exclusions with reasons in `dv/coverage/exclusions.txt`, 274 of 274 cover points hit, among them 105 on the readout and 33 on the link test (every checker state and transition, the saturation of each count, a clear meeting an add, the holding register of the word count, each OUT_TEST edge, lanes entering and leaving test) | 90% of lines and of branches, every cover point | `make coverage` |
+| Unit tests and top-level cases, team simulator | 141 passed, 0 failed in the full build and 141 passed, 0 failed in the min build (19 readout cases and 8 link test cases among them, and every older case with random L1As and a random-ready DAQ sink, all with the concurrent copies of the proofs), 24 unit tests passed, 0 failed in the reduced build | | `make test`, `make test BUILD=min`, `make test BUILD=reduced` |
+| Unit tests and top-level cases, Verilator | full build 141 passed, 0 failed | | `make coverage` |
+| Line and branch coverage of `rtl/` | lines 99.7% (3,618 of 3,629), branches 98.9% (1,114 of 1,126), exclusions with reasons in `dv/coverage/exclusions.txt`, 274 of 274 cover points hit, among them 105 on the readout and 33 on the link test (every checker state and transition, the saturation of each count, a clear meeting an add, the holding register of the word count, each OUT_TEST edge, lanes entering and leaving test) | 90% of lines and of branches, every cover point | `make coverage` |
 | Mutants | 82 rows: 74 killed by their tests and 8 proved equivalent from reset at a unit's ports, none waived; the 16 rows drawn on the link test units (M67 to M82) all killed, and the three rows on the spy (M34 to M36) kept on their rewritten lines and killed | 30 caught, at most 2 waived | `make mutants` |
 | Proofs | 43 proof tasks pass on the reduced build. The link test: `prbs_count` (a locked checker behind a channel that flips any bits counts exactly the flips, test bit and clear free; unbounded by induction), `prbs_constant` (a constant input never locks; unbounded), `lane_test_hold` (an input lane and an exchange lane under test stay DOWN, unused and quiet; unbounded), `out_frames` (an output stage not under test sends exactly its framer words, and the pattern and injection are right; unbounded) and `top_pins` (on the reduced top with the register port free, a link not under test carries its tap word; unbounded). The readout: `readout_order` (38 cycles), `readout_busy` (no truncation or loss with ENABLE, BUSY_ON and BUSY_OFF written at any time; unbounded with the sender cut, 56 cycles with it), `readout_hold` (unbounded; no gap, 46 cycles) and `readout_window` (both edges of the recorded window at a formal-only latency buffer of two crossings, 95 cycles). `top_latency` checks word 0 of the framer words of all eight links with every input free, the test bits included (150 cycles), and the older proofs are unchanged; depths in the Verification notes | | `make formal` |
 | E/gamma seed count from grid to link 2 | passes at depth 60, one crossing, 691 s on the shared machine with the shared frame counter | | `make formal-eg_seed_count` |
@@ -339,7 +338,7 @@ proofs in the Makefile, which now starts the longest first.
 | Layout of units alone, full build, WC and BC | every net routed, no router DRC violation and every routed netlist equal to its RTL from any state. The 17 sign-off units of revision b9a2128 meet setup, hold, recovery and removal at both corners, with `rst_ni` budgeted from the reset synchronizer (1,530 ps including a 1,400 ps reset tree allowance): worst setup +70 ps (grid, WC), worst hold +3.3 ps (latency buffer, WC), worst recovery +205 ps (pile-up stage, WC), worst removal +10 ps (exchange, BC). The readout is signed off by its three parts (L1A unit, latency buffer, derandomizer with the sender). The spy unit (revision 8e5bc10) meets setup (+55 ps at WC) and hold (+13 ps at BC) and has no clear or set pin left, its `rst_ni` reaching only the retimed reset as data | all nets routed, no DRC, no negative slack | `make pnr-unit-<unit>` |
 | Layout of the reduced top at WC and BC, revision e047fe2 | 265,186 cells and 16 macros, every net routed, no router DRC violation, setup +84 ps (WC) and +673 ps (BC), hold +37 ps (WC) and +7.6 ps (BC), recovery +1,298 ps (WC) and +1,870 ps (BC), removal +192 ps (WC) and +80 ps (BC) at 11,057 clear and set pins, routed netlist equal to its RTL from any state in 91 s | all nets routed, no DRC, no negative slack | `make pnr-top-reduced` |
 | Gate level, synthesized netlists | full build, revision 5ad5ab4 (the retimed spy): the reset test, `good_crossing` and `spy_reset` (resets in mid-capture and mid-playback, asserted at the falling clock edge) pass; full build, revision 5dd5b77: `prbs_out_test` passes (OUT_TEST and OUT_TEST_INJECT on every output link, 21,276 expected words checked at their cycles, among them 2,518 DAQ words, latency 40, 45 and 48 cycles on the links not under test); full build, revision 4e18259: `good_crossing` passes (4,491 link words and 84 DAQ words); reduced build, revision 4e18259: the reset test passes; min build: `good_crossing` last ran on revision 1971d2a; every reset test from an unknown state leaves every control output known, `daq_tx_o` valid low and `busy_o` high | pass | `make gate`, `make gate GATE_CASE=spy_reset`, `make gate GATE_CASE=prbs_out_test`, `make gate BUILD=reduced`, `make gate BUILD=min` |
-| CI, `.ci/run` on a clean clone with an empty HOME | passed in 39 min 47 s on an 8-core machine: lint, elab and the reduced unit tests 123 s, coverage done at 1,289 s, both test builds side by side in about 1,100 s (8,520 s of processor time), proofs (43 tasks, the last, `readout_window`, done at about 1,800 s) and mutants (82 rows) done beside them | about 30 minutes | `.ci/run` |
+| CI, `.ci/run` on a clean clone with an empty HOME | passed in 31 min 50 s on an 8-core machine: lint, elab and the reduced unit tests 88 s, coverage done at 993 s, both test builds side by side done at 1,910 s, proofs (43 tasks) and mutants (82 rows: 74 killed, 8 proved equivalent, none waived) done beside them | about 30 minutes | `.ci/run` |
 
 Synthesis, layout, equivalence and gate-level figures were measured once on
 a loaded machine and are described with the unit layouts in the Synthesis
@@ -612,13 +611,11 @@ finding is covered as below.
   are waiting (the Interface specification, Error counting).
 - The bound on refused spy accesses is checked only through the timing of
   the commands that follow them.
-- CI took 39 min 47 s on an 8-core machine, over the half hour it aims at.
-  Coverage, whose Verilator builds hold the critical path, ends at about
-  1,300 s, and the two test builds then take about 1,100 s side by side.
-  The window proof of the readout took about 15 minutes of the 35 that CI
-  gives `make formal`, and it started last in that run; the proofs now
-  start longest first. On a machine with 2 cores the run would be much
-  longer.
+- CI took 31 min 50 s on an 8-core machine, just over the half hour it
+  aims at. Coverage, whose Verilator builds hold the critical path, ends at
+  about 1,000 s, and the two test builds and the proofs end together at
+  about 1,900 s, of the 2,100 s limit that CI gives `make formal`. On a
+  machine with 2 cores the run would be much longer.
 
 ## Tool flow
 
